@@ -1,0 +1,774 @@
+Pisolite-CP interface specification
+====================================
+
+Pisolite-CP is the coincidence processor of a 16-sector, 32,768-crystal
+time-of-flight PET scanner with cardiac gating. Each detector sector sends
+singles on its own AXI4-Stream link. The block calibrates and sorts them per
+sector, merges them into one time-ordered stream, forms prompt and delayed
+coincidences, tags each coincidence with its heartbeat and cardiac gate, and
+writes 64-bit list-mode words into a ring buffer in host memory through an
+AXI4 write master. The host programs it through an APB4 slave. Every
+acquisition setting can be changed during a scan, and each change takes effect
+at a defined point of the list-mode stream.
+
+This document specifies what is seen at the ports and in host memory. It is
+the reference for the transaction-level model and the tests.
+
+Build parameters
+----------------
+
+=============== ================== ======= ==========================================
+Parameter       Legal values       Default Meaning
+=============== ================== ======= ==========================================
+N_SECTORS       4 to 16            16      Sector links, numbered 0 to N_SECTORS-1
+N_CRYSTALS      512, 1024, 2048    2048    Crystals per sector
+MAX_GATES       32                 32      Largest gate count
+SORTER_DEPTH    32                 32      Entries of each sector's sorter
+=============== ================== ======= ==========================================
+
+A crystal is identified within its sector by a local ID below N_CRYSTALS and
+in the list-mode by a 15-bit global ID, ``sector * 2048 + local ID``.
+
+Clock, reset and scanner time
+-----------------------------
+
+The block has one clock, ``i_clk`` (64 MHz nominal), and one synchronous
+active-low reset, ``i_rst_n``. The ECG data-ready line and the R-trigger input
+are asynchronous and are synchronized inside the block.
+
+Scanner time is a 48-bit count with a 4 ps LSB. It wraps every 1,126 s, so
+every comparison of two times is modular: time a is before time b when
+``(b - a) mod 2^48`` lies in the open interval (0, 2^47). "After", "at or
+before" and "max" below are meant in this order. Subtraction of times is
+modulo 2^48.
+
+The block keeps local scanner time L. Clock edges are numbered from n = 0, the
+first rising edge of ``i_clk`` at which ``i_rst_n`` is sampled high. Local time
+sampled by the logic at edge n is ``L(n) = floor(n * TIME_STEP / 2^16) mod
+2^48`` while TIME_STEP is unchanged since reset, so L(0) = 0. TIME_STEP holds scanner LSBs per clock with a 16-bit
+fraction (3906.25 at 64 MHz). The system starts the detector modules' time
+base at the same instant as local time. The tests use a larger step to
+compress cardiac time. Local time is used only for the timestamp range check,
+trigger times, missed-beat decisions and commit scheduling.
+
+Time marks fall on ``M_k = k * 250,000,000 mod 2^48`` for k = 1, 2, 3 and so
+on (every 1 ms of scanner time). There is no mark at time zero.
+
+Cardiac times (gate delay, RR limits, latencies) are held in coarse units of
+2^16 LSBs (262.144 ns) in 24-bit fields. A coarse value c stands for the
+scanner interval ``c * 2^16``.
+
+Ports
+-----
+
+All signals are synchronous to ``i_clk`` unless marked asynchronous.
+
+.. table:: Clock, reset, interrupt
+
+   ========== ===== ===== ===================================================
+   Port       Dir   Width Description
+   ========== ===== ===== ===================================================
+   i_clk      in    1     Clock
+   i_rst_n    in    1     Synchronous reset, active low
+   o_irq      out   1     Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+   ========== ===== ===== ===================================================
+
+.. table:: Sector links, one AXI4-Stream slave per sector
+
+   ================= ===== ================== =================================
+   Port              Dir   Width              Description
+   ================= ===== ================== =================================
+   i_sector_tvalid   in    N_SECTORS          TVALID of each link
+   o_sector_tready   out   N_SECTORS          TREADY of each link
+   i_sector_tdata    in    N_SECTORS x 128    TDATA of each link
+   ================= ===== ================== =================================
+
+.. table:: Host memory, AXI4 write master (128-bit data, 64-bit address)
+
+   ============== ===== ===== ====================================================
+   Port           Dir   Width Description
+   ============== ===== ===== ====================================================
+   o_axi_awid     out   4     Always 0
+   o_axi_awaddr   out   64    Burst address, a multiple of 16
+   o_axi_awlen    out   8     Beats minus one, 0 to 15
+   o_axi_awsize   out   3     Always 4 (16 bytes)
+   o_axi_awburst  out   2     Always 1 (INCR)
+   o_axi_awlock   out   1     Always 0
+   o_axi_awcache  out   4     Always 4'b0011
+   o_axi_awprot   out   3     Always 0
+   o_axi_awqos    out   4     Always 0
+   o_axi_awvalid  out   1
+   i_axi_awready  in    1
+   o_axi_wdata    out   128   Word at the lower address in bits [63:0]
+   o_axi_wstrb    out   16    Always all ones
+   o_axi_wlast    out   1
+   o_axi_wvalid   out   1
+   i_axi_wready   in    1
+   i_axi_bid      in    4     Ignored
+   i_axi_bresp    in    2     OKAY (0) or an error (2, 3); EXOKAY is taken as an error
+   i_axi_bvalid   in    1
+   o_axi_bready   out   1     High outside reset
+   ============== ===== ===== ====================================================
+
+The master only writes. It has no read address or read data channel, and an
+interconnect port that needs them must tie ARVALID low and RREADY high. Every
+burst uses ID 0, so responses return in issue order. The write data of a burst
+is never presented before its address.
+
+.. table:: Register port, APB4 slave
+
+   ============== ===== ===== =========================================
+   Port           Dir   Width Description
+   ============== ===== ===== =========================================
+   i_apb_psel     in    1
+   i_apb_penable  in    1
+   i_apb_pwrite   in    1
+   i_apb_paddr    in    18    Byte address, bits [1:0] ignored
+   i_apb_pwdata   in    32
+   i_apb_pstrb    in    4     Must be all ones on a write
+   i_apb_pprot    in    3     Ignored
+   o_apb_prdata   out   32
+   o_apb_pready   out   1
+   o_apb_pslverr  out   1
+   ============== ===== ===== =========================================
+
+.. table:: ECG ADC (SPI master) and R-trigger
+
+   ============== ===== ===== ==================================================
+   Port           Dir   Width Description
+   ============== ===== ===== ==================================================
+   o_ecg_sclk     out   1     SPI clock, idle low
+   o_ecg_cs_n     out   1     Chip select, idle high
+   o_ecg_mosi     out   1     Idle low
+   i_ecg_miso     in    1
+   i_ecg_drdy_n   in    1     Data ready, asynchronous, active low
+   i_rtrig        in    1     Patient-monitor R-trigger, asynchronous, rising edge
+   ============== ===== ===== ==================================================
+
+The ECG front end is not part of this release. Its outputs are held at their
+idle levels and its inputs are ignored.
+
+Sector links
+------------
+
+A transfer takes place on a clock edge where TVALID and TREADY are both high.
+Each link accepts one beat per clock. TREADY is low only while the link's
+sorter is full and its oldest entry is releasable but not taken by the merge,
+or for one clock while a host access to that sector's crystal table is
+served, or during reset.
+
+.. table:: TDATA layout
+
+   ========= ========= ======================================================
+   Bits      Field     Description
+   ========= ========= ======================================================
+   127:126   kind      0 single, 1 idle, 2 and 3 reserved
+   125:80    reserved  Ignored
+   79:64     crystal   Local crystal ID (single)
+   63:60     reserved  Ignored
+   59:48     energy    Raw energy, 12 bits (single)
+   47:0      time      Raw timestamp (single) or watermark (idle)
+   ========= ========= ======================================================
+
+An idle beat carries the sector's time watermark w. It promises that every
+later single on that link has a raw timestamp strictly after w. A sector may
+send its singles out of order by up to DISORDER_BOUND = 250,000 LSBs (1 us):
+every later single has a raw timestamp at or after the largest raw timestamp
+sent so far minus DISORDER_BOUND.
+
+Ingress processing
+------------------
+
+Each beat is processed in this order. Every single is dropped at the first
+check it fails, and counted in exactly one per-sector counter.
+
+1. A beat of a reserved kind is dropped and counted as INVALID.
+2. An idle beat updates the watermark term of the horizon (below) and
+   produces nothing else.
+3. A single whose local crystal ID is not below N_CRYSTALS is dropped and
+   counted as INVALID.
+4. The epoch tag of the single is decided from its raw timestamp t (see
+   Commits). All following steps use the settings of that tag.
+5. A single whose raw timestamp lies more than ``TS_RANGE * 4096`` LSBs before
+   or after the local time at the clock it is accepted is dropped and counted
+   as RANGE. The modular distance is used.
+6. Calibration. With CAL_ENABLE set, the crystal table entry of the single's
+   crystal in the bank selected by BANK gives gain g (12 bits, unsigned, 11
+   fraction bits, 2048 = 1.0) and offset o (12 bits, signed, in scanner LSBs).
+   Corrected energy is ``min(4095, (energy * g) >> 11)`` and corrected time
+   is ``t + o``. With CAL_ENABLE clear, energy and time pass unchanged.
+7. A single whose corrected energy lies outside ``[ENERGY_LOW, ENERGY_HIGH]``
+   is filtered. It is counted as FILTERED and is not a loss.
+8. A single whose corrected time is at or before the sector's horizon H is
+   late. It is dropped and counted as STALE_LATE when H was set by a rejoin
+   (below) and the single is at or before that rejoin time, and as LATE
+   otherwise.
+9. Any other single enters the sorter and is counted as SINGLES.
+
+The horizon H promises that every single that the sector will still release
+has a corrected time strictly after H. After reset H is ``2^48 - 1`` and no
+latest timestamp is known. H only moves forward and is the maximum of:
+
+* the watermark term ``w - 2048`` of the last idle beat, because the
+  calibration offset can move a single up to 2048 LSBs earlier;
+* the disorder term ``t_latest - DISORDER_BOUND - 2049``, where t_latest is
+  the latest raw timestamp of an accepted single since reset or rejoin;
+* the time of an entry released by force (below);
+* the rejoin time (below).
+
+The sorter releases its oldest entry, in corrected time, when that entry is
+at or before H. Entries with equal corrected times leave in arrival order.
+When the sorter holds SORTER_DEPTH entries, a single arrives and the oldest
+entry is not releasable, that entry is released anyway, H moves to its time,
+and the forced release is counted as FORCED. With 1 us of disorder the
+32-entry sorter is free of forced releases up to about 10 Mcps in one sector.
+
+A sector whose TVALID stays low for STALE_TIMEOUT consecutive clocks is
+declared stale. Its latest timestamp and its horizon terms are discarded, its
+sorter drains into the merge without waiting for the horizon, and it no
+longer holds back the merge. The first beat offered (TVALID high) by a stale
+sector rejoins it. The sector's horizon restarts at the merge frontier F at
+that clock (the rejoin time), and singles at or before it are dropped as
+STALE_LATE. Backpressure never makes a sector stale, because silence is
+measured on TVALID.
+
+Merge
+-----
+
+The merge forms one stream of all released singles, ordered by corrected time,
+then by sector number, then by arrival within the sector. It is never waiting
+on a stale sector or on a sector that the build does not have.
+
+The merge frontier F is the largest time for which the merge knows that every
+single it will still output is strictly after F. When every sector is stale F
+follows ``L - DISORDER_BOUND``. F never moves backward.
+
+Tokens are inserted into the stream as follows.
+
+* Time mark M_k is placed after every single before M_k and before every single
+  at or after M_k. It is emitted once F is at or after ``M_k - 1`` or a single
+  at or after M_k is next. Marks are emitted in order and none is skipped.
+  The mark whose time equals a pending time-mark commit carries the commit
+  flag.
+* A stale marker (sector, F) is placed when a sector is declared stale, with
+  the frontier at that clock.
+* A recovery marker (sector, rejoin time) is placed when a stale sector
+  rejoins.
+* Loss reports follow each time mark: one token per ingress counter of cause
+  INVALID, RANGE, LATE or STALE_LATE and per sector whose count changed since
+  the previous report, carrying the increase.
+
+After a watermark that raises the minimum horizon, or after a stale timeout,
+the merge output advances within PROGRESS_BOUND = 16 clocks, provided its
+output is not backpressured.
+
+Coincidence processing
+----------------------
+
+The coincidence unit sees the merge stream. Each single s has its corrected
+time t_s, corrected energy, global crystal ID, sector and epoch tag. The
+settings W (window), D (delay), the field-of-view mask and the policy of a
+pair are those of the epoch tag of its earlier single (the opener), written
+W_a for opener a.
+
+Prompt pairs
+~~~~~~~~~~~~
+
+Every single opens its own prompt window. For single b, its earlier partners
+are the singles a before b in the merge stream with ``t_b - t_a <= W_a``. Each
+such (a, b) is a candidate prompt pair. The window of every single may hold
+any number of later singles. At most OPEN_MAX = 8 windows can be open at once:
+a single b that has 8 or more earlier partners is dropped from coincidence
+processing (it forms no pair, prompt or delayed, and opens no window) and is
+counted as WINDOW_FULL.
+
+The multiplicity m(s) of a single is the number of its earlier partners plus
+the number of later singles that have s as an earlier partner.
+
+A candidate pair passes the mask when the field-of-view bit of its two
+sectors is set (row min(sector), column max(sector)). The policy then decides
+which passing pairs are emitted:
+
+* ALL (1): every passing pair.
+* DISCARD (0): a passing pair (a, b) with ``m(a) = 1`` and ``m(b) = 1``.
+* BEST (2): each single s with at least one passing pair chooses its best
+  partner p(s), the partner in a passing pair with s whose energy sum with s
+  is largest, the partner earliest in the merge stream on a tie. A passing
+  pair (a, b) is emitted when ``p(a) = b`` and ``p(b) = a``.
+
+The multiplicity counts partners whether or not their pairs pass the mask.
+
+Delayed pairs
+~~~~~~~~~~~~~
+
+Every single a that opened a prompt window also opens a delayed window
+``[t_a + D_a, t_a + D_a + W_a]``. Its delayed partners are the later singles c
+of the live stream with corrected time inside that window, closed at both
+ends. Each such (a, c) is a candidate delayed pair. A delayed window pairs
+only with the opener, never with the other live singles in it, which form
+their own prompt pairs.
+
+The delayed multiplicity of an opener is the number of live singles in its
+delayed window, and that of a live single is the number of delayed windows
+that contain it. The mask and the policies apply to delayed pairs exactly as
+to prompt pairs, with these multiplicities and with the energy sums of the
+opener and the live single.
+
+The delay line holds up to DELAY_LINE_DEPTH = 64 openers whose delayed window
+has not yet closed. An opener that finds it full opens no delayed window and is
+counted as DELAY_FULL. A live single contained in more than OPEN_MAX delayed
+windows is paired only with the OPEN_MAX windows that start earliest; each
+window left out is closed and counted as DELAY_FULL. Around a commit that
+changes D, the windows of the old and new epochs are matched independently.
+
+Pair fields
+~~~~~~~~~~~
+
+Crystal A of a pair is the single with the lower global crystal ID (the
+earlier single when the IDs are equal), and crystal B the other one. The TOF
+difference is the time of B minus the time of A, a 13-bit signed count of
+scanner LSBs. For a delayed pair the opener's time is shifted by D, so the
+TOF is taken between ``t_a + D_a`` and the live single's time.
+
+Each coincidence has a key: the corrected time of its later single (b for a
+prompt, the live single c for a delayed). The key is used for gating.
+
+Output order of the coincidence unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each coincidence is anchored at its later single (b or c) in the merge stream.
+Within an epoch, coincidences follow the merge order of their anchors. Those
+that share an anchor are ordered prompts first, then delayeds, each by the
+merge order of the opener. Tokens keep their place in the merge stream, after
+every coincidence anchored before them and before every coincidence anchored
+after them.
+
+A coincidence belongs to the epoch of its opener's tag. Around the flagged time
+mark that applies a time-mark commit, the order is:
+
+1. every coincidence of the old epoch, wherever it is anchored, with the tokens
+   placed before the flagged mark;
+2. the flagged time mark;
+3. the new-epoch coincidences anchored before the flagged mark, in order;
+4. everything after the flagged mark, in the order above.
+
+The new-epoch items of steps 3 and 4 wait in a hold of HOLD_DEPTH = 64 items
+until the old epoch is complete. If the hold fills first, every old-epoch
+delayed window that is still open is closed at once, each counted as
+HOLD_CLOSED, and the flagged mark is released. The input never waits on the
+hold.
+
+The coincidence unit adds a loss report after each time mark for each of its
+causes WINDOW_FULL, DELAY_FULL and HOLD_CLOSED whose count changed.
+
+Beats and gates
+---------------
+
+R-wave times
+~~~~~~~~~~~~
+
+With BEAT_SOURCE = 0 the R-waves come from ``i_rtrig``. If the input is first
+sampled high at edge k after having been sampled low at edge k-1, the R-wave
+time is ``t_R = L(k + 2) - TRIGGER_LATENCY * 2^16``. The input must stay high
+and low for at least 4 clocks each. BEAT_SOURCE = 1 selects the ECG detector,
+which is not part of this release and produces no R-waves.
+
+Beat classification
+~~~~~~~~~~~~~~~~~~~
+
+Beats are numbered from 1 upward, one number per R-wave. R-wave n starts beat
+n at ``X_n = t_Rn + GATE_DELAY * 2^16``, or at X_{n-1} if that is later, so a
+beat start never moves before the previous one.
+
+R-wave n closes the open beat n-1, if any, with a verdict. Its RR interval is
+``(t_Rn - t_R(n-1)) >> 16``, saturated to 24 bits. In fixed band mode
+(BAND_MODE = 0) the beat is accepted when ``RR_LOW <= RR <= RR_HIGH`` and
+rejected otherwise. Adaptive band mode is not part of this release and
+behaves as the fixed band.
+
+If no R-wave follows R-wave n within ``MISSED_LIMIT * 2^16`` of t_Rn, beat n
+is closed as missed at event time ``M_n = X_n + MISSED_LIMIT * 2^16``. The
+miss is decided once local time reaches
+``t_Rn + (MISSED_LIMIT + DETECT_LATENCY) * 2^16``, so an R-wave detected late
+is not taken for a miss. After a miss, and before the first R-wave, no beat
+is open.
+
+Gates
+~~~~~
+
+The gate count G and the gate reciprocal of beat n are fixed when it starts:
+``R_n = floor(G * 2^40 / RR_NOMINAL)``. A coincidence with key k belongs to the
+beat n whose interval contains k, where beat n runs from X_n up to the next
+beat start or miss close. Its gate is computed from ``d = (k - X_n) >> 16``
+(saturated to 24 bits) as ``g = (d * R_n) >> 40``. When g is G or more, or d
+saturated, the coincidence gets the overtime code 62. A coincidence in no beat
+gets the no-beat code 63 and beat number 0.
+
+The gate tagger counts prompts and delayeds per gate for the current beat, and
+adds them to the accepted or rejected totals of each gate when the beat's
+verdict is known. Missed beats count as rejected. Overtime and no-beat
+coincidences are counted separately.
+
+Stream placement of beat records
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every token has a key: a time mark its time, a stale or recovery marker its
+time, and a loss report the key of the time mark it follows. A beat record
+with start X (an R-wave with its verdict, or a missed close) is inserted
+immediately before the first item that is a coincidence with key at or after
+X or a token with key after X. Tokens with key equal to X therefore come
+before it. Because the stream is in key order except next to a flagged time
+mark, a coincidence that follows the record but is keyed before X keeps the
+previous beat, as stated under Gates.
+
+An R-wave that reaches the tagger after an item that the record should have
+preceded is inserted at once, with the late flag set in its R-wave word, and
+counted as LATE_RWAVE. The tagger queues up to 8 beat records; a record that
+finds the queue full is dropped and counted as RWAVE_DROPPED, and reported as
+a loss after the next time mark.
+
+When a time-mark commit, a time mark and an R-wave fall on the same event time,
+the list-mode order is: time mark, its epoch marker, R-wave, verdict, R-wave
+class epoch marker.
+
+List-mode
+---------
+
+Every item becomes one or more 64-bit words. Bits [63:60] hold the word type.
+Reserved fields are zero.
+
+.. table:: Word types
+
+   ===== ============= ===========================================================
+   Type  Name          Fields
+   ===== ============= ===========================================================
+   0     NULL          All zero. Fill word, written only to pad a flushed beat
+   1     PROMPT        [59:45] crystal A, [44:30] crystal B, [29:17] TOF,
+                       [16:11] gate, [10:0] beat number modulo 2^11
+   2     DELAYED       As PROMPT
+   3     TIME_MARK     [48] commit flag, [47:0] mark time
+   4     RWAVE         [59] late, [58:48] beat number modulo 2^11, [47:0] t_R
+   5     VERDICT       [59:58] verdict (0 accepted, 1 rejected, 2 missed,
+                       3 lead-off), [57:34] RR (coarse, 0 for a miss),
+                       [31:0] number of the beat it closes
+   6     EPOCH         [59:58] class (1 time mark, 2 R-wave), [31:0] new epoch
+   7     EPOCH_COUNTS  [59:30] prompts, [29:0] delayeds of the epoch just closed,
+                       each modulo 2^30; always directly after its EPOCH word
+   8     STALE         [59:56] sector, [47:0] frontier
+   9     RECOVER       [59:56] sector, [47:0] rejoin time
+   10    LOSS          [59:56] cause, [55:52] sector, [31:0] count
+   ===== ============= ===========================================================
+
+.. table:: Loss causes
+
+   ===== ============= ========================================================
+   Code  Cause         Source
+   ===== ============= ========================================================
+   0     INVALID_ID    Ingress, reserved beat kind or crystal ID out of range
+   1     RANGE         Ingress, timestamp out of range
+   2     LATE          Ingress, disorder bound exceeded
+   3     STALE_LATE    Ingress, at or before the rejoin time
+   4     WINDOW_FULL   Coincidence, single with 8 earlier partners
+   5     DELAY_FULL    Coincidence, delay line full or window beyond 8
+   6     HOLD_CLOSED   Coincidence, old-epoch delayed window closed early
+   7     RWAVE_QUEUE   Gate tagger, beat record dropped
+   8     DMA_PROMPT    DMA writer, prompts dropped
+   9     DMA_DELAYED   DMA writer, delayeds dropped
+   10    DMA_OTHER     DMA writer, other words dropped after a write error
+   ===== ============= ========================================================
+
+The sector field is zero for causes that are not per sector. A DMA loss
+marker is always the three words of causes 8, 9 and 10 in that order.
+
+The epoch counter starts at 0 after reset and counts every applied commit of
+either class. An epoch is the stretch of the list-mode between two epoch
+markers. Each EPOCH_COUNTS word carries the number of PROMPT and DELAYED
+words that the formatter produced in the epoch that the marker closes,
+including words that the DMA writer later dropped.
+
+The positions of STALE, RECOVER and LOSS words and of NULL fill depend on
+clock timing. Every other word, and its position relative to the other words
+of that kind, follows from the inputs by the rules of this document.
+
+Host memory ring
+----------------
+
+The DMA writer writes the words in stream order into a ring at RING_BASE of
+RING_SIZE bytes. Both are multiples of 256 and are written only while the
+writer is disabled. Setting ENABLE starts the writer at ring offset 0 and sets
+WR_PTR to 0. The host must set RD_PTR to 0 before it.
+
+Two words form one 16-byte beat, the earlier word in bits [63:0]. A burst holds
+1 to 16 beats and never crosses a 256-byte boundary of the ring offset, so it
+never crosses a 4 KB boundary or the ring end. Up to MAX_OUTSTANDING = 8 bursts
+may await their write response. WR_PTR, the ring offset of the first
+unacknowledged byte, advances in issue order when a burst's OKAY response
+returns. The host reads words from RD_PTR up to WR_PTR and then writes RD_PTR.
+The fill level is ``(WR_PTR - RD_PTR) mod RING_SIZE``.
+
+When no word arrives for FLUSH_TIMEOUT clocks, the buffered words are written
+as a burst, with a NULL word added to complete an odd beat. The following
+burst then ends at the next 256-byte boundary, so later bursts are aligned
+again.
+
+The writer reserves ring space for every word it accepts. With U the fill
+level plus the bytes accepted but not yet acknowledged, the room is
+``RING_SIZE - 16 - U``. A PROMPT or DELAYED word is accepted when the room is
+at least 8 plus RING_RESERVE (512 bytes); otherwise it is dropped and counted
+by type. Every other word is never dropped for lack of room: it waits until
+the room is at least 8, and the stream stalls meanwhile. After one or more
+drops, a DMA loss marker with the counts is written before the next accepted
+word.
+
+An error response stops the issue of bursts and sets the sticky ERROR status
+and the DMA_ERROR interrupt. WR_PTR does not move past the failed burst. Every
+word of the failed burst and of every burst or buffer content after it is
+counted as lost by type (NULL fill is not counted), and from then on every
+arriving word is dropped and counted instead of stalling the stream. Writing
+RESTART, once the last outstanding response has returned, clears ERROR and
+resumes writing at WR_PTR with a DMA loss marker first.
+
+The WATERMARK interrupt status is set on every clock at which the fill level
+is at or above WATERMARK (a value of 0 disables it).
+
+While ENABLE is clear the writer accepts no words and the stream stalls.
+Clearing ENABLE stops intake, flushes the buffered words and lets the
+outstanding bursts complete; DMA_STATUS.IDLE then reads 1.
+
+Commits and epochs
+------------------
+
+Every acquisition setting has a shadow register written by the host and an
+active copy used by the hardware. Writing the COMMIT register requests a
+commit of one or both classes.
+
+.. table:: Commit classes
+
+   ========== ================================================ ================================
+   Class      Settings                                         Applied
+   ========== ================================================ ================================
+   Time mark  WINDOW, DELAY, POLICY, ENERGY_WINDOW,            at time mark T
+              STALE_TIMEOUT, TS_RANGE, CAL_CTRL, FOV_MASK
+   R-wave     BEAT_SOURCE, TRIGGER_LATENCY, GATE_DELAY,        at the next beat boundary
+              GATE_COUNT, BAND_MODE, RR_LOW, RR_HIGH,
+              RR_NOMINAL, MISSED_LIMIT, DETECT_LATENCY,
+              BAND_PERCENT
+   ========== ================================================ ================================
+
+The request is taken at the edge n that completes the COMMIT write. If either
+requested class is already pending, the whole write is refused with PSLVERR
+and sets COMMIT_REFUSED. Otherwise the shadow values of each requested class
+are copied into its pending bank at once and the class becomes pending. While
+a class is pending, writes to its shadow registers are refused with PSLVERR
+and change nothing. Crystal-table accesses are refused the same way while the
+time-mark class is pending.
+
+Time-mark class. T is the first mark M_k for which ``M_k - L(n)`` is at least
+COMMIT_GUARD, and it can be read from COMMIT_TIME. Each single carries a
+one-bit epoch tag. A single whose raw timestamp is at or after T gets the new
+tag, and every other single the old one. The raw timestamp decides because the
+calibration offset comes from the table bank that the tag selects. A single's
+calibration, energy window and timestamp range follow its tag. The pairing
+settings of a coincidence follow its opener's tag. The mark at T carries the
+commit flag and the time-mark class epoch marker follows it in the list-mode.
+An ingress that has already accepted a single with raw timestamp at or after T
+when the request reaches it sets its bit in LATE_COMMIT and the LATE_COMMIT
+interrupt. The class stays pending until the coincidence unit releases the
+flagged mark. STALE_TIMEOUT switches to the new value when the class stops
+pending. Because a stale sector's singles at or before the frontier are
+dropped on rejoin, a stale sector never holds the class pending.
+
+R-wave class. The commit applies at the next beat boundary: the next R-wave,
+or a missed-beat close, or, when no beat is open at the request, the first time
+mark T at least COMMIT_GUARD after L(n), unless an R-wave comes first. An R-wave
+that applies the commit is itself timed and classified with the old settings,
+and closes the previous beat under the old band. The beat that it starts takes
+its gate delay, gate count and reciprocal from the new settings. The R-wave
+class epoch marker follows the R-wave and verdict words, or follows the time
+mark T (and its own epoch marker, if any) when no beat was open.
+
+Every applied commit increments the epoch counter by one and writes an epoch
+marker. When both classes apply at the same time mark, the time-mark class
+marker comes first.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Writes must use PSTRB all ones.
+An access to an unmapped address, a write to a read-only register, a write
+with other strobes, or a write of an illegal value is refused with PSLVERR
+and changes nothing. A refused read returns 0. Register accesses complete
+without wait states. A counter read returns the value of the clock before the
+access completes, so an increment in the same clock shows in the next read.
+Counters are 32 bits and wrap.
+
+.. table:: Control and status
+
+   ======= ================= ==== =================== ===================================================
+   Offset  Name              Type Reset               Description
+   ======= ================= ==== =================== ===================================================
+   0x000   ID                RO   0x50435031          Block identifier
+   0x004   BUILD             RO   build               [4:0] N_SECTORS, [15:8] log2(N_CRYSTALS), [23:16] MAX_GATES
+   0x010   TIME_STEP         RW   0x0F424000          Local time step per clock, 16.16; change only while idle
+   0x014   LOCAL_TIME_LO     RO   0                   Local time [31:0]; a read latches [47:32] for LOCAL_TIME_HI
+   0x018   LOCAL_TIME_HI     RO   0                   Latched local time [47:32]
+   0x020   COMMIT            WO   0                   Bit 0 time-mark class, bit 1 R-wave class; reads 0
+   0x024   COMMIT_STATUS     RO   0                   Bit 0 time-mark class pending, bit 1 R-wave class pending
+   0x028   COMMIT_TIME_LO    RO   0                   T of the last time-mark commit [31:0]
+   0x02C   COMMIT_TIME_HI    RO   0                   T [47:32]
+   0x030   EPOCH             RO   0                   Epoch counter
+   0x034   COMMIT_GUARD      RW   2500000             Guard between local time and T, scanner LSBs
+   0x040   IRQ_STATUS        W1C  0                   Bit 0 WATERMARK, 1 DMA_ERROR, 2 LATE_COMMIT, 3 COMMIT_REFUSED, 4 TM_APPLIED, 5 R_APPLIED
+   0x044   IRQ_ENABLE        RW   0                   Same bits
+   0x048   LATE_COMMIT       W1C  0                   Bit s: sector s saw a raw time at or after T before the request
+   ======= ================= ==== =================== ===================================================
+
+.. table:: Time-mark class settings (shadow; the active copy reads at offset + 0x100, RO)
+
+   ============= ================= ===================== ===========================================================
+   Offset        Name              Reset                 Description
+   ============= ================= ===================== ===========================================================
+   0x100         WINDOW            1000                  W in scanner LSBs, 250 to 2000 (1 to 8 ns)
+   0x104         DELAY             25000                 D in scanner LSBs, 8000 to 64000 (32 to 256 ns)
+   0x108         POLICY            1                     0 DISCARD, 1 ALL, 2 BEST; 3 is illegal
+   0x10C         ENERGY_WINDOW     0x0FFF0000            [11:0] ENERGY_LOW, [27:16] ENERGY_HIGH
+   0x110         STALE_TIMEOUT     65536                 Clocks of TVALID silence before a sector is stale, at least 1
+   0x114         TS_RANGE          0xFFFFFFFF            Timestamp range in units of 4096 LSBs
+   0x118         CAL_CTRL          0                     Bit 0 CAL_ENABLE, bit 1 BANK
+   0x140 + 4 i   FOV_MASK[i]       bits j > i set        Row i, i = 0 to 15; bit j passes sector pair (i, j) for j >= i
+   ============= ================= ===================== ===========================================================
+
+.. table:: R-wave class settings (shadow; the active copy reads at offset + 0x100, RO)
+
+   ======= ================= =========== ==============================================================
+   Offset  Name              Reset       Description
+   ======= ================= =========== ==============================================================
+   0x300   BEAT_SOURCE       0           0 external trigger, 1 ECG detector
+   0x304   TRIGGER_LATENCY   0           Coarse units
+   0x308   GATE_DELAY        762939      Coarse units (200 ms)
+   0x30C   GATE_COUNT        8           1 to 32
+   0x310   BAND_MODE         0           0 fixed, 1 adaptive
+   0x314   RR_LOW            1525879     Coarse units (400 ms)
+   0x318   RR_HIGH           5722046     Coarse units (1.5 s)
+   0x31C   RR_NOMINAL        3814697     Expected RR for gate width, coarse units (1 s), at least 4096
+   0x320   MISSED_LIMIT      7629395     Coarse units (2 s)
+   0x324   DETECT_LATENCY    610352      Coarse units (160 ms)
+   0x328   BAND_PERCENT      20          Adaptive band, percent each side, 1 to 100
+   ======= ================= =========== ==============================================================
+
+The 24-bit coarse fields ignore bits [31:24] on a write and read them as zero.
+GATE_DELAY must be larger than the detection latency of the beat source.
+
+.. table:: Host interface (written only while the function is disabled)
+
+   ======= ================= ==== ======= =====================================================
+   Offset  Name              Type Reset   Description
+   ======= ================= ==== ======= =====================================================
+   0x500   DMA_CTRL          RW   0       Bit 0 ENABLE; bit 1 RESTART (write 1, reads 0)
+   0x504   DMA_STATUS        RO   0x2     Bit 0 ERROR, bit 1 IDLE
+   0x508   RING_BASE_LO      RW   0       Bits [7:0] must be zero
+   0x50C   RING_BASE_HI      RW   0
+   0x510   RING_SIZE         RW   0       Bytes, a multiple of 256, at least 1024
+   0x514   WR_PTR            RO   0       Ring offset of the first unacknowledged byte
+   0x518   RD_PTR            RW   0       Ring offset written by the host, a multiple of 8; writable any time
+   0x51C   WATERMARK         RW   0       Fill level in bytes for the WATERMARK interrupt
+   0x520   FLUSH_TIMEOUT     RW   1024    Idle clocks before a partial burst is written
+   0x524   FILL              RO   0       Fill level in bytes
+   0x540   SPI_DIV           RW   16      ECG SPI clock divider
+   ======= ================= ==== ======= =====================================================
+
+Writes to RING_BASE_LO, RING_BASE_HI, RING_SIZE, FLUSH_TIMEOUT or WATERMARK
+while ENABLE is set are refused with PSLVERR, as is a value that breaks the
+alignment rules.
+
+.. table:: Counters (RO)
+
+   ======================= ========================================================================
+   Offset                  Counters
+   ======================= ========================================================================
+   0x600 + 0x20 s + 4 c    Sector s: c = 0 INVALID, 1 RANGE, 2 LATE, 3 STALE_LATE, 4 FILTERED,
+                           5 SINGLES, 6 FORCED
+   0x800 + 4 c             Coincidence: 0 WINDOW_FULL, 1 DELAY_FULL, 2 HOLD_CLOSED, 3 PROMPTS,
+                           4 DELAYEDS
+   0x840 + 4 c             Beats: 0 LATE_RWAVE, 1 RWAVE_DROPPED, 2 NOBEAT_PROMPTS,
+                           3 NOBEAT_DELAYEDS, 4 OVERTIME_PROMPTS, 5 OVERTIME_DELAYEDS, 6 BEATS,
+                           7 ACCEPTED, 8 REJECTED, 9 MISSED
+   0x880 + 4 c             Output: 0 PROMPTS and 1 DELAYEDS formatted, 2 DROP_PROMPTS,
+                           3 DROP_DELAYEDS, 4 DROP_OTHER, 5 WORDS acknowledged
+   0xA00 + 0x10 g + 4 c    Gate g: 0 accepted prompts, 1 accepted delayeds, 2 rejected prompts,
+                           3 rejected delayeds
+   ======================= ========================================================================
+
+Sector counters of sectors the build lacks, and gate counters above MAX_GATES,
+read as zero.
+
+Crystal tables
+~~~~~~~~~~~~~~
+
+The crystal table of sector s is reached at ``0x10000 + 0x2000 s + 4 c`` for
+local crystal c. Data bits [23:12] hold the gain and [11:0] the offset; bits
+[31:24] read as zero and are ignored on a write. Every access goes to the
+shadow bank, the bank not selected by the active BANK bit. An access waits
+with PREADY low until the sector's datapath gives up one clock, which takes at
+most 4 clocks. An access to a crystal at or above N_CRYSTALS or a sector the
+build lacks is refused with PSLVERR, as is any table access while the
+time-mark class is pending. Table contents are not changed by reset.
+
+Requests that meet
+------------------
+
+============================================== ===================================================
+Requests                                       Outcome
+============================================== ===================================================
+APB table access and a datapath read of the    The datapath is held for one clock (TREADY low)
+same sector                                    and the access completes in that clock.
+Shadow write while its class is pending        Refused with PSLVERR, no change.
+COMMIT while a requested class is pending      Whole write refused with PSLVERR, COMMIT_REFUSED set.
+Host RD_PTR write and a WR_PTR advance in      Both take effect. FILL and the room use the new
+the same clock                                 values from the next clock.
+Counter read while it counts                   The read returns the value before that clock's
+                                               increment.
+IRQ_STATUS write of 1 and a new event on the   The bit stays set.
+same bit in the same clock
+Commit, time mark and R-wave on one event time Time mark, its epoch marker, R-wave, verdict,
+                                               R-wave class epoch marker.
+============================================== ===================================================
+
+Errors and losses
+-----------------
+
+=================================================== ============== ===============================================
+Cause                                               Where          Action
+=================================================== ============== ===============================================
+Reserved beat kind, crystal ID not below N_CRYSTALS Ingress        Drop, count INVALID, loss report
+Timestamp out of range                              Ingress        Drop, count RANGE, loss report
+Late single                                         Ingress        Drop, count LATE, loss report
+Single at or before the rejoin time                 Ingress        Drop, count STALE_LATE, loss report
+Single with 8 earlier partners                      Coincidence    Drop from pairing, count, loss report
+Delay line full or ninth delayed window             Coincidence    No delayed window, count, loss report
+Epoch hold full                                     Coincidence    Close old delayed windows, count, loss report
+Late R-wave                                         Gate tagger    Insert at once, late flag, count
+R-wave queue full                                   Gate tagger    Drop, count, loss report
+Ring full                                           DMA writer     Drop coincidences, count, DMA loss marker
+Write error response                                DMA writer     Stop, ERROR, interrupt, drop and count
+Refused APB access                                  Configuration  PSLVERR, no state change
+Raw time at or after T before a commit request      Ingress        LATE_COMMIT bit and interrupt
+=================================================== ============== ===============================================
+
+Reset
+-----
+
+The block has one clock domain and one reset. While ``i_rst_n`` is low every
+TREADY is low, AWVALID and WVALID are low, BREADY is low, PREADY and PSLVERR
+are low, ``o_irq`` is low and the SPI outputs are idle. Reset clears every
+register to its reset value and empties every sorter, queue and buffer. It
+does not change the crystal tables. The host memory and its interconnect are
+reset with the block, so no response arrives for a burst issued before reset.
+
+Edges are numbered as in the time section, edge 0 being the first at which
+``i_rst_n`` is sampled high. In the cycle that ends at edge 0 every register
+still holds its reset value, so no transfer completes at edge 0. From the
+cycle that ends at edge 1 on, every sector link can accept a beat (TREADY
+high) and the APB slave completes a transfer, so an access in the first cycle
+after reset completes at edge 1. The DMA writer is disabled until the host
+sets ENABLE.
