@@ -1,0 +1,166 @@
+# Pisolite-CP build frame. No tool is named here: command lines live in
+# tools/tools.mk. Outputs go to build/.
+#
+#   make lint            Verilator -Wall and slang on pcp_top (default and small builds)
+#                        and on the common wrappers
+#   make test            every registered test, in parallel; one line each, then
+#                        "N passed, N failed"
+#   make test-one T=NAME one test (result in $(TEST_OUT)/NAME.rc: 0 pass, 1 fail,
+#                        2 build failure, 3 timeout)
+#   make elab            synthesis front-end checks of pcp_top at both builds
+#   make mutants         the mutant table dv/mutants/mutants.tsv
+#   make ci              lint, elab, mutants and test; fails if any failed
+#   make clean
+#
+# RTL_DIR=DIR reads the design from a copy of rtl/ (the mutant runner's copies).
+# Design file lists under rtl/ name paths relative to themselves and are read
+# with -F; test file lists reach the design through ${RTL_DIR}.
+
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := ci
+MAKEFLAGS += --no-print-directory
+
+NPROC := $(shell nproc 2>/dev/null || echo 2)
+BUILD := $(CURDIR)/build
+RTL_DIR ?= rtl
+override RTL_DIR := $(abspath $(RTL_DIR))
+export RTL_DIR
+TEST_OUT ?= $(BUILD)/tests
+override TEST_OUT := $(abspath $(TEST_OUT))
+export TEST_OUT
+
+include tools/tools.mk
+export SIM SIM_FLAGS
+
+# ---------------------------------------------------------------------------
+# Design and builds
+# ---------------------------------------------------------------------------
+TOP      := pcp_top
+DESIGN_F := $(RTL_DIR)/pcp.f
+MACROS_F := $(RTL_DIR)/macros/macros.f
+COMMON_F := $(RTL_DIR)/common.f
+WAIVERS  := $(RTL_DIR)/lint_waivers.vlt
+BUILDS   := default small
+PARAMS_default := N_SECTORS=16 N_CRYSTALS=2048
+PARAMS_small   := N_SECTORS=4 N_CRYSTALS=512
+
+# ---------------------------------------------------------------------------
+# Tests: each unit's fragment appends to TESTS and sets NAME_FILES, NAME_TOP,
+# NAME_SEED, NAME_ARGS and optionally NAME_RANDINIT. KNOWN_FAIL lists tests
+# known to fail (dv/known_failures.mk, with the reason for each).
+# ---------------------------------------------------------------------------
+TESTS :=
+KNOWN_FAIL :=
+include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/top/tests.mk)
+-include dv/known_failures.mk
+
+.PHONY: ci lint lint-common elab elab-common test test-one mutants clean format format-check
+# lint-BUILD, elab-BUILD and run-test-NAME are pattern rules: not .PHONY, since
+# make skips the pattern search for phony targets.
+
+# ci: every step runs, test last (so its count is the closing line); fails if any failed.
+ci:
+	@failed=""; \
+	for step in lint elab mutants test; do \
+	  echo "=== make $$step"; \
+	  $(MAKE) $$step || failed="$$failed $$step"; \
+	done; \
+	if [[ -n "$$failed" ]]; then echo "ci: FAILED:$$failed" >&2; exit 1; fi
+
+# ---------------------------------------------------------------------------
+# Lint
+# ---------------------------------------------------------------------------
+COMMON_TOPS := pcp_sync pcp_fifo pcp_ram_1p pcp_ram_2p pcp_divider
+# pcp_ram_1p's macro branch, at each mapped shape, with the macro models.
+MACRO_SHAPES := 512x64 1024x64 2048x64 4096x16 2048x128
+
+lint: lint-common $(addprefix lint-,$(BUILDS))
+
+lint-common:
+	@set -e; mkdir -p $(BUILD)/lint; \
+	for t in $(COMMON_TOPS); do \
+	  echo "lint $$t"; \
+	  $(VERILATOR_LINT) -F $(COMMON_F) --top-module $$t; \
+	  $(SLANG_LINT) -F $(COMMON_F) --top $$t; \
+	done; \
+	for s in $(MACRO_SHAPES); do \
+	  d=$${s%x*}; w=$${s#*x}; echo "lint pcp_ram_1p SYNTHESIS $$s"; \
+	  $(VERILATOR_LINT) -DSYNTHESIS -GDEPTH=$$d -GWIDTH=$$w -F $(MACROS_F) -F $(COMMON_F) --top-module pcp_ram_1p; \
+	  $(SLANG_LINT) -DSYNTHESIS -G DEPTH=$$d -G WIDTH=$$w -F $(MACROS_F) -F $(COMMON_F) --top pcp_ram_1p; \
+	done; \
+	$(FORMAT_CHECK) $(wildcard rtl/common/*.sv rtl/macros/*.sv dv/common/*.sv dv/unit/common/*.sv)
+
+lint-%:
+	@echo "lint $(TOP) ($*: $(PARAMS_$*))"
+	@test -f $(DESIGN_F) || { echo "lint: $(DESIGN_F) is missing" >&2; exit 1; }
+	@test -f $(WAIVERS) || { echo "lint: $(WAIVERS) is missing" >&2; exit 1; }
+	$(VERILATOR_LINT) $(addprefix -G,$(PARAMS_$*)) $(WAIVERS) -F $(DESIGN_F) --top-module $(TOP)
+	$(SLANG_LINT) $(addprefix -G ,$(PARAMS_$*)) -F $(DESIGN_F) --top $(TOP)
+
+# ---------------------------------------------------------------------------
+# Elab: synthesis front end, refusing latches, loops, undriven and multiply
+# driven nets. The report is the elaborated netlist, written only on success.
+# ---------------------------------------------------------------------------
+elab: elab-common $(addprefix elab-,$(BUILDS))
+
+# The wrappers alone, and pcp_ram_1p's macro branch at each mapped shape.
+elab-common:
+	@set -e; mkdir -p $(BUILD)/elab; \
+	for t in $(COMMON_TOPS); do \
+	  echo "elab $$t"; \
+	  $(ELAB) --top $$t -F $(MACROS_F) -F $(COMMON_F) > $(BUILD)/elab/common_$$t.log 2>&1 \
+	    || { cat $(BUILD)/elab/common_$$t.log >&2; exit 1; }; \
+	done; \
+	for s in $(MACRO_SHAPES); do \
+	  d=$${s%x*}; w=$${s#*x}; echo "elab pcp_ram_1p $$s"; \
+	  $(ELAB) --top pcp_ram_1p -G DEPTH=$$d -G WIDTH=$$w -F $(MACROS_F) -F $(COMMON_F) \
+	    > $(BUILD)/elab/common_ram_1p_$$s.log 2>&1 \
+	    || { cat $(BUILD)/elab/common_ram_1p_$$s.log >&2; exit 1; }; \
+	done
+
+elab-%:
+	@mkdir -p $(BUILD)/elab; rm -f $(BUILD)/elab/$*.v $(BUILD)/elab/$*.log
+	@echo "elab $(TOP) ($*: $(PARAMS_$*))"
+	@test -f $(DESIGN_F) || { echo "elab: $(DESIGN_F) is missing" >&2; exit 1; }
+	@$(ELAB) --top $(TOP) $(addprefix -G ,$(PARAMS_$*)) $(call ELAB_REPORT,$(BUILD)/elab/$*.v) \
+	  -F $(MACROS_F) -F $(DESIGN_F) > $(BUILD)/elab/$*.log 2>&1 \
+	  || { grep -E 'ERROR|Warning' $(BUILD)/elab/$*.log | head -40 >&2; echo "elab $*: FAILED (build/elab/$*.log)" >&2; exit 1; }
+	@test -s $(BUILD)/elab/$*.v || { echo "elab $*: no report build/elab/$*.v" >&2; exit 1; }
+	@echo "elab $*: clean (build/elab/$*.v)"
+
+# ---------------------------------------------------------------------------
+# Tests
+# ---------------------------------------------------------------------------
+test:
+	@rm -rf $(TEST_OUT); mkdir -p $(TEST_OUT)
+	@$(MAKE) -k -j$(NPROC) $(addprefix run-test-,$(TESTS)) || true
+	@tools/summarize.sh "$(TEST_OUT)" "$(KNOWN_FAIL)" $(TESTS)
+
+run-test-%:
+	@tools/run_test.sh '$*' '$($*_FILES)' '$($*_TOP)' '$(or $($*_SEED),1)' '$($*_ARGS)' $($*_RANDINIT) || true
+
+test-one:
+	@test -n "$(T)" || { echo "usage: make test-one T=<name>" >&2; exit 2; }
+	@test -n "$(filter $(T),$(TESTS))" || { echo "test-one: no test named $(T)" >&2; exit 2; }
+	@mkdir -p $(TEST_OUT)
+	@tools/run_test.sh '$(T)' '$($(T)_FILES)' '$($(T)_TOP)' '$(or $($(T)_SEED),1)' '$($(T)_ARGS)' $($(T)_RANDINIT); \
+	rc=$$?; tools/summarize.sh --quiet "$(TEST_OUT)" "$(KNOWN_FAIL)" $(T); exit $$rc
+
+# ---------------------------------------------------------------------------
+# Mutants
+# ---------------------------------------------------------------------------
+mutants:
+	@dv/mutants/run.sh dv/mutants/mutants.tsv
+
+# ---------------------------------------------------------------------------
+# Format and clean
+# ---------------------------------------------------------------------------
+FORMAT_FILES = $(shell git ls-files '*.sv' 2>/dev/null)
+format:
+	$(FORMAT) --inplace $(FORMAT_FILES)
+format-check:
+	$(FORMAT_CHECK) $(FORMAT_FILES)
+
+clean:
+	rm -rf build

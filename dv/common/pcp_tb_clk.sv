@@ -1,0 +1,33 @@
+// pcp_tb_clk: 64 MHz clock, synchronous active-low reset held for RESET_CYCLES,
+// and a cycle watchdog that ends a hung test as a failure after MAX_CYCLES clocks
+// (+max_cycles=N overrides it).
+module pcp_tb_clk #(
+    parameter int unsigned MAX_CYCLES   = 100000,
+    parameter int unsigned RESET_CYCLES = 4
+) (
+    output logic o_clk,
+    output logic o_rst_n
+);
+
+  longint unsigned cycles = 0;
+  longint unsigned max_cycles = MAX_CYCLES;
+
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = MAX_CYCLES;
+    o_clk   = 1'b0;
+    o_rst_n = 1'b0;
+    repeat (RESET_CYCLES) @(posedge o_clk);
+    o_rst_n <= 1'b1;
+  end
+
+  always #7.8125 o_clk = ~o_clk;
+
+  always @(posedge o_clk) begin
+    cycles++;
+    if (cycles >= max_cycles) begin
+      $display("TEST FAILED: watchdog, %0d cycles", cycles);
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+endmodule

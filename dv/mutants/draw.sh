@@ -1,0 +1,125 @@
+#!/usr/bin/env bash
+# dv/mutants/draw.sh: draw mutants (deliberate test bugs) into the mutant table.
+#
+#   dv/mutants/draw.sh -n COUNT -t TEST [-s SEED] [-o TABLE] RTL_FILE...
+#
+# Picks COUNT lines of logic from the RTL files with shuf (its random source is
+# a fixed stream made from SEED and the table's next id, so a draw is
+# reproducible), and for each line one operator of the list below that matches
+# it. Appends one row per mutant to TABLE (default dv/mutants/mutants.tsv):
+#   id  file  line  old  new  kind  test  waiver
+# old and new are the whole line before and after. Existing rows are never
+# rewritten; a (file, line) already in the table is not drawn again.
+# Not drawn: packages, blank lines, comments, declarations, module headers,
+# assertions (everything after the "Assertions" banner, and assert/property
+# lines), begin/end-only lines.
+set -euo pipefail
+
+count=0 test="" seed=1
+table=dv/mutants/mutants.tsv
+while getopts "n:t:s:o:" opt; do
+  case $opt in
+    n) count=$OPTARG ;;
+    t) test=$OPTARG ;;
+    s) seed=$OPTARG ;;
+    o) table=$OPTARG ;;
+    *) exit 2 ;;
+  esac
+done
+shift $((OPTIND - 1))
+if [[ $count -lt 1 || -z $test || $# -lt 1 ]]; then
+  echo "usage: $0 -n COUNT -t TEST [-s SEED] [-o TABLE] RTL_FILE..." >&2
+  exit 2
+fi
+
+header='# Mutant table: deliberate test bugs. Each row is one small change to one line
+# of the RTL. It is applied only to a copy (build/mutants/<id>/rtl), never to rtl/,
+# to show that the named test catches it (dv/mutants/run.sh, make mutants).
+# Rows are only added (dv/mutants/draw.sh), never rewritten. A row that survives
+# needs a better test, or a reason in the waiver column (at most two waivers).
+# Columns, tab-separated: id, file, line, old (whole line), new (whole line),
+# kind (control or data), test that should catch it, waiver (empty, or the reason).'
+if [[ ! -s $table ]]; then
+  mkdir -p "$(dirname "$table")"
+  printf '%s\n' "$header" >"$table"
+  printf 'id\tfile\tline\told\tnew\tkind\ttest\twaiver\n' >>"$table"
+fi
+
+# Next id: one more than the largest M<n> in the table.
+last=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > m) m = n } END { print m + 0 }' "$table")
+
+# Fixed random stream for shuf.
+stream() {
+  perl -MDigest::MD5=md5_hex -e 'srand(hex(substr(md5_hex($ARGV[0]), 0, 8)));
+    print pack("N", int(rand(4294967296))) while 1' "$1"
+}
+
+# Operators, in a fixed order: name, perl substitution (first match only).
+ops=(
+  'eq_to_ne|s/ == / != /'
+  'ne_to_eq|s/ != / == /'
+  'lt_to_le|s/ < / <= /'
+  'gt_to_ge|s/ > / >= /'
+  'ge_to_gt|s/ >= / > /'
+  'plus_to_minus|s/ \+ / - /'
+  'minus_to_plus|s/ - / + /'
+  'and_to_or|s/ && / || /'
+  'or_to_and|s/ \|\| / && /'
+  'band_to_bor|s/ & / | /'
+  'bor_to_band|s/ \| / & /'
+  'not_removed|s/!(?!=)//'
+  'inv_removed|s/~//'
+  'const_0_to_1|s/1'"'"'b0/1'"'"'b1/'
+  'const_1_to_0|s/1'"'"'b1/1'"'"'b0/'
+  'zero_to_ones|s/'"'"'0\b/'"'"'1/'
+  'nxt_swapped|s/\b(\w+)_q(\s*<=\s*)\w+_nxt;/$1_q$2$1_q;/'
+  'index_plus_1|s/\[(\d+)\]/"[".($1+1)."]"/e'
+)
+
+# Candidate lines: file<TAB>line<TAB>text
+candidates=$(
+  for f in "$@"; do
+    case $f in *_pkg.sv | */pkg/*) continue ;; esac
+    grep -q '^\s*package\b' "$f" && continue
+    awk -v file="$f" '
+      /Assertions/ { stop = 1 }
+      stop { next }
+      /^[[:space:]]*$/ || /^[[:space:]]*\/\// { next }
+      /^[[:space:]]*(input|output|inout|logic|wire|reg|bit|int|integer|parameter|localparam|typedef|import|module|endmodule|function|endfunction|task|endtask|genvar)([^[:alnum:]_]|$)/ { next }
+      /^[[:space:]]*(begin|end|else|endcase|endgenerate|default:|\);|\)[[:space:]]*\(|`)/ { next }
+      /assert|assume|cover|property|\$error|\$fatal|\$display/ { next }
+      /^[[:space:]]*(always_ff|always_comb|always|initial)([^[:alnum:]_]|$)/ && !/<=|=/ { next }
+      { printf "%s\t%d\t%s\n", file, NR, $0 }
+    ' "$f"
+  done
+)
+[[ -n $candidates ]] || { echo "draw: no candidate lines" >&2; exit 1; }
+
+# Drop lines already in the table.
+taken=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { print $2 "\t" $3 }' "$table")
+
+drawn=0 id=$last
+while IFS=$'\t' read -r file line text; do
+  [[ $drawn -ge $count ]] && break
+  if grep -qxF "$file"$'\t'"$line" <<<"$taken"; then continue; fi
+  [[ $text == *$'\t'* ]] && continue
+  # Operators that change this line, in a reproducible random order.
+  matching=()
+  for op in "${ops[@]}"; do
+    new=$(perl -pe "${op#*|}" <<<"$text")
+    [[ $new != "$text" ]] && matching+=("${op%%|*}|$new")
+  done
+  [[ ${#matching[@]} -eq 0 ]] && continue
+  pick=$(printf '%s\n' "${matching[@]}" | shuf -n 1 --random-source=<(stream "$seed-$id-$line"))
+  new=${pick#*|}
+  kind=data
+  if [[ $text =~ (if[[:space:]]*\(|case|\?|==|!=|<[^=]|>|&&|\|\||busy|done|valid|_en|full|empty|start|state|ptr|count|steps|_we|_re) ]]; then
+    kind=control
+  fi
+  id=$((id + 1))
+  printf 'M%03d\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$id" "$file" "$line" "$text" "$new" "$kind" "$test" >>"$table"
+  echo "M$(printf '%03d' "$id") $file:$line ${pick%%|*}"
+  drawn=$((drawn + 1))
+done < <(shuf --random-source=<(stream "$seed-$last") <<<"$candidates")
+
+echo "draw: $drawn mutants added to $table"

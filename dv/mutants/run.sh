@@ -1,0 +1,125 @@
+#!/usr/bin/env bash
+# dv/mutants/run.sh [TABLE]: run the mutant table (default dv/mutants/mutants.tsv).
+#
+# For each row: copy rtl/ to build/mutants/<id>/rtl, check that the row's line
+# still reads exactly as its old text (else the row is reported "gone"), put the
+# new text in its place, and run the row's test on the copy:
+#   make test-one T=TEST RTL_DIR=build/mutants/<id>/rtl TEST_OUT=build/mutants/<id>/tests
+# Result (from TEST_OUT/TEST.rc): 1 (test failure, including the testbench's
+# watchdog) = killed; 0 = survived; 2 (compile or elaboration refused) = not
+# built, no kill; 3 (wall-clock timeout) = no kill, counted as survived.
+# First each named test runs once on the real rtl/ and must pass.
+# Exit 1 if a baseline fails, a row survives without a waiver, or more than two
+# rows carry waivers. Environment: MUTANT_JOBS (parallel runs, default nproc),
+# TEST_TIMEOUT (seconds per run, default 300).
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root" || exit 2
+table=${1:-dv/mutants/mutants.tsv}
+out=$root/build/mutants
+jobs=${MUTANT_JOBS:-$(nproc 2>/dev/null || echo 2)}
+export TEST_TIMEOUT=${TEST_TIMEOUT:-300}
+max_waivers=2
+
+rows=()
+if [[ -f $table ]]; then
+  mapfile -t rows < <(awk -F'\t' '$1 ~ /^M[0-9]+$/' "$table")
+fi
+if [[ ${#rows[@]} -eq 0 ]]; then
+  echo "mutants: no mutants drawn yet ($table has no rows)"
+  exit 0
+fi
+
+rm -rf "$out"
+mkdir -p "$out"
+
+# Baselines: each named test must pass on the real RTL.
+tests=$(printf '%s\n' "${rows[@]}" | cut -f7 | sort -u)
+bad_base=0
+for t in $tests; do
+  make test-one T="$t" TEST_OUT="$out/baseline" >/dev/null 2>&1
+  if [[ $(cat "$out/baseline/$t.rc" 2>/dev/null) != 0 ]]; then
+    echo "mutants: baseline $t does not pass on rtl/ ($out/baseline/$t.log)"
+    bad_base=1
+  fi
+done
+if [[ $bad_base -ne 0 ]]; then
+  echo "mutants: FAILED (baselines)"
+  exit 1
+fi
+
+run_one() {
+  local row=$1 id file line old new kind test waiver dir cur rc
+  IFS=$'\t' read -r id file line old new kind test waiver <<<"$row"
+  dir=$out/$id
+  mkdir -p "$dir"
+  if [[ $file != rtl/* || ! -f $file ]]; then
+    echo gone >"$dir/result"
+    return
+  fi
+  cp -a rtl "$dir/rtl"
+  cur=$(sed -n "${line}p" "$dir/$file")
+  if [[ $cur != "$old" ]]; then
+    echo gone >"$dir/result"
+    return
+  fi
+  NEW=$new N=$line awk 'NR == ENVIRON["N"] { print ENVIRON["NEW"]; next } { print }' \
+    "$dir/$file" >"$dir/mutated" && mv "$dir/mutated" "$dir/$file"
+  diff <(sed -n "${line}p" "$dir/$file") <(printf '%s\n' "$new") >/dev/null || {
+    echo "not built" >"$dir/result"
+    return
+  }
+  make test-one T="$test" RTL_DIR="$dir/rtl" TEST_OUT="$dir/tests" >"$dir/make.log" 2>&1
+  rc=$(cat "$dir/tests/$test.rc" 2>/dev/null || echo none)
+  case $rc in
+    1) echo killed ;;
+    0) echo survived ;;
+    2) echo "not built" ;;
+    3) echo "survived (timeout)" ;;
+    *) echo "not built" ;;
+  esac >"$dir/result"
+}
+export -f run_one
+export out
+
+printf '%s\n' "${rows[@]}" | tr '\n' '\0' |
+  xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+
+killed=0 survived=0 notbuilt=0 gone=0 waived=0 unwaived=0 n_waivers=0
+printf '%-6s %-40s %-28s %s\n' id "file:line" test result
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r id file line old new kind test waiver <<<"$row"
+  res=$(cat "$out/$id/result" 2>/dev/null || echo "not built")
+  [[ -n $waiver ]] && n_waivers=$((n_waivers + 1))
+  case $res in
+    killed) killed=$((killed + 1)) ;;
+    survived*)
+      survived=$((survived + 1))
+      if [[ -n $waiver ]]; then
+        waived=$((waived + 1))
+        res="$res, waived: $waiver"
+      else
+        unwaived=$((unwaived + 1))
+      fi
+      ;;
+    gone)
+      gone=$((gone + 1))
+      res="gone: line $line no longer reads as drawn"
+      ;;
+    *) notbuilt=$((notbuilt + 1)) ;;
+  esac
+  printf '%-6s %-40s %-28s %s\n' "$id" "$file:$line" "$test" "$res"
+done
+[[ $gone -gt 0 ]] && echo "$gone rows gone (their line changed; draw new ones)"
+echo "$killed killed, $survived survived, $notbuilt not built"
+status=0
+if [[ $unwaived -gt 0 ]]; then
+  echo "mutants: FAILED: $unwaived survived without a waiver"
+  status=1
+fi
+if [[ $n_waivers -gt $max_waivers ]]; then
+  echo "mutants: FAILED: $n_waivers waivers (at most $max_waivers)"
+  status=1
+fi
+exit $status

@@ -1,0 +1,9 @@
+// Unit tests of the common wrappers. Paths relative to this file (-F);
+// ${RTL_DIR} is the absolute RTL folder that make exports.
+-F ${RTL_DIR}/common.f
+../../common/pcp_tb_pkg.sv
+../../common/pcp_tb_clk.sv
+tb_pcp_fifo.sv
+tb_pcp_divider.sv
+tb_pcp_ram.sv
+tb_pcp_sync.sv

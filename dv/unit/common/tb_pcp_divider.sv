@@ -1,0 +1,107 @@
+// tb_pcp_divider: random operands against the / and % operators (allowed in a
+// testbench), small and edge values, division by zero, and start pulses while busy
+// are not sent (the DUT asserts on them). Parameters NUM_W, DEN_W (-G).
+module tb_pcp_divider #(
+    parameter int unsigned NUM_W  = 16,
+    parameter int unsigned DEN_W  = 11,
+    parameter int unsigned N_DIVS = 400
+);
+  import pcp_tb_pkg::*;
+
+  logic clk, rst_n;
+  logic start, busy, done, div_zero;
+  logic [NUM_W-1:0] num, quo;
+  logic [DEN_W-1:0] den, rem;
+
+  pcp_tb_clk #(
+      .MAX_CYCLES((N_DIVS + 20) * (NUM_W + 8))
+  ) u_clk (
+      .o_clk  (clk),
+      .o_rst_n(rst_n)
+  );
+
+  pcp_divider #(
+      .NUM_W(NUM_W),
+      .DEN_W(DEN_W)
+  ) dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_start    (start),
+      .i_num      (num),
+      .i_den      (den),
+      .o_busy     (busy),
+      .o_done     (done),
+      .o_quotient (quo),
+      .o_remainder(rem),
+      .o_div_zero (div_zero)
+  );
+
+  task automatic divide(input logic [NUM_W-1:0] n, input logic [DEN_W-1:0] d);
+    int unsigned latency = 0;
+    logic [NUM_W-1:0] exp_q;
+    logic [DEN_W-1:0] exp_r;
+    @(negedge clk);
+    check(!busy, "idle before start");
+    start = 1'b1;
+    num   = n;
+    den   = d;
+    @(negedge clk);
+    start = 1'b0;
+    num   = 'x;
+    den   = 'x;
+    while (!done) begin
+      check(busy, "busy until done");
+      latency++;
+      @(negedge clk);
+    end
+    check(latency == NUM_W, $sformatf("latency %0d", latency));
+    if (d == 0) begin
+      exp_q = '1;
+      exp_r = DEN_W'(n);
+    end else begin
+      exp_q = NUM_W'(n / d);
+      exp_r = DEN_W'(n % d);
+    end
+    check(div_zero == (d == 0), "div_zero flag");
+    check(quo == exp_q && rem == exp_r, $sformatf(
+          "%0d / %0d: got %0d r %0d, expected %0d r %0d", n, d, quo, rem, exp_q, exp_r));
+    check(!busy, "not busy at done");
+    @(negedge clk);
+    check(!done, "done is one pulse");
+    check(quo == exp_q && rem == exp_r, "results hold after done");
+  endtask
+
+  initial begin
+    start = 1'b0;
+    num   = '0;
+    den   = '0;
+    @(posedge rst_n);
+    @(negedge clk);
+    check(!busy && !done && !div_zero && quo == '0 && rem == '0, "values after reset");
+    divide('0, '0);
+    divide('1, '0);
+    divide(NUM_W'(12345), '0);
+    divide('1, '1);
+    divide('1, DEN_W'(1));
+    divide('0, DEN_W'(7));
+    divide(NUM_W'(7), DEN_W'(7));
+    divide(NUM_W'(6), DEN_W'(7));
+    for (int i = 0; i < N_DIVS; i++) begin
+      logic [NUM_W-1:0] n;
+      logic [DEN_W-1:0] d;
+      n = NUM_W'({$urandom(), $urandom()});
+      case ($urandom_range(
+          0, 3
+      ))
+        0: d = DEN_W'($urandom_range(0, 15));
+        1: n = NUM_W'($urandom_range(0, 255));
+        default: ;
+      endcase
+      if ($urandom_range(0, 3) != 0) d = DEN_W'($urandom());
+      divide(n, d);
+      repeat ($urandom_range(0, 2)) @(negedge clk);
+    end
+    finish((N_DIVS + 8) * 8);
+  end
+
+endmodule

@@ -1,0 +1,8 @@
+`verilator_config
+// Lint waivers for pcp_top (make lint). Every waiver line is preceded by a
+// comment giving the reason. Keep them narrow: name the file and the lines.
+// (A comment may not start with the tool's name: it would be read as a directive.)
+//
+// Example:
+// // pcp_foo.sv: bit 0 of the address is unused because words are 2-aligned.
+// lint_off -rule UNUSEDSIGNAL -file "*/pcp_foo.sv" -match "*'addr'[0]*"

@@ -1,0 +1,31 @@
+// RM_IHPSG13_1P_2048x64_c2_bm_bist: simulation model of the IHP SG13G2 SRAM macro of that name
+// (2048 words of 64 bits), with the macro's module and port names, written from
+// its pin list. The behaviour is in pcp_sram_1p_model.sv.
+module RM_IHPSG13_1P_2048x64_c2_bm_bist (
+    input  logic        A_CLK,
+    input  logic        A_MEN,
+    input  logic        A_WEN,
+    input  logic        A_REN,
+    input  logic [10:0] A_ADDR,
+    input  logic [63:0] A_DIN,
+    input  logic        A_DLY,
+    output logic [63:0] A_DOUT,
+    input  logic [63:0] A_BM,
+    input  logic        A_BIST_CLK,
+    input  logic        A_BIST_EN,
+    input  logic        A_BIST_MEN,
+    input  logic        A_BIST_WEN,
+    input  logic        A_BIST_REN,
+    input  logic [10:0] A_BIST_ADDR,
+    input  logic [63:0] A_BIST_DIN,
+    input  logic [63:0] A_BIST_BM
+);
+
+  pcp_sram_1p_model #(
+      .AW(11),
+      .DW(64)
+  ) u_model (
+      .*
+  );
+
+endmodule
