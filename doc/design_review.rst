@@ -1,0 +1,190 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and who read only the requirements and the plan. They worked concrete cases
+through it and reported the faults they could show. A second review of the
+plan later added the cases R2-1 to R2-6. Each row gives the failing case, its
+severity, the fix now in the specification or the reason for none, and the
+test or run that covers it. A row whose test is not yet written says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - At 96 Mcps of uniform randoms with every sector pair passing, a 4 ns
+       window gives about 32 M prompts and 27 M delayeds per second and 8 ns
+       about twice that, against one enumerated pair per clock shared by both
+       kinds and one word per clock at the formatter.
+     - high
+     - Separate prompt and delayed enumerators, mask checked in parallel so
+       that singles without pairs cost no clock, two items per clock through
+       tagger and formatter and one AXI beat per clock at the DMA writer.
+       The throughput test states its traffic mix and mask.
+     - coinc_rate, merge_rate_16, dma_half_ready_rate, top_throughput,
+       top_stress_8ns
+   * - DR-02
+     - A delayed window was paired like a prompt group. With opener P at t0
+       and a true pair Q, R in its delayed window, QR came out as a delayed
+       as well as a prompt, and PQ got a TOF of -201 ns.
+     - high
+     - A delayed window pairs only with its opener, the TOF is taken against
+       the opener shifted by D, and the policy acts on the count of live
+       singles.
+     - coinc_delayed_opener_only
+   * - DR-03
+     - An R-wave class commit could stay pending for ever when no R-wave
+       comes (lead off, or a switch to the external trigger), blocking every
+       later shadow write.
+     - high
+     - The class applies at the next beat boundary, which includes a
+       missed-beat close and, with no beat open, the next time mark.
+     - beat_rclass_commit, top_rclass_commit
+   * - DR-04
+     - A 3-beat flush at ring offset 0 shifted every later burst by 48
+       bytes, so bursts crossed 4 KB and the ring end.
+     - high
+     - Bursts never cross a 256-byte boundary, the burst after a flush ends
+       at the next boundary, ring base and size are multiples of 256.
+     - dma_flush_realign
+   * - DR-05
+     - A coincidence 30 ms after R-wave n is tagged with beat n-1 when beats
+       start at R + GATE_DELAY.
+     - high
+     - Kept by decision, because the R-wave is known only after the detection
+       latency and the list-mode of that delay cannot be held on chip. A beat
+       runs from R + GATE_DELAY like a trigger delay, the specification gives
+       the latency budget, and the R-wave word carries the true R time.
+     - beat_gate_delay_shorten, top_rclass_commit
+   * - DR-06
+     - A stale sector could never rejoin, because its horizon trails local
+       time while the frontier follows local time.
+     - high
+     - The sector rejoins at once with its horizon restarted at the frontier,
+       and only its singles at or before that point are dropped.
+     - merge_stale_rejoin, ingress_stale_long_silence, top_stale_window
+   * - DR-07
+     - With offsets of +8 ns in the old bank and -8 ns in the new, a single
+       raw at T-4 ns lands after T with old calibration and one raw at T+2 ns
+       before T with new calibration, so groups mixed epochs.
+     - high
+     - One epoch tag per single from its raw timestamp, calibration and
+       energy window by tag, pair settings by the opener's tag, output ordered
+       by epoch.
+     - ingress_bank_swap_tags, top_commit_tm
+   * - DR-08
+     - A write error with seven bursts in flight lost up to 256 words without
+       a count, and a full ring could drop an epoch marker or half a
+       two-word item.
+     - high
+     - Markers are never dropped (ring reserve, stall only past it),
+       coincidences are dropped whole and counted, after an error everything
+       is dropped and counted, and a loss marker follows the restart.
+     - dma_ring_full, dma_error_outstanding, top_ring_overflow, top_axi_error
+   * - DR-09
+     - A fixed output hold had no size and deadlocked when full, because the
+       stopped input also stopped the horizon.
+     - high
+     - Completion follows key order within an epoch, so only the new epoch's
+       items after a time-mark commit wait, and a full hold closes the old
+       epoch's delayed windows early and counts them.
+     - coinc_epoch_hold
+   * - DR-10
+     - A linear-phase band-pass at 2 kSPS that removes baseline wander needs
+       about 1,650 taps and 412 ms of delay.
+     - high
+     - Anti-alias and decimate first, band-pass at 500 Hz. The ECG path is not
+       part of this release.
+     - not yet written (ECG path not built)
+   * - DR-11
+     - 2,000 beats at 128 clocks a sample is about 4e8 clocks at top level.
+     - medium
+     - Run the detector below the SPI port in four parallel seeds and keep a
+       short top-level run with the SPI.
+     - not yet written (ECG path not built)
+   * - DR-12
+     - The 32-entry sorter is free of forced releases only to about 10 Mcps
+       in one sector.
+     - medium
+     - SORTER_DEPTH is a parameter and the specification states the limit.
+     - ingress_sorter_rate
+   * - DR-13
+     - A sorter releasing a single equal to its horizon let a higher sector's
+       equal-time single pass a lower sector's.
+     - medium
+     - A horizon promises later singles strictly after it.
+     - merge_ties
+   * - DR-14
+     - A missed beat judged on local time misclassified an R-wave detected
+       just after the limit.
+     - medium
+     - The miss is decided once local time passes the limit plus the
+       detection latency bound.
+     - beat_missed, top_missed_beats
+   * - DR-15
+     - Unused merge leaves given an infinite horizon stall the merge for half
+       of each wrap.
+     - medium
+     - Unused leaves are excluded like a stale sector.
+     - merge_unused_leaves
+   * - DR-16
+     - A commit that shortened GATE_DELAY by more than one RR put a beat start
+       before the previous one.
+     - medium
+     - A beat start is never placed before the previous one.
+     - beat_gate_delay_shorten
+   * - R2-1
+     - Non-overlapping groups never form some pairs inside the window. With
+       W = 4 ns and singles at 0, 3 and 5 ns, the pair (3, 5) was never
+       formed, and delayeds underestimated the randoms in the prompts.
+     - high
+     - Every single opens its own prompt and delayed window. A multiple is a
+       single with more than one partner, and the limit of 8 applies to open
+       windows.
+     - coinc_sliding_window
+   * - R2-2
+     - Idle-beat watermarks ignored the calibration offset, so a single raw
+       just after the watermark with a negative offset was dropped as late.
+     - high
+     - The watermark term of the horizon is the watermark minus 2048, the
+       largest negative offset.
+     - ingress_watermark_offset
+   * - R2-3
+     - A stale sector's horizon never passed a commit's T, so the time-mark
+       class stayed pending and every later commit and table access was
+       refused.
+     - high
+     - The class retires when the coincidence unit releases the flagged mark.
+       A stale sector is excluded from the frontier and its late singles are
+       dropped on rejoin, so it holds nothing pending.
+     - not yet written at top level (top_stale_window covers the rejoin)
+   * - R2-4
+     - A sector silent for more than half the 48-bit range (563 s) kept its
+       old horizon, which then compared as later than its new singles, and
+       they were dropped for minutes.
+     - high
+     - A stale sector's latest timestamp and horizon are discarded, and both
+       restart from the frontier on rejoin.
+     - ingress_stale_long_silence, merge_stale_rejoin
+   * - R2-5
+     - After a write error on the first of eight outstanding bursts, the
+       words already issued were lost without a count.
+     - high
+     - The writer keeps per-burst counts by type and counts the failed burst
+       and every later one.
+     - dma_error_outstanding
+   * - R2-6
+     - Near a flagged time mark, output ordered by epoch could carry an old
+       delayed keyed after a new beat start ahead of a new prompt keyed
+       before it, so no insertion point tags both correctly.
+     - high
+     - The tagger keeps the previous beat's number, start and gate width and
+       chooses by each coincidence's key, and the record goes before the
+       first item that must follow it.
+     - beat_epoch_boundary
