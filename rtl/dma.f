@@ -1,0 +1,2 @@
+output/pcp_dma_pkg.sv
+output/pcp_dma_writer.sv
