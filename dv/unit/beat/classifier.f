@@ -1,0 +1,7 @@
+${RTL_DIR}/pkg/pcp_pkg.sv
+${RTL_DIR}/common/pcp_divider.sv
+${RTL_DIR}/beat/pcp_beat_pkg.sv
+${RTL_DIR}/beat/pcp_beat_classifier.sv
+../../common/pcp_tb_pkg.sv
+../../common/pcp_tb_clk.sv
+tb_pcp_beat_classifier.sv

@@ -1,0 +1,654 @@
+module tb_pcp_gate_tagger #(
+    // 0 random beats with backpressure and reset, 1 flagged mark before a beat
+    // start, 2 order at one event time, 3 late records, 4 queue overflow
+    parameter int unsigned SCENARIO = 0,
+    parameter int unsigned N_BEATS  = 30
+);
+  import pcp_pkg::*;
+  import pcp_tb_pkg::*;
+  import pcp_reg_pkg::*;
+
+  localparam longint unsigned MARK = 250_000_000;
+  localparam longint unsigned COARSE = 65536;
+
+  logic clk, clk_rst_n, rst_n, tb_rst_n;
+  item_t in_items[LANES];
+  logic [LANES-1:0] in_valid;
+  logic in_ready;
+  beat_event_t ev;
+  logic ev_valid;
+  item_t out_items[LANES];
+  logic [LANES-1:0] out_valid;
+  logic out_ready;
+  logic [BEAT_COUNTS-1:0][31:0] counts;
+  logic [MAX_GATES-1:0][GATE_COUNTS-1:0][31:0] gate_counts;
+
+  pcp_tb_clk #(
+      .MAX_CYCLES(400_000)
+  ) u_clk (
+      .o_clk  (clk),
+      .o_rst_n(clk_rst_n)
+  );
+
+  assign rst_n = clk_rst_n && tb_rst_n;
+
+  pcp_gate_tagger #(
+      .MAX_GATES(MAX_GATES)
+  ) dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_items      (in_items),
+      .i_valid      (in_valid),
+      .o_ready      (in_ready),
+      .i_event      (ev),
+      .i_event_valid(ev_valid),
+      .o_items      (out_items),
+      .o_valid      (out_valid),
+      .i_ready      (out_ready),
+      .o_counts     (counts),
+      .o_gate_counts(gate_counts)
+  );
+
+  function automatic logic [33:0] reciprocal(int unsigned gates, int unsigned nominal);
+    logic [63:0] q;
+    q = (64'(gates) << 40) / 64'(nominal);
+    return q[33:0];
+  endfunction
+
+  // stream model; events are pushed only while the tagger is drained, so the
+  // place where a record arrives is defined
+  typedef struct {
+    bit has_start;
+    bit is_beat;
+    bit closed;
+    bit accepted;
+    time_t start;
+    int unsigned beat;
+    logic [33:0] recip;
+    int unsigned gates;
+  } region_t;
+
+  item_t expected[$];
+  int unsigned gate_nominal[int unsigned];
+  beat_event_t queue[$];
+  time_t hist_coinc[$];
+  time_t hist_token[$];
+  region_t cur, prev;
+  longint unsigned m_counts[BEAT_COUNTS];
+  longint unsigned m_totals[MAX_GATES][GATE_COUNTS];
+  longint unsigned m_open[MAX_GATES][2];
+  longint unsigned drops_pending;
+  int unsigned n_out, n_coinc, n_records;
+
+  task automatic model_reset();
+    expected.delete();
+    queue.delete();
+    hist_coinc.delete();
+    hist_token.delete();
+    cur = '{default: 0};
+    prev = '{default: 0};
+    drops_pending = 0;
+    foreach (m_counts[c]) m_counts[c] = 0;
+    foreach (m_totals[g, c]) m_totals[g][c] = 0;
+    foreach (m_open[g, t]) m_open[g][t] = 0;
+  endtask
+
+  function automatic bit is_coinc(item_t it);
+    return it.kind == ITEM_PROMPT || it.kind == ITEM_DELAYED;
+  endfunction
+
+  function automatic bit is_token(item_t it);
+    return it.kind == ITEM_TIME_MARK || it.kind == ITEM_STALE || it.kind == ITEM_RECOVER ||
+        it.kind == ITEM_LOSS;
+  endfunction
+
+  // the record should have come before an item already passed
+  function automatic bit is_late(beat_event_t e);
+    foreach (hist_token[i]) begin
+      if (e.kind == BEAT_EVENT_COMMIT ? time_at_or_before(
+              e.start, hist_token[i]
+          ) : time_before(
+              e.start, hist_token[i]
+          ))
+        return 1;
+    end
+    if (e.kind != BEAT_EVENT_COMMIT) begin
+      foreach (hist_coinc[i]) if (time_at_or_before(e.start, hist_coinc[i])) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit is_due(beat_event_t e, item_t it);
+    if (is_coinc(it)) return e.kind != BEAT_EVENT_COMMIT && time_at_or_before(e.start, it.stamp);
+    if (is_token(it)) return time_before(e.start, it.stamp);
+    return 0;
+  endfunction
+
+  function automatic item_t epoch_item(int unsigned epoch_class);
+    item_t it;
+    it = '0;
+    it.kind = ITEM_EPOCH;
+    it.code = 4'(epoch_class);
+    return it;
+  endfunction
+
+  task automatic close_current(bit accepted);
+    if (cur.has_start && cur.is_beat) begin
+      for (int g = 0; g < MAX_GATES; g++) begin
+        for (int t = 0; t < 2; t++) begin
+          m_totals[g][(accepted?0 : 2)+t] += m_open[g][t];
+          m_open[g][t] = 0;
+        end
+      end
+    end
+    prev = cur;
+    prev.closed = 1;
+    prev.accepted = accepted;
+  endtask
+
+  task automatic emit_record(beat_event_t e, bit late);
+    item_t it;
+    n_records++;
+    if (e.kind == BEAT_EVENT_RWAVE) begin
+      it = '0;
+      it.kind = ITEM_RWAVE;
+      it.stamp = e.r_time;
+      it.beat = e.beat;
+      it.flag = late;
+      expected.push_back(it);
+      close_current(e.close_valid && e.verdict == VERDICT_ACCEPTED);
+      cur = '{
+          has_start: 1,
+          is_beat: 1,
+          closed: 0,
+          accepted: 0,
+          start: e.start,
+          beat: e.beat,
+          recip: reciprocal(e.gate_count, gate_nominal[e.beat]),
+          gates: e.gate_count
+      };
+      m_counts[BEAT_COUNT_BEATS]++;
+      if (late) m_counts[BEAT_COUNT_LATE_RWAVE]++;
+      if (e.close_valid) begin
+        it = '0;
+        it.kind = ITEM_VERDICT;
+        it.beat = e.closed_beat;
+        it.code = 4'(e.verdict);
+        it.value = 32'(e.rr);
+        expected.push_back(it);
+        if (e.verdict == VERDICT_ACCEPTED) m_counts[BEAT_COUNT_ACCEPTED]++;
+        else m_counts[BEAT_COUNT_REJECTED]++;
+      end
+    end else if (e.kind == BEAT_EVENT_MISSED) begin
+      it = '0;
+      it.kind = ITEM_VERDICT;
+      it.beat = e.closed_beat;
+      it.code = 4'(VERDICT_MISSED);
+      expected.push_back(it);
+      close_current(0);
+      cur = '{has_start: 1, is_beat: 0, start: e.start, default: 0};
+      m_counts[BEAT_COUNT_MISSED]++;
+    end
+    if (e.commit) expected.push_back(epoch_item(2));
+  endtask
+
+  task automatic model_event(beat_event_t e);
+    if (queue.size() == 8) begin
+      m_counts[BEAT_COUNT_RWAVE_DROPPED]++;
+      drops_pending++;
+    end else begin
+      queue.push_back(e);
+    end
+    while (queue.size() != 0 && is_late(queue[0])) emit_record(queue.pop_front(), 1);
+  endtask
+
+  task automatic model_item(item_t it);
+    item_t out;
+    while (queue.size() != 0 && (is_late(
+        queue[0]
+    ) || is_due(
+        queue[0], it
+    ))) begin
+      bit late;
+      late = is_late(queue[0]);
+      emit_record(queue.pop_front(), late);
+    end
+    out = it;
+    if (is_coinc(it)) begin
+      region_t r;
+      bit delayed;
+      delayed = (it.kind == ITEM_DELAYED);
+      r = (!cur.has_start || time_at_or_before(cur.start, it.stamp)) ? cur : prev;
+      n_coinc++;
+      if (r.has_start && r.is_beat) begin
+        time_t diff;
+        longint unsigned d;
+        logic [127:0] product;
+        longint unsigned g;
+        diff = it.stamp - r.start;
+        d = diff >> 16;
+        product = 128'(d) * 128'(r.recip);
+        g = longint'(product >> 40);
+        out.beat = r.beat;
+        if (d > 24'hFF_FFFF || g >= r.gates) begin
+          out.gate = GATE_OVERTIME;
+          m_counts[delayed?BEAT_COUNT_OVERTIME_DELAYEDS : BEAT_COUNT_OVERTIME_PROMPTS]++;
+        end else begin
+          out.gate = 6'(g);
+          if (r.closed) m_totals[g][(r.accepted?0 : 2)+delayed]++;
+          else m_open[g][delayed]++;
+        end
+      end else begin
+        out.beat = 0;
+        out.gate = GATE_NONE;
+        m_counts[delayed?BEAT_COUNT_NOBEAT_DELAYEDS : BEAT_COUNT_NOBEAT_PROMPTS]++;
+      end
+      hist_coinc.push_back(it.stamp);
+    end
+    if (is_token(it)) hist_token.push_back(it.stamp);
+    expected.push_back(out);
+    if (it.kind == ITEM_TIME_MARK) begin
+      if (it.flag) expected.push_back(epoch_item(1));
+      if (queue.size() != 0 && queue[0].kind == BEAT_EVENT_COMMIT && queue[0].start == it.stamp)
+      begin
+        void'(queue.pop_front());
+        expected.push_back(epoch_item(2));
+      end
+      if (drops_pending != 0) begin
+        item_t loss;
+        loss = '0;
+        loss.kind = ITEM_LOSS;
+        loss.stamp = it.stamp;
+        loss.code = LOSS_RWAVE_QUEUE;
+        loss.value = 32'(drops_pending);
+        expected.push_back(loss);
+        drops_pending = 0;
+      end
+    end
+  endtask
+
+  // output check
+  int unsigned ready_percent;
+  logic checking;
+
+  always @(posedge clk) begin
+    out_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && checking && out_ready) begin
+      check(!(out_valid[1] && !out_valid[0]), "lane 1 without lane 0");
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (out_valid[lane]) begin
+          if (expected.size() == 0) begin
+            check(0, $sformatf(
+                  "unexpected item kind %0d stamp %h", out_items[lane].kind, out_items[lane].stamp
+                  ));
+          end else begin
+            item_t e;
+            e = expected.pop_front();
+            check(out_items[lane] === e, $sformatf(
+                  "item %0d: kind %0d stamp %h beat %0d gate %0d flag %0d code %0d value %0d, expected kind %0d stamp %h beat %0d gate %0d flag %0d code %0d value %0d",
+                  n_out,
+                  out_items[lane].kind,
+                  out_items[lane].stamp,
+                  out_items[lane].beat,
+                  out_items[lane].gate,
+                  out_items[lane].flag,
+                  out_items[lane].code,
+                  out_items[lane].value,
+                  e.kind,
+                  e.stamp,
+                  e.beat,
+                  e.gate,
+                  e.flag,
+                  e.code,
+                  e.value
+                  ));
+            n_out++;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic check_counters();
+    for (int c = 0; c < BEAT_COUNTS; c++) begin
+      check(counts[c] == m_counts[c][31:0], $sformatf(
+            "counter %0d: %0d expected %0d", c, counts[c], m_counts[c]));
+    end
+    for (int g = 0; g < MAX_GATES; g++) begin
+      for (int c = 0; c < GATE_COUNTS; c++) begin
+        check(gate_counts[g][c] == m_totals[g][c][31:0], $sformatf(
+              "gate %0d counter %0d: %0d expected %0d", g, c, gate_counts[g][c], m_totals[g][c]));
+      end
+    end
+  endtask
+
+  // stimulus
+  item_t pending_items[$];
+  time_t cursor;
+  int unsigned beat_num;
+  bit beat_open;
+  time_t beat_r;
+  int unsigned gap_percent;
+
+  function automatic item_t coinc(time_t key, bit delayed, bit tag = 0);
+    item_t it;
+    it = '0;
+    it.kind = delayed ? ITEM_DELAYED : ITEM_PROMPT;
+    it.stamp = key;
+    it.crystal_a = 15'($urandom);
+    it.crystal_b = 15'($urandom);
+    it.tof = 13'($urandom);
+    it.tag = tag;
+    return it;
+  endfunction
+
+  function automatic item_t token(item_kind_e kind, time_t key, bit flag = 0);
+    item_t it;
+    it = '0;
+    it.kind = kind;
+    it.stamp = key;
+    it.flag = flag;
+    if (kind != ITEM_TIME_MARK) it.sector = 4'($urandom);
+    if (kind == ITEM_LOSS) begin
+      it.code  = 4'($urandom_range(6));
+      it.value = $urandom_range(1, 100);
+    end
+    return it;
+  endfunction
+
+  // send the queued items as lane pairs
+  task automatic send();
+    while (pending_items.size() != 0) begin
+      item_t a, b;
+      bit two;
+      a   = pending_items.pop_front();
+      two = (pending_items.size() != 0) && ($urandom_range(99) < 75);
+      b   = two ? pending_items.pop_front() : coinc(time_t'($urandom), 0);
+      in_items[0] <= a;
+      in_items[1] <= b;
+      in_valid <= {two, 1'b1};
+      @(posedge clk);
+      while (!in_ready) @(posedge clk);
+      model_item(a);
+      if (two) model_item(b);
+      in_valid <= '0;
+      while ($urandom_range(99) < gap_percent) @(posedge clk);
+    end
+  endtask
+
+  task automatic drain();
+    int unsigned wait_cycles = 0;
+    int unsigned saved = ready_percent;
+    send();
+    ready_percent = 100;
+    while (expected.size() != 0 && wait_cycles < 2000) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    repeat (12) @(posedge clk);
+    check(expected.size() == 0, $sformatf("%0d items never came", expected.size()));
+    ready_percent = saved;
+  endtask
+
+  task automatic push_event(beat_event_t e);
+    drain();
+    ev <= e;
+    ev_valid <= 1'b1;
+    @(posedge clk);
+    ev_valid <= 1'b0;
+    model_event(e);
+    repeat (2) @(posedge clk);
+  endtask
+
+  function automatic beat_event_t rwave_event(time_t x, bit close, verdict_e verdict,
+                                              bit commit_flag = 0);
+    beat_event_t e;
+    int unsigned gates, nominal;
+    e = '0;
+    gates = $urandom_range(1, 32);
+    nominal = $urandom_range(4096, 9000);
+    beat_num++;
+    gate_nominal[beat_num] = nominal;
+    e.kind = BEAT_EVENT_RWAVE;
+    e.r_time = x - time_t'(300 * COARSE);
+    e.start = x;
+    e.beat = beat_num;
+    e.close_valid = close;
+    e.verdict = verdict;
+    e.closed_beat = close ? beat_num - 1 : 0;
+    e.rr = close ? coarse_t'($urandom_range(500, 9000)) : '0;
+    e.commit = commit_flag;
+    e.gate_count = 6'(gates);
+    e.gate_recip = reciprocal(gates, nominal);
+    return e;
+  endfunction
+
+  function automatic beat_event_t missed_event(time_t m, bit commit_flag = 0);
+    beat_event_t e;
+    e = '0;
+    e.kind = BEAT_EVENT_MISSED;
+    e.start = m;
+    e.close_valid = 1;
+    e.verdict = VERDICT_MISSED;
+    e.closed_beat = beat_num;
+    e.commit = commit_flag;
+    return e;
+  endfunction
+
+  function automatic beat_event_t commit_event(time_t t);
+    beat_event_t e;
+    e = '0;
+    e.kind = BEAT_EVENT_COMMIT;
+    e.r_time = t;
+    e.start = t;
+    e.commit = 1;
+    return e;
+  endfunction
+
+  // coincidences and tokens from the cursor up to a key, in key order
+  task automatic traffic_to(time_t limit, int unsigned spacing = 60);
+    while (time_before(
+        cursor, limit
+    )) begin
+      time_t next;
+      time_t mark;
+      next = cursor + time_t'($urandom_range(1, spacing * COARSE));
+      mark = time_t'(((longint'(cursor) / MARK) + 1) * MARK);
+      if (time_at_or_before(mark, next)) begin
+        // a mark may carry a commit flag
+        pending_items.push_back(token(ITEM_TIME_MARK, mark, $urandom_range(99) < 15));
+        if ($urandom_range(99) < 20) pending_items.push_back(token(ITEM_LOSS, mark));
+      end
+      cursor = next;
+      if ($urandom_range(99) < 3) begin
+        pending_items.push_back(token($urandom_range(1) ? ITEM_STALE : ITEM_RECOVER, cursor));
+      end else begin
+        pending_items.push_back(coinc(cursor, $urandom_range(99) < 40));
+      end
+      if (pending_items.size() > 40) send();
+    end
+    send();
+  endtask
+
+  task automatic random_beats(int unsigned n);
+    for (int i = 0; i < n; i++) begin
+      int unsigned pick;
+      time_t x;
+      pick = $urandom_range(99);
+      x = cursor + time_t'($urandom_range(200, 4000) * COARSE);
+      if (beat_open && pick < 12) begin
+        push_event(missed_event(x, $urandom_range(99) < 30));
+        beat_open = 0;
+        traffic_to(x + time_t'(500 * COARSE));
+      end else if (!beat_open && pick < 20) begin
+        time_t t;
+        t = time_t'(((longint'(cursor) / MARK) + 1) * MARK);
+        push_event(commit_event(t));
+        traffic_to(t + time_t'(100 * COARSE));
+      end else begin
+        push_event(rwave_event(
+                   x,
+                   beat_open,
+                   $urandom_range(
+                       1
+                   ) ? VERDICT_ACCEPTED : VERDICT_REJECTED,
+                   $urandom_range(
+                       99) < 15
+                   ));
+        beat_open = 1;
+        traffic_to(x + time_t'($urandom_range(100, 6000) * COARSE));
+      end
+    end
+  endtask
+
+  task automatic restart_model();
+    model_reset();
+    gate_nominal.delete();
+    beat_num  = 0;
+    beat_open = 0;
+  endtask
+
+  initial begin
+    time_t t, x;
+    tb_rst_n = 1'b1;
+    in_valid = '0;
+    in_items[0] = '0;
+    in_items[1] = '0;
+    ev = '0;
+    ev_valid = 1'b0;
+    checking = 1'b0;
+    ready_percent = 100;
+    gap_percent = 0;
+    n_out = 0;
+    n_coinc = 0;
+    n_records = 0;
+    cursor = time_t'(10 * COARSE);
+    restart_model();
+    @(posedge clk_rst_n);
+    @(posedge clk);
+    checking = 1'b1;
+
+    // items before any beat get no beat
+    traffic_to(time_t'(400 * COARSE));
+
+    case (SCENARIO)
+      1: begin
+        // beat n open and accepted at the next record
+        push_event(rwave_event(cursor + time_t'(100 * COARSE), 0, VERDICT_ACCEPTED));
+        beat_open = 1;
+        traffic_to(time_t'(MARK - 300 * COARSE));
+        t = time_t'(MARK);
+        x = t + time_t'(5 * COARSE);
+        push_event(rwave_event(x, 1, VERDICT_REJECTED));
+        // old epoch, keys on both sides of X, then the flagged mark
+        pending_items.push_back(coinc(t - time_t'(3 * COARSE), 0));
+        pending_items.push_back(coinc(t + time_t'(2 * COARSE), 1));
+        pending_items.push_back(coinc(x, 0));
+        pending_items.push_back(coinc(t + time_t'(9 * COARSE), 1));
+        pending_items.push_back(token(ITEM_TIME_MARK, t, 1));
+        // new epoch, keys before X keep beat n
+        pending_items.push_back(coinc(t + time_t'(1 * COARSE), 0, 1));
+        pending_items.push_back(coinc(t + time_t'(3 * COARSE), 1, 1));
+        pending_items.push_back(coinc(x - 1, 0, 1));
+        pending_items.push_back(coinc(t + time_t'(6 * COARSE), 0, 1));
+        pending_items.push_back(coinc(t + time_t'(10 * COARSE), 1, 1));
+        cursor = t + time_t'(10 * COARSE);
+        send();
+        traffic_to(cursor + time_t'(2000 * COARSE));
+        push_event(rwave_event(cursor + time_t'(50 * COARSE), 1, VERDICT_ACCEPTED));
+        traffic_to(cursor + time_t'(500 * COARSE));
+        random_beats(N_BEATS / 3);
+      end
+      2: begin
+        // mark T flagged, r-wave at T with its commit, the record of a dropped beat
+        push_event(rwave_event(cursor + time_t'(100 * COARSE), 0, VERDICT_ACCEPTED));
+        beat_open = 1;
+        traffic_to(time_t'(MARK - 200 * COARSE));
+        t = time_t'(MARK);
+        push_event(rwave_event(t, 1, VERDICT_ACCEPTED, 1));
+        pending_items.push_back(coinc(t - 1, 0));
+        pending_items.push_back(token(ITEM_TIME_MARK, t, 1));
+        pending_items.push_back(token(ITEM_LOSS, t));
+        pending_items.push_back(coinc(t, 1));
+        cursor = t;
+        send();
+        // a miss, then a commit with no beat open at the next mark, also flagged
+        push_event(missed_event(cursor + time_t'(100 * COARSE)));
+        beat_open = 0;
+        traffic_to(time_t'(2 * MARK - 100 * COARSE));
+        t = time_t'(2 * MARK);
+        push_event(commit_event(t));
+        pending_items.push_back(token(ITEM_TIME_MARK, t, 1));
+        pending_items.push_back(coinc(t, 0));
+        cursor = t;
+        send();
+        random_beats(N_BEATS / 3);
+      end
+      3: begin
+        // r-wave records that come after items they should precede
+        push_event(rwave_event(cursor + time_t'(100 * COARSE), 0, VERDICT_ACCEPTED));
+        beat_open = 1;
+        traffic_to(cursor + time_t'(3000 * COARSE));
+        push_event(rwave_event(cursor - time_t'(40 * COARSE), 1, VERDICT_REJECTED));
+        traffic_to(cursor + time_t'(3000 * COARSE));
+        push_event(rwave_event(cursor, 1, VERDICT_ACCEPTED, 1));
+        traffic_to(cursor + time_t'(3000 * COARSE));
+        push_event(missed_event(cursor - time_t'(10 * COARSE)));
+        beat_open = 0;
+        traffic_to(cursor + time_t'(1000 * COARSE));
+        random_beats(N_BEATS / 3);
+      end
+      4: begin
+        // ten records with no items: two are dropped and reported after the next mark
+        x = cursor;
+        for (int i = 0; i < 10; i++) begin
+          x = x + time_t'(700 * COARSE);
+          push_event(rwave_event(x, i != 0, VERDICT_ACCEPTED));
+        end
+        beat_open = 1;
+        traffic_to(x + time_t'(5000 * COARSE));
+        check(m_counts[BEAT_COUNT_RWAVE_DROPPED] == 2, "model did not drop two records");
+        random_beats(N_BEATS / 3);
+      end
+      default: begin
+        random_beats(N_BEATS / 2);
+        ready_percent = 50;
+        gap_percent   = 20;
+        random_beats(N_BEATS / 2);
+        drain();
+        check_counters();
+        // reset in mid-traffic
+        ready_percent = 70;
+        fork
+          traffic_to(cursor + time_t'(50000 * COARSE), 20);
+          begin
+            repeat (300) @(posedge clk);
+            tb_rst_n <= 1'b0;
+          end
+        join_any
+        disable fork;
+        pending_items.delete();
+        in_valid <= '0;
+        checking = 1'b0;
+        repeat (3) @(posedge clk);
+        tb_rst_n <= 1'b1;
+        restart_model();
+        @(posedge clk);
+        check(out_valid == '0 && counts[BEAT_COUNT_BEATS] == 0, "state not cleared by reset");
+        checking = 1'b1;
+        gap_percent = 5;
+        random_beats(N_BEATS / 2);
+      end
+    endcase
+
+    drain();
+    check_counters();
+    $display("%0d items checked, %0d coincidences, %0d beat records", n_out, n_coinc, n_records);
+    check(n_coinc >= 200, "too few coincidences");
+    finish(500);
+  end
+
+endmodule

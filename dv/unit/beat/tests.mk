@@ -1,0 +1,106 @@
+# Unit tests of the beat source, gate tagger and list-mode formatter. File lists
+# are read with -F, paths relative to each list.
+UB := dv/unit/beat
+
+# trigger timing against local time kept by the testbench
+TESTS += beat_trigger
+beat_trigger_FILES := $(UB)/trigger.f
+beat_trigger_TOP := tb_pcp_trigger
+beat_trigger_SEED := 1
+beat_trigger_ARGS :=
+beat_trigger_RANDINIT :=
+
+TESTS += beat_trigger_latency
+beat_trigger_latency_FILES := $(UB)/trigger.f
+beat_trigger_latency_TOP := tb_pcp_trigger
+beat_trigger_latency_SEED := 2
+beat_trigger_latency_ARGS := -G TIME_STEP=305419896 -G LATENCY=1000
+beat_trigger_latency_RANDINIT :=
+
+# latency larger than local time, so t_R wraps below zero
+TESTS += beat_trigger_wrap
+beat_trigger_wrap_FILES := $(UB)/trigger.f
+beat_trigger_wrap_TOP := tb_pcp_trigger
+beat_trigger_wrap_SEED := 3
+beat_trigger_wrap_ARGS := -G TIME_STEP=4294967295 -G LATENCY=16777215
+beat_trigger_wrap_RANDINIT :=
+
+# classifier
+TESTS += beat_missed
+beat_missed_FILES := $(UB)/classifier.f
+beat_missed_TOP := tb_pcp_beat_classifier
+beat_missed_SEED := 1
+beat_missed_ARGS := -G SCENARIO=0
+beat_missed_RANDINIT :=
+
+TESTS += beat_rclass_commit
+beat_rclass_commit_FILES := $(UB)/classifier.f
+beat_rclass_commit_TOP := tb_pcp_beat_classifier
+beat_rclass_commit_SEED := 1
+beat_rclass_commit_ARGS := -G SCENARIO=1
+beat_rclass_commit_RANDINIT :=
+
+TESTS += beat_gate_delay_shorten
+beat_gate_delay_shorten_FILES := $(UB)/classifier.f
+beat_gate_delay_shorten_TOP := tb_pcp_beat_classifier
+beat_gate_delay_shorten_SEED := 1
+beat_gate_delay_shorten_ARGS := -G SCENARIO=2
+beat_gate_delay_shorten_RANDINIT :=
+
+# gate tagger
+TESTS += beat_gate_codes
+beat_gate_codes_FILES := $(UB)/tagger.f
+beat_gate_codes_TOP := tb_pcp_gate_tagger
+beat_gate_codes_SEED := 1
+beat_gate_codes_ARGS := -G SCENARIO=0
+beat_gate_codes_RANDINIT :=
+
+TESTS += beat_gate_codes_randinit
+beat_gate_codes_randinit_FILES := $(UB)/tagger.f
+beat_gate_codes_randinit_TOP := tb_pcp_gate_tagger
+beat_gate_codes_randinit_SEED := 3
+beat_gate_codes_randinit_ARGS := -G SCENARIO=0
+beat_gate_codes_randinit_RANDINIT := pcp_gate_tagger
+
+TESTS += beat_epoch_boundary
+beat_epoch_boundary_FILES := $(UB)/tagger.f
+beat_epoch_boundary_TOP := tb_pcp_gate_tagger
+beat_epoch_boundary_SEED := 1
+beat_epoch_boundary_ARGS := -G SCENARIO=1
+beat_epoch_boundary_RANDINIT :=
+
+TESTS += beat_same_time_order
+beat_same_time_order_FILES := $(UB)/tagger.f
+beat_same_time_order_TOP := tb_pcp_gate_tagger
+beat_same_time_order_SEED := 1
+beat_same_time_order_ARGS := -G SCENARIO=2
+beat_same_time_order_RANDINIT :=
+
+TESTS += beat_late_rwave
+beat_late_rwave_FILES := $(UB)/tagger.f
+beat_late_rwave_TOP := tb_pcp_gate_tagger
+beat_late_rwave_SEED := 1
+beat_late_rwave_ARGS := -G SCENARIO=3
+beat_late_rwave_RANDINIT :=
+
+TESTS += beat_queue_overflow
+beat_queue_overflow_FILES := $(UB)/tagger.f
+beat_queue_overflow_TOP := tb_pcp_gate_tagger
+beat_queue_overflow_SEED := 1
+beat_queue_overflow_ARGS := -G SCENARIO=4
+beat_queue_overflow_RANDINIT :=
+
+# list-mode formatter
+TESTS += fmt_words
+fmt_words_FILES := $(UB)/fmt.f
+fmt_words_TOP := tb_pcp_listmode_fmt
+fmt_words_SEED := 1
+fmt_words_ARGS :=
+fmt_words_RANDINIT :=
+
+TESTS += fmt_words_randinit
+fmt_words_randinit_FILES := $(UB)/fmt.f
+fmt_words_randinit_TOP := tb_pcp_listmode_fmt
+fmt_words_randinit_SEED := 2
+fmt_words_randinit_ARGS := -G EPOCH_PERCENT=20
+fmt_words_randinit_RANDINIT := pcp_listmode_fmt

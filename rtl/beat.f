@@ -1,0 +1,5 @@
+beat/pcp_beat_pkg.sv
+beat/pcp_trigger.sv
+beat/pcp_beat_classifier.sv
+beat/pcp_gate_tagger.sv
+output/pcp_listmode_fmt.sv
