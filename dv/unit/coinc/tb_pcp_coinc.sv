@@ -1,0 +1,542 @@
+module tb_pcp_coinc;
+
+  import pcp_pkg::*;
+  import pcp_tb_pkg::*;
+  import pcp_coinc_model_pkg::*;
+
+  parameter int unsigned MAX_CYCLES = 400000;
+
+  logic clk;
+  logic clk_rst_n;
+  logic mid_rst_n;
+  logic rst_n;
+
+  item_t in_items[LANES];
+  logic [LANES-1:0] in_valid;
+  logic in_ready;
+  time_t horizon;
+  tm_settings_t settings[2];
+  logic cur_tag;
+  logic pending;
+  item_t out_items[LANES];
+  logic [LANES-1:0] out_valid;
+  logic out_ready;
+  logic retire;
+  logic [4:0][31:0] counts;
+
+  pcp_tb_clk #(
+      .MAX_CYCLES(MAX_CYCLES)
+  ) u_clk (
+      .o_clk  (clk),
+      .o_rst_n(clk_rst_n)
+  );
+
+  assign rst_n = clk_rst_n && mid_rst_n;
+
+  pcp_coinc dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_items       (in_items),
+      .i_valid       (in_valid),
+      .o_ready       (in_ready),
+      .i_horizon     (horizon),
+      .i_tm_settings (settings),
+      .i_tm_cur_tag  (cur_tag),
+      .i_tm_pending  (pending),
+      .o_items       (out_items),
+      .o_valid       (out_valid),
+      .i_ready       (out_ready),
+      .o_epoch_retire(retire),
+      .o_counts      (counts)
+  );
+
+  // scenario
+  string scenario;
+  int seed;
+  int window;
+  int delay;
+  int policy;
+  int lag;
+  int offer_pct;
+  int ready_pct;
+  int min_coinc;
+  bit random_mask;
+
+  coinc_model model;
+  item_t stream[$];
+  time_t next_mark;
+  time_t commit_time;
+  bit commit;
+  time_t last_time;
+
+  // driver and monitor state
+  bit driving;
+  int sent;
+  item_t got[$];
+  int retires;
+  longint drive_cycles;
+  longint singles_taken;
+  longint prompts_seen;
+  longint delayeds_seen;
+
+  bit coarse_energy;
+
+  function automatic int urand(int lo, int hi);
+    return lo + ($urandom % (hi - lo + 1));
+  endfunction
+
+  // coarse energies make equal energy sums common
+  function automatic int pick_energy();
+    return coarse_energy ? 1000 * urand(1, 3) : urand(0, 4095);
+  endfunction
+
+  function automatic item_t make_single(time_t stamp, int sector, int local_id, int energy,
+                                        bit tag);
+    item_t it;
+    it = '0;
+    it.kind = ITEM_SINGLE;
+    it.stamp = stamp;
+    it.sector = sector_t'(sector);
+    it.crystal_a = crystal_t'(sector * 2048 + local_id);
+    it.energy = energy_t'(energy);
+    it.tag = tag;
+    return it;
+  endfunction
+
+  function automatic void add_token(item_kind_e kind, time_t stamp, int sector);
+    item_t it;
+    it = '0;
+    it.kind = kind;
+    it.stamp = stamp;
+    it.sector = sector_t'(sector);
+    if (kind == ITEM_LOSS) begin
+      it.code  = 4'(urand(0, 3));
+      it.value = 32'(urand(1, 9));
+    end
+    stream.push_back(it);
+  endfunction
+
+  // a single, after the time marks it passes
+  function automatic void add_single(time_t stamp, int sector, int local_id, int energy,
+                                     int force_tag = -1);
+    bit tag;
+    tag = 0;
+    while (at_or_after(
+        stamp, next_mark
+    )) begin
+      item_t mark;
+      mark = '0;
+      mark.kind = ITEM_TIME_MARK;
+      mark.stamp = next_mark;
+      mark.flag = commit && (next_mark == commit_time);
+      stream.push_back(mark);
+      next_mark = next_mark + TIME_MARK_PERIOD;
+    end
+    if (commit) begin
+      // the raw time decides the tag; the offset moves it up to 2047 LSBs
+      time_t raw;
+      raw = stamp - time_t'(urand(-2047, 2047));
+      tag = at_or_after(raw, commit_time);
+      if (force_tag >= 0) tag = force_tag[0];
+    end
+    stream.push_back(make_single(stamp, sector, local_id, energy, tag));
+    last_time = stamp;
+    if (urand(0, 99) < 2) add_token(item_kind_e'(urand(4, 6)), stamp, urand(0, 15));
+  endfunction
+
+  function automatic void start_at(time_t stamp);
+    longint unsigned k;
+    k = longint'(stamp) / longint'(TIME_MARK_PERIOD) + 1;
+    next_mark = time_t'((k * longint'(TIME_MARK_PERIOD)) % TIME_MOD);
+    last_time = stamp;
+  endfunction
+
+  function automatic void random_singles(int count, int gap_lo, int gap_hi, int same_pct);
+    time_t now;
+    now = last_time;
+    for (int i = 0; i < count; i++) begin
+      if (urand(0, 99) >= same_pct) now = now + time_t'(urand(gap_lo, gap_hi));
+      add_single(now, urand(0, 15), urand(0, 2047), pick_energy());
+    end
+  endfunction
+
+  // a burst of n singles within span LSBs, some on one crystal
+  function automatic void cluster(int n, int span);
+    time_t base;
+    int crystal;
+    base = last_time + time_t'(20000);
+    crystal = urand(0, 2047);
+    for (int i = 0; i < n; i++) begin
+      int sector;
+      sector = urand(0, 15);
+      add_single(base + time_t'((span * i) / (n > 1 ? n - 1 : 1)), sector,
+                 (i % 3 == 0) ? crystal : urand(0, 2047), pick_energy());
+    end
+  endfunction
+
+  function automatic tm_settings_t make_settings(int w, int d, int pol, bit rnd_mask);
+    tm_settings_t s;
+    s = '0;
+    s.window = WINDOW_W'(w);
+    s.delay = DELAY_W'(d);
+    s.policy = policy_e'(pol);
+    for (int i = 0; i < MAX_SECTORS; i++) begin
+      for (int j = 0; j < MAX_SECTORS; j++) begin
+        s.fov_mask[i][j] = (j >= i) && (!rnd_mask || urand(0, 99) < 60);
+      end
+    end
+    return s;
+  endfunction
+
+  function automatic void build();
+    stream.delete();
+    commit = 0;
+    case (scenario)
+      "sliding": begin
+        start_at(48'd1_000_000);
+        // 0, 3 and 5 ns with a 4 ns window: (0,3) and (3,5)
+        add_single(last_time + 48'd20000, 1, 10, 500);
+        add_single(last_time + 48'd750, 2, 20, 500);
+        add_single(last_time + 48'd500, 3, 30, 500);
+        for (int n = 1; n <= 9; n++) cluster(n, 0);
+        for (int n = 1; n <= 9; n++) cluster(n, window / 2);
+        for (int n = 2; n <= 9; n++) cluster(n, window);
+        for (int n = 2; n <= 9; n++) cluster(n, window + 1);
+        random_singles(3000, 0, 2 * window, 10);
+      end
+      "policy": begin
+        start_at(48'd5_000_000);
+        for (int n = 2; n <= 9; n++) cluster(n, window / 2);
+        for (int r = 0; r < 40; r++) cluster(urand(2, 5), urand(0, window));
+        random_singles(3000, 0, 2 * window, 10);
+      end
+      "delayed": begin
+        start_at(48'd7_000_000);
+        for (int r = 0; r < 60; r++) begin
+          time_t opener;
+          opener = last_time + time_t'(urand(3 * delay, 4 * delay));
+          add_single(opener, urand(0, 15), urand(0, 2047), pick_energy());
+          // live singles in its delayed window, one of them a prompt pair
+          add_single(opener + time_t'(delay), urand(0, 15), urand(0, 2047), urand(0, 4095));
+          add_single(opener + time_t'(delay + window / 3), urand(0, 15), urand(0, 2047), urand(
+                     0, 4095));
+          add_single(opener + time_t'(delay + window / 2), urand(0, 15), urand(0, 2047), urand(
+                     0, 4095));
+          add_single(opener + time_t'(delay + window), urand(0, 15), urand(0, 2047), urand(0, 4095
+                     ));
+          add_single(opener + time_t'(delay + window + 1), urand(0, 15), urand(0, 2047), urand(
+                     0, 4095));
+        end
+        random_singles(3000, 0, 3 * window, 10);
+      end
+      "wrap": begin
+        // prompt and delayed windows open across the wrap of scanner time
+        start_at(48'hFFFF_FFFF_FFFF - time_t'(delay) - 48'd20000);
+        random_singles(1500, 0, window, 10);
+      end
+      "commit", "hold": begin
+        commit = 1;
+        commit_time = 48'd250_000_000 * 4;
+        start_at(commit_time - 48'd150_000);
+        if (scenario == "hold") begin
+          // sparse old windows, then new prompts dense enough to fill the hold
+          // while the delay line stays below its limit
+          random_singles(100, 1200, 2000, 0);
+          random_singles(400, 300, 500, 0);
+        end else begin
+          while (at_or_after(commit_time - 48'd4500, last_time)) random_singles(1, 0, 600, 10);
+          // an isolated new-epoch pair anchored before the flagged mark
+          add_single(commit_time - 48'd1800, 3, 100, 4000, 1);
+          add_single(commit_time - 48'd1700, 9, 200, 4000, 1);
+          // an old-epoch pair anchored after it
+          add_single(commit_time + 48'd1100, 4, 300, 4000, 0);
+          add_single(commit_time + 48'd1300, 10, 400, 4000, 1);
+          last_time = commit_time + 48'd4000;
+          random_singles(500, 0, 600, 10);
+        end
+      end
+      "delay_full": begin
+        start_at(48'd9_000_000);
+        random_singles(3000, 500, 900, 0);
+      end
+      "rate": begin
+        start_at(48'd11_000_000);
+        random_singles(6000, 0, 5208, 0);
+      end
+      default: begin
+        start_at(48'd13_000_000);
+        for (int r = 0; r < 30; r++) cluster(urand(1, 9), urand(0, window));
+        random_singles(3000, 0, 2 * window, 10);
+      end
+    endcase
+    // the end of the stream
+    add_single(last_time + 48'd300000, 0, 0, 0);
+  endfunction
+
+  // first single at or after stream position p, as a horizon
+  function automatic time_t horizon_at(int p);
+    for (int k = p; k < stream.size(); k++) begin
+      if (stream[k].kind == ITEM_SINGLE) return stream[k].stamp - 1'b1 - time_t'(lag);
+    end
+    return last_time + 48'd400000;
+  endfunction
+
+  // input lanes: held until taken
+  always @(posedge clk) begin
+    if (!rst_n || !driving) begin
+      in_valid <= '0;
+      horizon  <= driving ? horizon_at(sent) : last_time - 48'd1000000;
+    end else begin
+      int take;
+      int next;
+      take = 0;
+      if (in_ready) take = (in_valid == 2'b11) ? 2 : (in_valid == 2'b01) ? 1 : 0;
+      for (int i = 0; i < take; i++) begin
+        if (in_items[i].kind == ITEM_SINGLE) singles_taken++;
+      end
+      next = sent + take;
+      sent <= next;
+      drive_cycles++;
+      if (take != 0 || in_valid == '0) begin
+        in_valid <= '0;
+        if (next < stream.size() && urand(0, 99) < offer_pct) begin
+          in_items[0] <= stream[next];
+          in_valid[0] <= 1'b1;
+          if (next + 1 < stream.size() && urand(0, 99) < offer_pct) begin
+            in_items[1] <= stream[next+1];
+            in_valid[1] <= 1'b1;
+          end
+        end
+      end
+      horizon <= horizon_at(next);
+    end
+  end
+
+  // output lanes and the configuration side of the commit
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_ready <= 1'b0;
+    end else begin
+      for (int i = 0; i < LANES; i++) begin
+        if (out_valid[i] && out_ready) begin
+          got.push_back(out_items[i]);
+          if (out_items[i].kind == ITEM_PROMPT) prompts_seen++;
+          if (out_items[i].kind == ITEM_DELAYED) delayeds_seen++;
+        end
+      end
+      out_ready <= urand(0, 99) < ready_pct;
+      if (retire) begin
+        retires++;
+        cur_tag <= !cur_tag;
+        pending <= 1'b0;
+      end
+    end
+  end
+
+  function automatic string show(item_t it);
+    return $sformatf(
+        "kind %0d tag %0d stamp %0d a %0d b %0d tof %0d flag %0d code %0d value %0d",
+        it.kind,
+        it.tag,
+        it.stamp,
+        it.crystal_a,
+        it.crystal_b,
+        $signed(
+            it.tof
+        ),
+        it.flag,
+        it.code,
+        it.value
+    );
+  endfunction
+
+  task automatic run_stream();
+    int quiet;
+    sent = 0;
+    got.delete();
+    driving = 1;
+    quiet   = 0;
+    while (sent < stream.size() || quiet < 3000) begin
+      @(posedge clk);
+      if (sent >= stream.size()) quiet++;
+      if (got.size() >= model.expected.size() && sent >= stream.size() && quiet > 400) break;
+    end
+    repeat (200) @(posedge clk);
+    driving = 0;
+  endtask
+
+  task automatic compare_exact();
+    int coinc;
+    int shown;
+    coinc = 0;
+    shown = 0;
+    check(got.size() == model.expected.size(), $sformatf(
+          "output length %0d, expected %0d", got.size(), model.expected.size()));
+    for (int i = 0; i < model.expected.size() && i < got.size(); i++) begin
+      bit same;
+      same = got[i] == model.expected[i];
+      if (model.expected[i].kind inside {ITEM_PROMPT, ITEM_DELAYED}) coinc++;
+      if (!same && shown < 10) begin
+        $display("item %0d: got      %s", i, show(got[i]));
+        $display("item %0d: expected %s", i, show(model.expected[i]));
+        shown++;
+      end
+      check(same, $sformatf("item %0d", i));
+    end
+    check(counts[pcp_reg_pkg::COINC_COUNT_WINDOW_FULL] == 32'(model.window_full_total), $sformatf(
+          "WINDOW_FULL %0d, expected %0d", counts[0], model.window_full_total));
+    check(counts[pcp_reg_pkg::COINC_COUNT_DELAY_FULL] == 32'(model.delay_full_total), $sformatf(
+          "DELAY_FULL %0d, expected %0d", counts[1], model.delay_full_total));
+    check(counts[pcp_reg_pkg::COINC_COUNT_PROMPTS] == 32'(model.n_prompts[0] + model.n_prompts[1]),
+          "PROMPTS count");
+    check(
+        counts[pcp_reg_pkg::COINC_COUNT_DELAYEDS] == 32'(model.n_delayeds[0] + model.n_delayeds[1]),
+        "DELAYEDS count");
+    $display(
+        "coincidences checked: %0d (prompts %0d + %0d, delayeds %0d + %0d by tag), window full %0d, delay full %0d",
+        coinc, model.n_prompts[0], model.n_prompts[1], model.n_delayeds[0], model.n_delayeds[1],
+        model.window_full_total, model.delay_full_total);
+    check(coinc >= min_coinc, $sformatf("only %0d coincidences", coinc));
+  endtask
+
+  // with an overflowing hold, old delayeds may be lost and counted
+  task automatic compare_hold();
+    int expected_index[string];
+    int coinc;
+    int missing_old_delayed;
+    int other_missing;
+    coinc = 0;
+    foreach (model.expected[i]) expected_index[show(model.expected[i])] += 1;
+    foreach (got[i]) begin
+      string key;
+      key = show(got[i]);
+      if (got[i].kind == ITEM_LOSS && got[i].code == LOSS_HOLD_CLOSED) continue;
+      check(expected_index.exists(key) && expected_index[key] > 0, $sformatf(
+            "unexpected item %s", key));
+      if (expected_index.exists(key)) expected_index[key] -= 1;
+      if (got[i].kind inside {ITEM_PROMPT, ITEM_DELAYED}) coinc++;
+    end
+    missing_old_delayed = 0;
+    other_missing = 0;
+    foreach (model.expected[i]) begin
+      string key;
+      key = show(model.expected[i]);
+      if (expected_index[key] > 0) begin
+        expected_index[key] -= 1;
+        if (model.expected[i].kind == ITEM_DELAYED && model.expected[i].tag == 0)
+          missing_old_delayed++;
+        else other_missing++;
+      end
+    end
+    check(other_missing == 0, $sformatf(
+          "%0d items missing that the hold may not drop", other_missing));
+    check(missing_old_delayed > 0, "the closed windows lost delayeds");
+    check(counts[pcp_reg_pkg::COINC_COUNT_HOLD_CLOSED] != 0, "HOLD_CLOSED counted");
+    check(retires == 1, "flagged mark released once");
+    check(model.delay_full_total == 0, "no delay-full loss in the hold scenario");
+    $display("coincidences checked: %0d, old delayeds lost to the hold: %0d, HOLD_CLOSED %0d",
+             coinc, missing_old_delayed, counts[pcp_reg_pkg::COINC_COUNT_HOLD_CLOSED]);
+    check(coinc >= min_coinc, $sformatf("only %0d coincidences", coinc));
+  endtask
+
+  initial begin
+    int reset_after;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
+    if (!$value$plusargs("window=%d", window)) window = 1000;
+    if (!$value$plusargs("delay=%d", delay)) delay = 25000;
+    if (!$value$plusargs("policy=%d", policy)) policy = 1;
+    if (!$value$plusargs("lag=%d", lag)) lag = 0;
+    if (!$value$plusargs("offer=%d", offer_pct)) offer_pct = 70;
+    if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 100;
+    if (!$value$plusargs("min_coinc=%d", min_coinc)) min_coinc = 200;
+    if (!$value$plusargs("reset_after=%d", reset_after)) reset_after = 0;
+    random_mask = $test$plusargs("random_mask");
+    coarse_energy = $test$plusargs("coarse_energy");
+
+    mid_rst_n = 1'b1;
+    driving = 0;
+    in_valid = '0;
+    horizon = '1;
+    cur_tag = 1'b0;
+    pending = 1'b0;
+    retires = 0;
+    drive_cycles = 0;
+    singles_taken = 0;
+    prompts_seen = 0;
+    delayeds_seen = 0;
+    model = new();
+
+    settings[0] = make_settings(window, delay, policy, random_mask);
+    settings[1] = settings[0];
+    if (scenario == "commit") begin
+      int new_window, new_delay, new_policy;
+      if (!$value$plusargs("new_window=%d", new_window)) new_window = 2000;
+      if (!$value$plusargs("new_delay=%d", new_delay)) new_delay = 8000;
+      if (!$value$plusargs("new_policy=%d", new_policy)) new_policy = 2;
+      settings[1] = make_settings(new_window, new_delay, new_policy, 1);
+      settings[1].fov_mask[3][9] = 1'b1;
+      settings[0].fov_mask[4][10] = 1'b1;
+    end
+    if (scenario == "hold") settings[1] = make_settings(2000, 8000, 1, 0);
+    model.settings = settings;
+    model.old_tag  = 0;
+
+    @(posedge rst_n);
+    repeat (3) @(posedge clk);
+
+    if (reset_after != 0) begin
+      // traffic that a reset cuts off
+      build();
+      model.stream = stream;
+      model.run();
+      fork
+        run_stream();
+        begin
+          repeat (reset_after) @(posedge clk);
+          mid_rst_n <= 1'b0;
+        end
+      join_any
+      disable fork;
+      driving = 0;
+      repeat (3) @(posedge clk);
+      mid_rst_n <= 1'b1;
+      repeat (3) @(posedge clk);
+      $display("reset after %0d clocks with %0d items out", reset_after, got.size());
+    end
+
+    build();
+    pending = commit;
+    cur_tag = 1'b0;
+    model.stream = stream;
+    model.has_commit = commit;
+    model.run();
+    drive_cycles  = 0;
+    singles_taken = 0;
+    prompts_seen  = 0;
+    delayeds_seen = 0;
+    run_stream();
+
+    if (scenario == "hold") compare_hold();
+    else compare_exact();
+    if (commit && scenario != "hold") begin
+      check(retires == 1, "o_epoch_retire pulsed once");
+      $display(
+          "around the flagged mark: %0d old-epoch coincidences anchored after it, %0d new-epoch ones anchored before it",
+          model.moved_old, model.moved_new);
+      check(model.moved_old > 0 && model.moved_new > 0,
+            "both reorderings around the flagged mark exercised");
+    end
+    if (scenario == "rate") begin
+      real input_rate;
+      real min_rate;
+      input_rate = real'(singles_taken) / real'(drive_cycles);
+      if (!$value$plusargs("min_rate=%f", min_rate)) min_rate = 0.0;
+      $display("input rate %0.3f singles/clock, output %0.3f prompts/clock, %0.3f delayeds/clock",
+               input_rate, real'(prompts_seen) / real'(drive_cycles),
+               real'(delayeds_seen) / real'(drive_cycles));
+      check(input_rate >= min_rate, $sformatf("input rate below %0.3f singles/clock", min_rate));
+    end
+    finish(1);
+  end
+
+endmodule

@@ -1,0 +1,120 @@
+# Unit tests of the coincidence unit (rtl/coinc/). One testbench, tb_pcp_coinc,
+# with the stimulus chosen by +scenario; the reference is pcp_coinc_model_pkg.
+UCO := dv/unit/coinc
+
+TESTS += coinc_sliding_window
+coinc_sliding_window_FILES := $(UCO)/coinc.f
+coinc_sliding_window_TOP   := tb_pcp_coinc
+coinc_sliding_window_SEED  := 1
+coinc_sliding_window_ARGS  := +scenario=sliding +window=1000
+
+TESTS += coinc_sliding_window_250
+coinc_sliding_window_250_FILES := $(UCO)/coinc.f
+coinc_sliding_window_250_TOP   := tb_pcp_coinc
+coinc_sliding_window_250_SEED  := 2
+coinc_sliding_window_250_ARGS  := +scenario=sliding +window=250
+
+TESTS += coinc_sliding_window_2000
+coinc_sliding_window_2000_FILES := $(UCO)/coinc.f
+coinc_sliding_window_2000_TOP   := tb_pcp_coinc
+coinc_sliding_window_2000_SEED  := 3
+coinc_sliding_window_2000_ARGS  := +scenario=sliding +window=2000 +delay=64000
+
+TESTS += coinc_policy_discard
+coinc_policy_discard_FILES := $(UCO)/coinc.f
+coinc_policy_discard_TOP   := tb_pcp_coinc
+coinc_policy_discard_SEED  := 1
+coinc_policy_discard_ARGS  := +scenario=policy +policy=0 +random_mask +min_coinc=100 +coarse_energy
+
+TESTS += coinc_policy_best
+coinc_policy_best_FILES := $(UCO)/coinc.f
+coinc_policy_best_TOP   := tb_pcp_coinc
+coinc_policy_best_SEED  := 1
+coinc_policy_best_ARGS  := +scenario=policy +policy=2 +random_mask +coarse_energy
+
+TESTS += coinc_fov_mask
+coinc_fov_mask_FILES := $(UCO)/coinc.f
+coinc_fov_mask_TOP   := tb_pcp_coinc
+coinc_fov_mask_SEED  := 2
+coinc_fov_mask_ARGS  := +scenario=policy +policy=1 +random_mask
+
+TESTS += coinc_delayed_opener_only
+coinc_delayed_opener_only_FILES := $(UCO)/coinc.f
+coinc_delayed_opener_only_TOP   := tb_pcp_coinc
+coinc_delayed_opener_only_SEED  := 1
+coinc_delayed_opener_only_ARGS  := +scenario=delayed +delay=8000 +policy=2 +coarse_energy
+
+TESTS += coinc_delayed_long
+coinc_delayed_long_FILES := $(UCO)/coinc.f
+coinc_delayed_long_TOP   := tb_pcp_coinc
+coinc_delayed_long_SEED  := 2
+coinc_delayed_long_ARGS  := +scenario=delayed +delay=64000 +window=2000
+
+TESTS += coinc_delay_full
+coinc_delay_full_FILES := $(UCO)/coinc.f
+coinc_delay_full_TOP   := tb_pcp_coinc
+coinc_delay_full_SEED  := 1
+coinc_delay_full_ARGS  := +scenario=delay_full +window=250 +delay=64000 +min_coinc=100
+
+TESTS += coinc_time_wrap
+coinc_time_wrap_FILES := $(UCO)/coinc.f
+coinc_time_wrap_TOP   := tb_pcp_coinc
+coinc_time_wrap_SEED  := 1
+coinc_time_wrap_ARGS  := +scenario=wrap +delay=8000
+
+TESTS += coinc_time_wrap_long
+coinc_time_wrap_long_FILES := $(UCO)/coinc.f
+coinc_time_wrap_long_TOP   := tb_pcp_coinc
+coinc_time_wrap_long_SEED  := 2
+coinc_time_wrap_long_ARGS  := +scenario=wrap +delay=64000 +window=2000
+
+TESTS += coinc_epoch_commit
+coinc_epoch_commit_FILES := $(UCO)/coinc.f
+coinc_epoch_commit_TOP   := tb_pcp_coinc
+coinc_epoch_commit_SEED  := 1
+coinc_epoch_commit_ARGS  := +scenario=commit +window=1000 +delay=25000 +policy=1 +new_window=2000 +new_delay=8000 +new_policy=2
+
+TESTS += coinc_epoch_commit_longer
+coinc_epoch_commit_longer_FILES := $(UCO)/coinc.f
+coinc_epoch_commit_longer_TOP   := tb_pcp_coinc
+coinc_epoch_commit_longer_SEED  := 2
+coinc_epoch_commit_longer_ARGS  := +scenario=commit +window=1000 +delay=8000 +policy=1 +new_window=250 +new_delay=64000 +new_policy=0
+
+TESTS += coinc_epoch_hold
+coinc_epoch_hold_FILES := $(UCO)/coinc.f
+coinc_epoch_hold_TOP   := tb_pcp_coinc
+coinc_epoch_hold_SEED  := 1
+coinc_epoch_hold_ARGS  := +scenario=hold +window=2000 +delay=64000 +min_coinc=100
+
+TESTS += coinc_backpressure
+coinc_backpressure_FILES := $(UCO)/coinc.f
+coinc_backpressure_TOP   := tb_pcp_coinc
+coinc_backpressure_SEED  := 4
+coinc_backpressure_ARGS  := +scenario=random +ready=30
+
+TESTS += coinc_horizon_lag
+coinc_horizon_lag_FILES := $(UCO)/coinc.f
+coinc_horizon_lag_TOP   := tb_pcp_coinc
+coinc_horizon_lag_SEED  := 5
+coinc_horizon_lag_ARGS  := +scenario=random +lag=5000 +offer=40
+
+TESTS += coinc_reset
+coinc_reset_FILES := $(UCO)/coinc.f
+coinc_reset_TOP   := tb_pcp_coinc
+coinc_reset_SEED  := 6
+coinc_reset_ARGS  := +scenario=random +reset_after=3000 +ready=60
+
+TESTS += coinc_random_init
+coinc_random_init_FILES    := $(UCO)/coinc.f
+coinc_random_init_TOP      := tb_pcp_coinc
+coinc_random_init_SEED     := 7
+coinc_random_init_ARGS     := +scenario=random
+coinc_random_init_RANDINIT := pcp_coinc
+
+# 96 Mcps is 1.5 singles a clock; with every pair of an 8 ns window passing,
+# two pairs a clock out bound the input near 1.3 singles a clock.
+TESTS += coinc_rate
+coinc_rate_FILES := $(UCO)/coinc.f
+coinc_rate_TOP   := tb_pcp_coinc
+coinc_rate_SEED  := 1
+coinc_rate_ARGS  := +scenario=rate +window=2000 +offer=100 +min_rate=1.25

@@ -1,0 +1,7 @@
+coinc/pcp_coinc_pkg.sv
+coinc/pcp_coinc_fifo2.sv
+coinc/pcp_coinc_window.sv
+coinc/pcp_coinc_delay.sv
+coinc/pcp_coinc_enum.sv
+coinc/pcp_coinc_order.sv
+coinc/pcp_coinc.sv
