@@ -1,0 +1,11 @@
+// The whole design. Paths are relative to this file: read it with -F.
+pkg/pcp_pkg.sv
+pkg/pcp_reg_pkg.sv
+-F common.f
+-F ingress.f
+-F merge.f
+-F coinc.f
+-F beat.f
+-F dma.f
+-F config.f
+top/pcp_top.sv
