@@ -212,7 +212,8 @@ latest timestamp is known. H only moves forward and is the maximum of:
 * the watermark term ``w - 2048`` of the last idle beat, because the
   calibration offset can move a single up to 2048 LSBs earlier;
 * the disorder term ``t_latest - DISORDER_BOUND - 2049``, where t_latest is
-  the latest raw timestamp of an accepted single since reset or rejoin;
+  the latest raw timestamp of a single that passed the range check (step 5)
+  since reset or rejoin, filtered and late singles included;
 * the time of an entry released by force (below);
 * the rejoin time (below).
 
@@ -220,13 +221,18 @@ The sorter releases its oldest entry, in corrected time, when that entry is
 at or before H. Entries with equal corrected times leave in arrival order.
 When the sorter holds SORTER_DEPTH entries, a single arrives and the oldest
 entry is not releasable, that entry is released anyway, H moves to its time,
-and the forced release is counted as FORCED. With 1 us of disorder the
+and the forced release is counted as FORCED. The arriving single is then
+checked against the new H, so one at or before the forced entry is dropped as
+LATE. The horizon terms take effect in stream order, after every earlier
+single has entered the sorter. With 1 us of disorder the
 32-entry sorter is free of forced releases up to about 10 Mcps in one sector.
 
 A sector whose TVALID stays low for STALE_TIMEOUT consecutive clocks is
 declared stale. Its latest timestamp and its horizon terms are discarded, its
 sorter drains into the merge without waiting for the horizon, and it no
-longer holds back the merge. The first beat offered (TVALID high) by a stale
+longer holds back the merge. A sector is declared stale only once no beat
+of it is still in the ingress pipeline, which can delay the declaration by a
+few clocks. A STALE_TIMEOUT of 0 is refused. The first beat offered (TVALID high) by a stale
 sector rejoins it. The sector's horizon restarts at the merge frontier F at
 that clock (the rejoin time), and singles at or before it are dropped as
 STALE_LATE. Backpressure never makes a sector stale, because silence is
@@ -279,8 +285,9 @@ are the singles a before b in the merge stream with ``t_b - t_a <= W_a``. Each
 such (a, b) is a candidate prompt pair. The window of every single may hold
 any number of later singles. At most OPEN_MAX = 8 windows can be open at once:
 a single b that has 8 or more earlier partners is dropped from coincidence
-processing (it forms no pair, prompt or delayed, and opens no window) and is
-counted as WINDOW_FULL.
+processing (it forms no pair, prompt or delayed, opens no window, is no live
+single for delayed windows and counts in no multiplicity) and is counted as
+WINDOW_FULL.
 
 The multiplicity m(s) of a single is the number of its earlier partners plus
 the number of later singles that have s as an earlier partner.
@@ -355,8 +362,9 @@ mark that applies a time-mark commit, the order is:
 The new-epoch items of steps 3 and 4 wait in a hold of HOLD_DEPTH = 64 items
 until the old epoch is complete. If the hold fills first, every old-epoch
 delayed window that is still open is closed at once, each counted as
-HOLD_CLOSED, and the flagged mark is released. The input never waits on the
-hold.
+HOLD_CLOSED, and the flagged mark is released. Old-epoch coincidences that
+were already decided may then follow the mark. The input never waits on the
+hold. These cases depend on clock timing and are checked by conservation.
 
 The coincidence unit adds a loss report after each time mark for each of its
 causes WINDOW_FULL, DELAY_FULL and HOLD_CLOSED whose count changed.
@@ -367,7 +375,8 @@ Beats and gates
 R-wave times
 ~~~~~~~~~~~~
 
-With BEAT_SOURCE = 0 the R-waves come from ``i_rtrig``. If the input is first
+With BEAT_SOURCE = 0 (active setting) the R-waves come from ``i_rtrig``.
+An input that is high when reset ends gives no R-wave until it has been low. If the input is first
 sampled high at edge k after having been sampled low at edge k-1, the R-wave
 time is ``t_R = L(k + 2) - TRIGGER_LATENCY * 2^16``. The input must stay high
 and low for at least 4 clocks each. BEAT_SOURCE = 1 selects the ECG detector,
@@ -386,12 +395,15 @@ R-wave n closes the open beat n-1, if any, with a verdict. Its RR interval is
 rejected otherwise. Adaptive band mode is not part of this release and
 behaves as the fixed band.
 
+Each beat keeps the MISSED_LIMIT and DETECT_LATENCY in force when it starts.
 If no R-wave follows R-wave n within ``MISSED_LIMIT * 2^16`` of t_Rn, beat n
 is closed as missed at event time ``M_n = X_n + MISSED_LIMIT * 2^16``. The
 miss is decided once local time reaches
 ``t_Rn + (MISSED_LIMIT + DETECT_LATENCY) * 2^16``, so an R-wave detected late
-is not taken for a miss. After a miss, and before the first R-wave, no beat
-is open.
+is not taken for a miss. An R-wave later than the limit closes the open beat
+as missed first, and then starts its own beat without a verdict. After a miss,
+and before the first R-wave, no beat is open. A beat start is never placed
+before the previous beat start or miss close.
 
 Gates
 ~~~~~
@@ -423,7 +435,8 @@ previous beat, as stated under Gates.
 
 An R-wave that reaches the tagger after an item that the record should have
 preceded is inserted at once, with the late flag set in its R-wave word, and
-counted as LATE_RWAVE. The tagger queues up to 8 beat records; a record that
+counted as LATE_RWAVE. A missed-beat close that arrives late is inserted at
+once without a flag or a count. The tagger queues up to 8 beat records; a record that
 finds the queue full is dropped and counted as RWAVE_DROPPED, and reported as
 a loss after the next time mark.
 
@@ -506,7 +519,8 @@ unacknowledged byte, advances in issue order when a burst's OKAY response
 returns. The host reads words from RD_PTR up to WR_PTR and then writes RD_PTR.
 The fill level is ``(WR_PTR - RD_PTR) mod RING_SIZE``.
 
-When no word arrives for FLUSH_TIMEOUT clocks, the buffered words are written
+When no word enters the buffer for FLUSH_TIMEOUT clocks (a dropped word does
+not count as entering), the buffered words are written
 as a burst, with a NULL word added to complete an odd beat. The following
 burst then ends at the next 256-byte boundary, so later bursts are aligned
 again.
@@ -524,16 +538,21 @@ An error response stops the issue of bursts and sets the sticky ERROR status
 and the DMA_ERROR interrupt. WR_PTR does not move past the failed burst. Every
 word of the failed burst and of every burst or buffer content after it is
 counted as lost by type (NULL fill is not counted), and from then on every
-arriving word is dropped and counted instead of stalling the stream. Writing
-RESTART, once the last outstanding response has returned, clears ERROR and
-resumes writing at WR_PTR with a DMA loss marker first.
+arriving word is dropped and counted instead of stalling the stream. A burst
+whose address was already issued is completed on the bus, and its words are
+counted when its response returns. RESTART is remembered while ERROR is set
+and is ignored otherwise. Once the last outstanding response has returned it
+clears ERROR and resumes writing at WR_PTR, starting with a DMA loss marker.
+ERROR is cleared only by RESTART. A loss marker that is itself lost in a
+failed burst is counted as three other words.
 
 The WATERMARK interrupt status is set on every clock at which the fill level
 is at or above WATERMARK (a value of 0 disables it).
 
 While ENABLE is clear the writer accepts no words and the stream stalls.
-Clearing ENABLE stops intake, flushes the buffered words and lets the
-outstanding bursts complete; DMA_STATUS.IDLE then reads 1.
+Clearing ENABLE stops intake, flushes the words already taken and lets the
+outstanding bursts complete, after which DMA_STATUS.IDLE reads 1. Setting
+ENABLE again starts at offset 0 once the writer is idle.
 
 Commits and epochs
 ------------------
@@ -585,7 +604,8 @@ that applies the commit is itself timed and classified with the old settings,
 and closes the previous beat under the old band. The beat that it starts takes
 its gate delay, gate count and reciprocal from the new settings. The R-wave
 class epoch marker follows the R-wave and verdict words, or follows the time
-mark T (and its own epoch marker, if any) when no beat was open.
+mark T (and its own epoch marker, if any, but before the loss reports keyed at
+T) when no beat was open.
 
 Every applied commit increments the epoch counter by one and writes an epoch
 marker. When both classes apply at the same time mark, the time-mark class
@@ -595,6 +615,8 @@ Registers
 ---------
 
 Registers are 32 bits wide at word addresses. Writes must use PSTRB all ones.
+Bits outside a register's fields are ignored on a write and read as zero,
+and FOV_MASK bits below the diagonal are dropped.
 An access to an unmapped address, a write to a read-only register, a write
 with other strobes, or a write of an illegal value is refused with PSLVERR
 and changes nothing. A refused read returns 0. Register accesses complete
@@ -694,13 +716,16 @@ alignment rules.
                            3 NOBEAT_DELAYEDS, 4 OVERTIME_PROMPTS, 5 OVERTIME_DELAYEDS, 6 BEATS,
                            7 ACCEPTED, 8 REJECTED, 9 MISSED
    0x880 + 4 c             Output: 0 PROMPTS and 1 DELAYEDS formatted, 2 DROP_PROMPTS,
-                           3 DROP_DELAYEDS, 4 DROP_OTHER, 5 WORDS acknowledged
+                           3 DROP_DELAYEDS, 4 DROP_OTHER, 5 WORDS acknowledged (every
+                           word but NULL fill, loss markers included)
    0xA00 + 0x10 g + 4 c    Gate g: 0 accepted prompts, 1 accepted delayeds, 2 rejected prompts,
                            3 rejected delayeds
    ======================= ========================================================================
 
 Sector counters of sectors the build lacks, and gate counters above MAX_GATES,
-read as zero.
+read as zero. BEATS, ACCEPTED, REJECTED and MISSED count beat records as they
+enter the stream, and REJECTED does not include missed beats. The per-gate
+counts of a missed beat go to the rejected columns.
 
 Crystal tables
 ~~~~~~~~~~~~~~
