@@ -1,0 +1,5 @@
+merge/pcp_merge_pkg.sv
+merge/pcp_merge_queue.sv
+merge/pcp_merge_leaf.sv
+merge/pcp_merge_node.sv
+merge/pcp_merge.sv
