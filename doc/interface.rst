@@ -232,10 +232,12 @@ declared stale. Its latest timestamp and its horizon terms are discarded, its
 sorter drains into the merge without waiting for the horizon, and it no
 longer holds back the merge. A sector is declared stale only once no beat
 of it is still in the ingress pipeline, which can delay the declaration by a
-few clocks. A STALE_TIMEOUT of 0 is refused. The first beat offered (TVALID high) by a stale
-sector rejoins it. The sector's horizon restarts at the merge frontier F at
-that clock (the rejoin time), and singles at or before it are dropped as
-STALE_LATE. Backpressure never makes a sector stale, because silence is
+few clocks. The first beat offered (TVALID high) by a stale sector rejoins
+it. The sector's horizon restarts at the merge's rejoin bound (the rejoin
+time), and singles at or before it are dropped as STALE_LATE. The rejoin
+bound is at or after the frontier F: it is the latest time promised by any
+live sector's horizon or held by a drained single of a stale sector, so that
+the rejoining sector can never send a single before one already merged. Backpressure never makes a sector stale, because silence is
 measured on TVALID.
 
 Merge
@@ -260,6 +262,8 @@ Tokens are inserted into the stream as follows.
   the frontier at that clock.
 * A recovery marker (sector, rejoin time) is placed when a stale sector
   rejoins.
+* A time mark takes the output for one clock, and the loss reports after it
+  leave at one per clock. The next mark waits for them.
 * Loss reports follow each time mark: one token per ingress counter of cause
   INVALID, RANGE, LATE or STALE_LATE and per sector whose count changed since
   the previous report, carrying the increase.
@@ -654,7 +658,7 @@ Counters are 32 bits and wrap.
    0x104         DELAY             25000                 D in scanner LSBs, 8000 to 64000 (32 to 256 ns)
    0x108         POLICY            1                     0 DISCARD, 1 ALL, 2 BEST; 3 is illegal
    0x10C         ENERGY_WINDOW     0x0FFF0000            [11:0] ENERGY_LOW, [27:16] ENERGY_HIGH
-   0x110         STALE_TIMEOUT     65536                 Clocks of TVALID silence before a sector is stale, at least 1
+   0x110         STALE_TIMEOUT     65536                 Clocks of TVALID silence before a sector is stale, at least 64
    0x114         TS_RANGE          0xFFFFFFFF            Timestamp range in units of 4096 LSBs
    0x118         CAL_CTRL          0                     Bit 0 CAL_ENABLE, bit 1 BANK
    0x140 + 4 i   FOV_MASK[i]       bits j > i set        Row i, i = 0 to 15; bit j passes sector pair (i, j) for j >= i

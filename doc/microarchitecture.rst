@@ -18,7 +18,8 @@ Item stream
 -----------
 
 Between merge, coincidence unit, gate tagger and formatter the stream is two
-lanes of ``item_t`` with ``valid[1:0]`` and one ``ready``. Lane 0 is earlier
+lanes of ``item_t`` (an unpacked array ``item_t items [LANES]``) with
+``valid[1:0]`` and one ``ready``. Lane 0 is earlier
 in stream order than lane 1, and lane 1 is valid only when lane 0 is valid.
 When ``ready`` is high every valid lane is taken. ``ready`` may depend on
 ``valid`` only through registered state, never combinationally, so every
@@ -134,7 +135,7 @@ Merge
    i_tm_commit_time      in    time_t
    o_report              out   logic
    i_loss_report         in    logic [N_SECTORS][3:0][31:0]
-   o_items               out   item_t [2]
+   o_items               out   item_t [LANES]
    o_valid               out   logic [1:0]
    i_ready               in    logic
    o_horizon             out   time_t                          See below
@@ -152,14 +153,14 @@ Coincidence unit
    Port                  Dir   Type                            Description
    ===================== ===== =============================== ==================================
    i_clk, i_rst_n        in
-   i_items               in    item_t [2]
+   i_items               in    item_t [LANES]
    i_valid               in    logic [1:0]
    o_ready               out   logic
    i_horizon             in    time_t
    i_tm_settings         in    tm_settings_t [2]
    i_tm_cur_tag          in    logic
    i_tm_pending          in    logic
-   o_items               out   item_t [2]
+   o_items               out   item_t [LANES]
    o_valid               out   logic [1:0]
    i_ready               in    logic
    o_epoch_retire        out   logic                           Pulse when the flagged mark leaves
@@ -211,12 +212,12 @@ active ones at reset.
    Port                  Dir   Type                            Description
    ===================== ===== =============================== ==================================
    i_clk, i_rst_n        in
-   i_items               in    item_t [2]
+   i_items               in    item_t [LANES]
    i_valid               in    logic [1:0]
    o_ready               out   logic
    i_event               in    beat_event_t
    i_event_valid         in    logic                           Pushed into an 8-entry queue
-   o_items               out   item_t [2]
+   o_items               out   item_t [LANES]
    o_valid               out   logic [1:0]
    i_ready               in    logic
    o_counts              out   logic [9:0][31:0]               Beat counters, register order
@@ -236,7 +237,7 @@ Output
    Port                  Dir   Type                            Description
    ===================== ===== =============================== ==================================
    i_clk, i_rst_n        in
-   i_items               in    item_t [2]
+   i_items               in    item_t [LANES]
    i_valid               in    logic [1:0]
    o_ready               out   logic
    o_words               out   logic [1:0][63:0]               Lane 0 first
@@ -280,7 +281,7 @@ time-mark class banks indexed by epoch tag, the R-wave class active and
 pending banks, the interrupt state and the host-interface registers, and it
 reads the counters of the other units. A time-mark request writes the shadow
 values into the bank of the new tag (``~o_tm_cur_tag``) and raises
-``o_tm_pending``. The request computes T over at most 18 clocks, stepping
+``o_tm_pending``. The request computes T over at most 19 clocks, stepping
 through the marks. ``i_tm_retire`` flips ``o_tm_cur_tag`` and clears the
 pending state. An R-wave request copies the shadow into the pending bank and
 raises ``o_r_pending_valid`` until ``i_r_applied``, which copies the pending

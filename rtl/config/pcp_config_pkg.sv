@@ -131,7 +131,7 @@ package pcp_config_pkg;
           value.energy_high = data[16+:ENERGY_W];
         end
         TM_STALE_TIMEOUT: begin
-          legal               = (data != '0);
+          legal               = (data >= STALE_TIMEOUT_MIN);
           value.stale_timeout = data;
         end
         TM_TS_RANGE: value.ts_range = data;

@@ -147,6 +147,7 @@ package pcp_reg_pkg;
   localparam logic [31:0] POLICY_RESET = 32'd1;
   localparam logic [31:0] ENERGY_WINDOW_RESET = 32'h0FFF_0000;
   localparam logic [31:0] STALE_TIMEOUT_RESET = 32'd65536;
+  localparam logic [31:0] STALE_TIMEOUT_MIN = 32'd64;
   localparam logic [31:0] TS_RANGE_RESET = 32'hFFFF_FFFF;
   localparam logic [31:0] CAL_CTRL_RESET = 32'd0;
   localparam logic [31:0] BEAT_SOURCE_RESET = 32'd0;

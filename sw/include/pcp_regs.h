@@ -206,6 +206,7 @@
 #define PCP_POLICY_RESET                  1u
 #define PCP_ENERGY_WINDOW_RESET           0x0FFF0000u
 #define PCP_STALE_TIMEOUT_RESET           65536u
+#define PCP_STALE_TIMEOUT_MIN             64u
 #define PCP_TS_RANGE_RESET                0xFFFFFFFFu
 #define PCP_CAL_CTRL_RESET                0u
 #define PCP_BEAT_SOURCE_RESET             0u

@@ -212,7 +212,7 @@ package pcp_config_model_pkg;
         REG_DELAY:         return data >= 8000 && data <= 64000;
         REG_POLICY:        return data <= 2;
         REG_ENERGY_WINDOW: stored = data & 32'h0FFF_0FFF;
-        REG_STALE_TIMEOUT: return data >= 1;
+        REG_STALE_TIMEOUT: return data >= 64;
         REG_TS_RANGE:      ;
         REG_CAL_CTRL:      stored = data & 32'h3;
         default: begin

@@ -538,7 +538,8 @@ module tb_pcp_config #(
     write_expect(REG_POLICY, 3, 1, "POLICY 3");
     write_expect(REG_POLICY, 2, 0, "POLICY BEST");
     write_expect(REG_STALE_TIMEOUT, 0, 1, "STALE_TIMEOUT 0");
-    write_expect(REG_STALE_TIMEOUT, 1, 0, "STALE_TIMEOUT 1");
+    write_expect(REG_STALE_TIMEOUT, 63, 1, "STALE_TIMEOUT 63");
+    write_expect(REG_STALE_TIMEOUT, 64, 0, "STALE_TIMEOUT 64");
     write_expect(REG_BEAT_SOURCE, 2, 1, "BEAT_SOURCE 2");
     write_expect(REG_GATE_COUNT, 0, 1, "GATE_COUNT 0");
     write_expect(REG_GATE_COUNT, 33, 1, "GATE_COUNT 33");
@@ -645,7 +646,7 @@ module tb_pcp_config #(
     u_apb.apb_write(REG_DELAY, $urandom_range(8000, 64000), error);
     u_apb.apb_write(REG_POLICY, $urandom_range(0, 2), error);
     u_apb.apb_write(REG_ENERGY_WINDOW, $urandom(), error);
-    u_apb.apb_write(REG_STALE_TIMEOUT, $urandom_range(1, 100000), error);
+    u_apb.apb_write(REG_STALE_TIMEOUT, $urandom_range(64, 100000), error);
     u_apb.apb_write(REG_TS_RANGE, $urandom(), error);
     u_apb.apb_write(REG_CAL_CTRL, $urandom_range(0, 3), error);
     u_apb.apb_write(REG_FOV_MASK_BASE + 18'(4 * $urandom_range(0, 15)), $urandom(), error);

@@ -153,6 +153,7 @@ module tb_pcp_header_check;
     expect_value("POLICY_RESET", 64'(POLICY_RESET));
     expect_value("ENERGY_WINDOW_RESET", 64'(ENERGY_WINDOW_RESET));
     expect_value("STALE_TIMEOUT_RESET", 64'(STALE_TIMEOUT_RESET));
+    expect_value("STALE_TIMEOUT_MIN", 64'(STALE_TIMEOUT_MIN));
     expect_value("TS_RANGE_RESET", 64'(TS_RANGE_RESET));
     expect_value("CAL_CTRL_RESET", 64'(CAL_CTRL_RESET));
     expect_value("BEAT_SOURCE_RESET", 64'(BEAT_SOURCE_RESET));
