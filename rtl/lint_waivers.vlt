@@ -6,3 +6,8 @@
 // Example:
 // // pcp_foo.sv: bit 0 of the address is unused because words are 2-aligned.
 // lint_off -rule UNUSEDSIGNAL -file "*/pcp_foo.sv" -match "*'addr'[0]*"
+
+// the packages hold the register map and word layouts for every unit and for
+// software, so each build leaves some of their constants unread
+lint_off -rule UNUSEDPARAM -file "*/pkg/pcp_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/pkg/pcp_reg_pkg.sv"

@@ -6,12 +6,17 @@ module pcp_crystal_table
     input  logic                  i_clk,
     input  logic                  i_rst_n,
     input  logic                  i_read,
+    // ids are below N_CRYSTALS, so smaller builds leave the top bits unread
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [LOCAL_ID_W-1:0] i_read_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
     output cal_t                  o_read_data [2],
     output logic                  o_hold,
     input  logic                  i_host_valid,
     input  logic                  i_host_write,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [LOCAL_ID_W-1:0] i_host_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                  i_host_bank,
     input  cal_t                  i_host_wdata,
     output logic                  o_host_done,
