@@ -1,9 +1,6 @@
 # Tests known to fail. They still run; make test prints KNOWN (or FIXED when one
 # passes) and does not fail on them. One line per test, each with its reason.
 
-# the coincidence unit takes one single per clock, short of the two required
-KNOWN_FAIL += coinc_rate
-
 # the merge keeps one pending stale and one pending recovery marker per sector,
 # so a sector that flaps faster than the token walk loses markers; the legal
 # STALE_TIMEOUT of 64 clocks or more keeps configurations out of this case

@@ -18,53 +18,55 @@ module pcp_coinc
     output logic         [      4:0][31:0] o_counts
 );
 
-  // input queue
-  item_t in_r[IN_DEPTH];
-  logic [IN_W-1:0] in_wr_r, in_rd_r;
-  logic [IN_W:0] in_count_r, in_count_nxt;
-  logic [1:0] in_push;
-  logic in_pop;
+  match_t match_lanes[LANES];
+  logic [LANES-1:0] match_valid;
+  logic [1:0] take;
+  logic [1:0] window_full;
+  logic match_pending_valid;
+  time_t match_pending;
 
-  // stage registers and shared state
-  stage_t stage_r, stage_nxt;
-  logic stage_valid_r;
-  time_t last_stamp_r;
-  logic [SEQ_W-1:0] seq_r;
+  lane_t lanes[LANES];
+  logic [LANES-1:0] lane_valid;
+  opener_t opener[2][LINE_DEPTH];
+  logic [1:0][LINE_DEPTH-1:0] hit;
+  seq_t last_hit[2][LINE_DEPTH];
+  logic [1:0] line_empty;
+  logic [1:0] close_all;
+  logic [LINE_COUNT_W-1:0] closed_count;
+  logic [3:0] delay_full;
+  logic [1:0] push;
+  logic [1:0][LINE_W-1:0] push_slot;
+  logic [1:0] push_tag;
+  logic delay_pending_valid;
+  time_t delay_pending;
+
+  score_t line_score[2][LINE_DEPTH];
+  delayed_t delayed[BUF_DEPTH];
+  logic [LANES-1:0] mixed;
+
+  info_t info[BUF_DEPTH];
+  score_t score[BUF_DEPTH];
+  logic [BUF_DEPTH-1:0][PART_N-1:0] partners;
+  logic [BUF_DEPTH-1:0][PART_N-1:0][SEQ_W-1:0] partner_seq;
+  seq_t last_ref[BUF_DEPTH];
+  time_t decide[BUF_DEPTH];
+  logic [BUF_DEPTH-1:0] complete;
+  logic [BUF_DEPTH-1:0] valid;
+  logic [BUF_DEPTH-1:0] decided;
+  logic [BUF_DEPTH-1:0] free;
+
+  logic token_room;
+  seq_t head;
+  seq_t emit;
+  item_t emit_items[LANES];
+  logic [LANES-1:0] emit_valid;
+  logic order_ready;
+  logic emit_busy;
+
   time_t horizon_r;
   time_t proven_r, proven_nxt;
   logic [31:0] window_full_r;
   logic [31:0] delay_full_r;
-
-  logic stage_taken;
-  window_out_t window_out;
-  logic window_out_valid;
-  logic window_out_taken;
-  ring_entry_t ring[RING_DEPTH];
-  logic [RING_DEPTH-1:0] ring_valid;
-  logic [RING_W-1:0] ring_head;
-  logic [RING_DEPTH-1:0] ring_release;
-  logic done_valid;
-  logic [RING_W-1:0] done_slot;
-  logic window_full;
-
-  anchor_t anchor;
-  logic anchor_push;
-  logic anchor_full;
-  token_t token;
-  logic token_push;
-  logic token_full;
-  line_entry_t line[2][LINE_DEPTH];
-  logic [1:0][LINE_DEPTH-1:0] line_valid;
-  logic [1:0][LINE_W-1:0] line_head;
-  logic [1:0][LINE_DEPTH-1:0] line_release;
-  logic [1:0] close_all;
-  logic [LINE_COUNT_W-1:0] closed_count;
-  logic [LINE_COUNT_W-1:0] delay_full;
-
-  item_t enum_items[LANES];
-  logic [LANES-1:0] enum_valid;
-  logic order_ready;
-  logic enum_busy;
   logic cur_tag;
   logic holding;
   time_t flag_stamp;
@@ -73,96 +75,114 @@ module pcp_coinc
   logic [31:0] prompts;
   logic [31:0] delayeds;
 
-  // input queue, two in and one out
-  assign o_ready = in_count_r <= (IN_W + 1)'(IN_DEPTH - LANES);
-  assign in_push = o_ready ? {i_valid[1] && i_valid[0], i_valid[0]} : 2'b00;
-  assign in_pop = (in_count_r != '0) && (!stage_valid_r || stage_taken);
-  assign in_count_nxt = in_count_r + (IN_W + 1)'(in_push[0]) + (IN_W + 1)'(in_push[1])
-      - (IN_W + 1)'(in_pop);
+  pcp_coinc_match u_match (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_items        (i_items),
+      .i_valid        (i_valid),
+      .o_ready        (o_ready),
+      .i_tm_settings  (i_tm_settings),
+      .i_head         (head),
+      .i_token_room   (token_room),
+      .i_take         (take),
+      .o_lanes        (match_lanes),
+      .o_lane_valid   (match_valid),
+      .o_window_full  (window_full),
+      .o_pending_valid(match_pending_valid),
+      .o_pending      (match_pending)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_wr_r <= '0;
-      in_rd_r <= '0;
-      in_count_r <= '0;
-    end else begin
-      in_wr_r <= in_wr_r + IN_W'(in_push[0]) + IN_W'(in_push[1]);
-      in_rd_r <= in_rd_r + IN_W'(in_pop);
-      in_count_r <= in_count_nxt;
-    end
-  end
+  pcp_coinc_delay u_delay (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_lanes        (match_lanes),
+      .i_lane_valid   (match_valid),
+      .o_take         (take),
+      .o_lanes        (lanes),
+      .o_lane_valid   (lane_valid),
+      .o_opener       (opener),
+      .i_hit          (hit),
+      .i_last_hit     (last_hit),
+      .i_emit         (emit),
+      .o_line_empty   (line_empty),
+      .i_close_all    (close_all),
+      .o_closed_count (closed_count),
+      .o_delay_full   (delay_full),
+      .o_push         (push),
+      .o_push_slot    (push_slot),
+      .o_push_tag     (push_tag),
+      .o_pending_valid(delay_pending_valid),
+      .o_pending      (delay_pending)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (in_push[0]) in_r[in_wr_r] <= i_items[0];
-    if (in_push[1]) in_r[in_wr_r+1'b1] <= i_items[1];
-  end
+  pcp_coinc_score u_score (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_lanes     (lanes),
+      .i_lane_valid(lane_valid),
+      .i_opener    (opener),
+      .i_push      (push),
+      .i_push_slot (push_slot),
+      .i_push_tag  (push_tag),
+      .o_score     (line_score),
+      .o_hit       (hit),
+      .o_last_hit  (last_hit),
+      .o_delayed   (delayed),
+      .o_mixed     (mixed)
+  );
 
-  // settings snapshot and distance to the previous single
-  // the ingress settings of the bank are not used here
-  // verilator lint_off UNUSEDSIGNAL
-  always_comb begin
-    item_t item;
-    tm_settings_t settings;
-    logic [WINDOW_W-1:0] widest;
-    time_t delta;
-    item = in_r[in_rd_r];
-    settings = i_tm_settings[item.tag];
-    widest = (i_tm_settings[0].window > i_tm_settings[1].window)
-        ? i_tm_settings[0].window : i_tm_settings[1].window;
-    delta = item.stamp - last_stamp_r;
-    stage_nxt = '0;
-    stage_nxt.item = item;
-    stage_nxt.single = item.kind == ITEM_SINGLE;
-    stage_nxt.delta = (delta[TIME_W-1:AGE_W] != '0) ? '1 : delta[AGE_W-1:0];
-    stage_nxt.info.stamp = item.stamp;
-    stage_nxt.info.crystal = item.crystal_a;
-    stage_nxt.info.sector = item.sector;
-    stage_nxt.info.energy = item.energy;
-    stage_nxt.info.tag = item.tag;
-    stage_nxt.info.window = settings.window;
-    stage_nxt.info.policy = settings.policy;
-    for (int j = 0; j < MAX_SECTORS; j++) begin
-      stage_nxt.info.pass[j] = (sector_t'(j) < item.sector)
-          ? settings.fov_mask[j][item.sector] : settings.fov_mask[item.sector][j];
-    end
-    stage_nxt.info.start = item.stamp + time_t'(settings.delay);
-    stage_nxt.info.seq = seq_r;
-    stage_nxt.decide = item.stamp + time_t'(widest);
-  end
-  // verilator lint_on UNUSEDSIGNAL
+  pcp_coinc_window u_window (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_lanes      (lanes),
+      .i_lane_valid (lane_valid),
+      .i_mixed      (mixed),
+      .i_decided    (decided),
+      .i_free       (free),
+      .o_info       (info),
+      .o_score      (score),
+      .o_partners   (partners),
+      .o_partner_seq(partner_seq),
+      .o_last_ref   (last_ref),
+      .o_decide     (decide),
+      .o_complete   (complete),
+      .o_valid      (valid)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage_valid_r <= 1'b0;
-      last_stamp_r <= '0;
-      seq_r <= '0;
-    end else begin
-      if (in_pop) stage_valid_r <= 1'b1;
-      else if (stage_taken) stage_valid_r <= 1'b0;
-      if (in_pop && stage_nxt.single) begin
-        last_stamp_r <= stage_nxt.info.stamp;
-        seq_r <= seq_r + 1'b1;
-      end
-    end
-  end
+  pcp_coinc_emit u_emit (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_lanes      (lanes),
+      .i_lane_valid (lane_valid),
+      .o_token_room (token_room),
+      .i_proven     (proven_r),
+      .i_info       (info),
+      .i_score      (score),
+      .i_partners   (partners),
+      .i_partner_seq(partner_seq),
+      .i_last_ref   (last_ref),
+      .i_decide     (decide),
+      .i_complete   (complete),
+      .i_valid      (valid),
+      .i_delayed    (delayed),
+      .i_opener     (opener),
+      .i_line_score (line_score),
+      .o_decided    (decided),
+      .o_free       (free),
+      .o_head       (head),
+      .o_emit       (emit),
+      .i_hold_closed(hold_closed),
+      .o_items      (emit_items),
+      .o_valid      (emit_valid),
+      .i_ready      (order_ready),
+      .o_busy       (emit_busy)
+  );
 
-  // qualified by stage_valid_r
-  always_ff @(posedge i_clk) begin
-    if (in_pop) stage_r <= stage_nxt;
-  end
-
-  // every single not yet through the delay stage is after proven_r
+  // every single not yet through the delayed match is after proven_r
   always_comb begin
     proven_nxt = horizon_r;
-    for (int k = IN_DEPTH - 1; k >= 0; k--) begin
-      logic [IN_W-1:0] index;
-      index = in_rd_r + IN_W'(k);
-      if ((IN_W + 1)'(k) < in_count_r && in_r[index].kind == ITEM_SINGLE) begin
-        proven_nxt = in_r[index].stamp - 1'b1;
-      end
-    end
-    if (stage_valid_r && stage_r.single) proven_nxt = stage_r.info.stamp - 1'b1;
-    if (window_out_valid && window_out.single) proven_nxt = window_out.info.stamp - 1'b1;
+    if (match_pending_valid) proven_nxt = match_pending - 1'b1;
+    if (delay_pending_valid) proven_nxt = delay_pending - 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -175,90 +195,23 @@ module pcp_coinc
     end
   end
 
-  pcp_coinc_window u_window (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_stage      (stage_r),
-      .i_stage_valid(stage_valid_r),
-      .o_stage_taken(stage_taken),
-      .o_out        (window_out),
-      .o_out_valid  (window_out_valid),
-      .i_out_taken  (window_out_taken),
-      .o_ring       (ring),
-      .o_ring_valid (ring_valid),
-      .o_ring_head  (ring_head),
-      .i_release    (ring_release),
-      .i_done_valid (done_valid),
-      .i_done_slot  (done_slot),
-      .o_window_full(window_full)
-  );
-
-  pcp_coinc_delay u_delay (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_in          (window_out),
-      .i_in_valid    (window_out_valid),
-      .o_in_taken    (window_out_taken),
-      .o_anchor      (anchor),
-      .o_anchor_push (anchor_push),
-      .i_anchor_full (anchor_full),
-      .o_token       (token),
-      .o_token_push  (token_push),
-      .i_token_full  (token_full),
-      .i_proven      (proven_r),
-      .o_line        (line),
-      .o_line_valid  (line_valid),
-      .o_line_head   (line_head),
-      .i_release     (line_release),
-      .i_close_all   (close_all),
-      .o_closed_count(closed_count),
-      .o_delay_full  (delay_full)
-  );
-
-  pcp_coinc_enum u_enum (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_anchor      (anchor),
-      .i_anchor_push (anchor_push),
-      .o_anchor_full (anchor_full),
-      .i_token       (token),
-      .i_token_push  (token_push),
-      .o_token_full  (token_full),
-      .i_proven      (proven_r),
-      .i_ring        (ring),
-      .i_ring_valid  (ring_valid),
-      .i_ring_head   (ring_head),
-      .i_line        (line),
-      .i_line_valid  (line_valid),
-      .i_line_head   (line_head),
-      .o_ring_release(ring_release),
-      .o_done_valid  (done_valid),
-      .o_done_slot   (done_slot),
-      .o_line_release(line_release),
-      .i_hold_closed (hold_closed),
-      .o_items       (enum_items),
-      .o_valid       (enum_valid),
-      .i_ready       (order_ready),
-      .o_busy        (enum_busy)
-  );
-
   // the old epoch is complete when no old single or window is left and no
   // single of the old tag can still arrive
   always_comb begin
-    logic old_in_ring;
-    old_in_ring = 1'b0;
-    for (int j = 0; j < RING_DEPTH; j++) begin
-      if (ring_valid[j] && ring[j].info.tag == cur_tag) old_in_ring = 1'b1;
+    logic old_in_buffer;
+    old_in_buffer = 1'b0;
+    for (int j = 0; j < BUF_DEPTH; j++) begin
+      if (valid[j] && info[j].tag == cur_tag) old_in_buffer = 1'b1;
     end
-    old_done = !old_in_ring && (line_valid[cur_tag] == '0) &&
+    old_done = !old_in_buffer && line_empty[cur_tag] &&
         time_at_or_before(flag_stamp + OLD_TAG_SPAN, proven_r);
   end
 
   pcp_coinc_order u_order (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_items       (enum_items),
-      .i_valid       (enum_valid),
+      .i_items       (emit_items),
+      .i_valid       (emit_valid),
       .o_ready       (order_ready),
       .i_old_done    (old_done),
       .o_cur_tag     (cur_tag),
@@ -296,18 +249,13 @@ module pcp_coinc
   end
 
 `ifndef SYNTHESIS
-  // input lanes: lane 1 only with lane 0, and ready from registered state only
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[1] |-> i_valid[0]);
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_count_r <= (IN_W + 1)'(IN_DEPTH));
-
   // a flagged mark waits only while a commit is pending
   assert property (@(posedge i_clk) disable iff (!i_rst_n) holding |-> i_tm_pending);
 
   // the local tag follows the configuration's outside the hand-over
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !holding && !o_epoch_retire && !$past(
       o_epoch_retire
-  ) && !enum_busy && (o_valid == '0) |-> cur_tag == i_tm_cur_tag);
+  ) && !emit_busy && (o_valid == '0) |-> cur_tag == i_tm_cur_tag);
 `endif
 
 endmodule

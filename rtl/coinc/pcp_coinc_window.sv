@@ -2,199 +2,180 @@ module pcp_coinc_window
   import pcp_pkg::*;
   import pcp_coinc_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  stage_t                       i_stage,
-    input  logic                         i_stage_valid,
-    output logic                         o_stage_taken,
-    output window_out_t                  o_out,
-    output logic                         o_out_valid,
-    input  logic                         i_out_taken,
-    output ring_entry_t                  o_ring       [RING_DEPTH],
-    output logic        [RING_DEPTH-1:0] o_ring_valid,
-    output logic        [    RING_W-1:0] o_ring_head,
-    input  logic        [RING_DEPTH-1:0] i_release,
-    input  logic                         i_done_valid,
-    input  logic        [    RING_W-1:0] i_done_slot,
-    output logic                         o_window_full
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  lane_t                                         i_lanes      [    LANES],
+    input  logic   [    LANES-1:0]                        i_lane_valid,
+    input  logic   [    LANES-1:0]                        i_mixed,
+    input  logic   [BUF_DEPTH-1:0]                        i_decided,
+    input  logic   [BUF_DEPTH-1:0]                        i_free,
+    output info_t                                         o_info       [BUF_DEPTH],
+    output score_t                                        o_score      [BUF_DEPTH],
+    output logic   [BUF_DEPTH-1:0][PART_N-1:0]            o_partners,
+    output logic   [BUF_DEPTH-1:0][PART_N-1:0][SEQ_W-1:0] o_partner_seq,
+    output seq_t                                          o_last_ref   [BUF_DEPTH],
+    output time_t                                         o_decide     [BUF_DEPTH],
+    output logic   [BUF_DEPTH-1:0]                        o_complete,
+    output logic   [BUF_DEPTH-1:0]                        o_valid
 );
 
-  ring_entry_t ring_r  [RING_DEPTH];
-  ring_entry_t ring_nxt[RING_DEPTH];
-  logic [RING_DEPTH-1:0] valid_r, valid_nxt;
-  logic [RING_W-1:0] head_r, head_nxt;
-  logic [RING_W-1:0] tail_r, tail_nxt;
-  logic [RING_W:0] used_r, used_nxt;
-  window_out_t out_r, out_nxt;
-  logic out_valid_r, out_valid_nxt;
-  logic [31:0] window_full_r, window_full_nxt;
+  info_t info_r[BUF_DEPTH];
+  score_t score_r[BUF_DEPTH], score_nxt[BUF_DEPTH];
+  logic [BUF_DEPTH-1:0][PART_N-1:0] partners_r;
+  logic [BUF_DEPTH-1:0][PART_N-1:0][SEQ_W-1:0] partner_seq_r;
+  seq_t last_ref_r[BUF_DEPTH], last_ref_nxt[BUF_DEPTH];
+  time_t decide_r[BUF_DEPTH];
+  logic [BUF_DEPTH-1:0] complete_r, complete_nxt;
+  logic [BUF_DEPTH-1:0] valid_r, valid_nxt;
 
-  logic [AGE_W-1:0] age_new[RING_DEPTH];
-  logic [RING_DEPTH-1:0] open;
-  logic [RING_DEPTH-1:0] passing;
-  logic [SUM_W-1:0] sum[RING_DEPTH];
-  logic [RING_W:0] partner_count;
-  logic is_single;
-  logic keep;
-  logic ring_full;
-  logic advance;
-  logic free_head;
-  logic best_found;
-  logic [SEQ_W-1:0] best_seq;
-  logic [SUM_W-1:0] best_sum;
-  logic [RING_W-1:0] slot;
+  logic [LANES-1:0] live;
+  logic joined;
+  info_t own[LANES];
+  seq_t own_seq[LANES];
+  logic [BUF_W-1:0] own_index[LANES];
+  score_t made[LANES];
+  time_t decide[LANES];
 
-  // partners of the single in this stage
   always_comb begin
-    for (int j = 0; j < RING_DEPTH; j++) begin
-      logic [AGE_W:0] age_sum;
-      age_sum = {1'b0, ring_r[j].age} + {1'b0, i_stage.delta};
-      age_new[j] = age_sum[AGE_W] ? '1 : age_sum[AGE_W-1:0];
-      open[j] = valid_r[j] && (age_new[j] <= AGE_W'(ring_r[j].info.window));
-      passing[j] = open[j] && ring_r[j].info.pass[i_stage.info.sector];
-      sum[j] = {1'b0, ring_r[j].info.energy} + {1'b0, i_stage.info.energy};
-    end
-    partner_count = ring_count(open);
-  end
-
-  // best partner among the earlier ones, earliest on a tie
-  always_comb begin
-    best_found = 1'b0;
-    best_seq   = '0;
-    best_sum   = '0;
-    for (int k = 0; k < RING_DEPTH; k++) begin
-      logic [RING_W-1:0] j;
-      j = head_r + RING_W'(k);
-      if (passing[j] && (!best_found || sum[j] > best_sum)) begin
-        best_found = 1'b1;
-        best_seq   = ring_r[j].info.seq;
-        best_sum   = sum[j];
-      end
+    for (int i = 0; i < LANES; i++) begin
+      live[i] = i_lane_valid[i] && i_lanes[i].match.single;
+      own[i] = i_lanes[i].match.info;
+      own_seq[i] = i_lanes[i].match.seq;
+      own_index[i] = BUF_W'(own_seq[i]);
     end
   end
 
-  assign is_single = i_stage_valid && i_stage.single;
-  assign keep = partner_count < (RING_W + 1)'(OPEN_MAX);
-  assign ring_full = used_r == (RING_W + 1)'(RING_DEPTH);
-  assign advance = i_stage_valid && (!out_valid_r || i_out_taken)
-      && !(is_single && keep && ring_full);
-  assign free_head = valid_r[head_r] && ring_r[head_r].own_done && (ring_r[head_r].refs == '0);
-  assign slot = tail_r;
+  // the second lane names the first of its batch unless the delayed match split them
+  assign joined = live[0] && live[1] && i_lanes[1].match.partners[OPEN_MAX]
+      && i_lanes[1].match.partner_seq[OPEN_MAX] == own_seq[0];
 
+  // own score from the earlier partners, and from the second lane for the first
+  // only the energy, tag and mask row of a partner are read here
+  // verilator lint_off UNUSEDSIGNAL
   always_comb begin
-    ring_nxt = ring_r;
-    valid_nxt = valid_r;
-    head_nxt = head_r;
-    tail_nxt = tail_r;
-    used_nxt = used_r;
-    out_nxt = out_r;
-    out_valid_nxt = out_valid_r && !i_out_taken;
-    window_full_nxt = window_full_r;
-    o_window_full = 1'b0;
-
-    // release after enumeration
-    for (int j = 0; j < RING_DEPTH; j++) begin
-      if (i_release[j]) ring_nxt[j].refs = ring_nxt[j].refs - 1'b1;
-    end
-    if (i_done_valid) ring_nxt[i_done_slot].own_done = 1'b1;
-
-    if (free_head) begin
-      valid_nxt[head_r] = 1'b0;
-      head_nxt = head_r + 1'b1;
-      used_nxt = used_nxt - 1'b1;
-    end
-
-    if (advance) begin
-      out_nxt = '0;
-      out_nxt.item = i_stage.item;
-      out_nxt.single = is_single;
-      out_nxt.info = i_stage.info;
-      out_nxt.decide = i_stage.decide;
-      out_valid_nxt = !is_single || keep;
-      if (is_single) begin
-        for (int j = 0; j < RING_DEPTH; j++) begin
-          ring_nxt[j].age = age_new[j];
-        end
-        if (keep) begin
-          for (int j = 0; j < RING_DEPTH; j++) begin
-            if (open[j]) begin
-              ring_nxt[j].mult = mult_inc(ring_nxt[j].mult);
-              ring_nxt[j].refs = ring_nxt[j].refs + 1'b1;
-              if (passing[j] && (!ring_r[j].best_valid || sum[j] > ring_r[j].best_sum)) begin
-                ring_nxt[j].best_valid = 1'b1;
-                ring_nxt[j].best_seq   = i_stage.info.seq;
-                ring_nxt[j].best_sum   = sum[j];
-              end
-            end
+    logic [3:0] count;
+    logic mixed;
+    info_t partner;
+    logic [SUM_W-1:0] sum;
+    for (int i = 0; i < LANES; i++) begin
+      made[i] = '0;
+      count   = '0;
+      mixed   = i_mixed[i];
+      for (int k = 0; k < PART_N; k++) begin
+        partner = (i == 1 && k == OPEN_MAX && joined) ? own[0]
+            : info_r[BUF_W'(i_lanes[i].match.partner_seq[k])];
+        sum = {1'b0, partner.energy} + {1'b0, own[i].energy};
+        if (i_lanes[i].match.partners[k]) begin
+          count = count + 1'b1;
+          if (partner.tag != own[i].tag) mixed = 1'b1;
+          if (partner.pass[own[i].sector] && (!made[i].best_valid || sum > made[i].best_sum)) begin
+            made[i].best_valid = 1'b1;
+            made[i].best_sum   = sum;
+            made[i].best_seq   = i_lanes[i].match.partner_seq[k];
           end
-          ring_nxt[slot].info = i_stage.info;
-          ring_nxt[slot].age = '0;
-          ring_nxt[slot].mult = MULT_W'(partner_count);
-          ring_nxt[slot].best_valid = best_found;
-          ring_nxt[slot].best_seq = best_seq;
-          ring_nxt[slot].best_sum = best_sum;
-          ring_nxt[slot].refs = '0;
-          ring_nxt[slot].own_done = 1'b0;
-          valid_nxt[slot] = 1'b1;
-          tail_nxt = tail_r + 1'b1;
-          used_nxt = used_nxt + 1'b1;
-          out_nxt.slot = slot;
-          out_nxt.partners = open;
-        end else begin
-          window_full_nxt = window_full_r + 1'b1;
-          o_window_full   = 1'b1;
         end
-      end else if (i_stage.item.kind == ITEM_TIME_MARK) begin
-        out_nxt.window_full = window_full_r;
-        window_full_nxt = '0;
       end
+      if (i == 0 && joined) begin
+        count = count + 1'b1;
+        sum   = {1'b0, own[0].energy} + {1'b0, own[1].energy};
+        if (own[0].pass[own[1].sector] && (!made[i].best_valid || sum > made[i].best_sum)) begin
+          made[i].best_valid = 1'b1;
+          made[i].best_sum   = sum;
+          made[i].best_seq   = own_seq[1];
+        end
+      end
+      made[i].mult = (count > 4'(2)) ? 2'd2 : 2'(count);
+      decide[i] = own[i].stamp + (mixed ? time_t'(own[i].widest) : time_t'(own[i].window));
+    end
+  end
+  // verilator lint_on UNUSEDSIGNAL
+
+  // later partners update the open entries, first lane first
+  always_comb begin
+    logic hit;
+    logic [SUM_W-1:0] sum;
+    score_nxt = score_r;
+    last_ref_nxt = last_ref_r;
+    complete_nxt = complete_r & ~i_decided;
+    valid_nxt = valid_r & ~i_free;
+    for (int j = 0; j < BUF_DEPTH; j++) begin
+      for (int i = 0; i < LANES; i++) begin
+        hit = 1'b0;
+        for (int k = 0; k < PART_N; k++) begin
+          if (i_lanes[i].match.partners[k] && BUF_W'(i_lanes[i].match.partner_seq[k]) == BUF_W'(j)
+              && !(i == 1 && k == OPEN_MAX && joined)) begin
+            hit = 1'b1;
+          end
+        end
+        sum = {1'b0, info_r[j].energy} + {1'b0, own[i].energy};
+        if (live[i] && hit) begin
+          score_nxt[j].mult = mult_add(score_nxt[j].mult, 2'd1);
+          if (info_r[j].pass[own[i].sector]
+              && (!score_nxt[j].best_valid || sum > score_nxt[j].best_sum)) begin
+            score_nxt[j].best_valid = 1'b1;
+            score_nxt[j].best_sum   = sum;
+            score_nxt[j].best_seq   = own_seq[i];
+          end
+          last_ref_nxt[j] = own_seq[i];
+        end
+      end
+    end
+    for (int i = 0; i < LANES; i++) begin
+      if (live[i]) begin
+        score_nxt[own_index[i]] = made[i];
+        last_ref_nxt[own_index[i]] = own_seq[i];
+        complete_nxt[own_index[i]] = 1'b1;
+        valid_nxt[own_index[i]] = 1'b1;
+      end
+    end
+    if (joined) begin
+      last_ref_nxt[own_index[0]] = own_seq[1];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      complete_r <= '0;
       valid_r <= '0;
-      head_r <= '0;
-      tail_r <= '0;
-      used_r <= '0;
-      out_valid_r <= 1'b0;
-      window_full_r <= '0;
     end else begin
+      complete_r <= complete_nxt;
       valid_r <= valid_nxt;
-      head_r <= head_nxt;
-      tail_r <= tail_nxt;
-      used_r <= used_nxt;
-      out_valid_r <= out_valid_nxt;
-      window_full_r <= window_full_nxt;
     end
   end
 
   // entry data is qualified by valid_r
   always_ff @(posedge i_clk) begin
-    ring_r <= ring_nxt;
-    out_r  <= out_nxt;
+    score_r <= score_nxt;
+    last_ref_r <= last_ref_nxt;
+    for (int i = 0; i < LANES; i++) begin
+      if (live[i]) begin
+        info_r[own_index[i]] <= own[i];
+        partners_r[own_index[i]] <= i_lanes[i].match.partners;
+        partner_seq_r[own_index[i]] <= i_lanes[i].match.partner_seq;
+        decide_r[own_index[i]] <= decide[i];
+      end
+    end
   end
 
-  assign o_stage_taken = advance;
-  assign o_out = out_r;
-  assign o_out_valid = out_valid_r;
-  assign o_ring = ring_r;
-  assign o_ring_valid = valid_r;
-  assign o_ring_head = head_r;
+  assign o_info = info_r;
+  assign o_score = score_r;
+  assign o_partners = partners_r;
+  assign o_partner_seq = partner_seq_r;
+  assign o_last_ref = last_ref_r;
+  assign o_decide = decide_r;
+  assign o_complete = complete_r;
+  assign o_valid = valid_r;
 
 `ifndef SYNTHESIS
-  // at most OPEN_MAX windows are open after a single
+  // a new entry never lands on a live one
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      advance && is_single && keep |-> partner_count < (RING_W + 1)'(OPEN_MAX));
+      live[0] |-> !valid_r[own_index[0]] || i_free[own_index[0]]);
 
-  // every single is either kept or counted
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      advance && is_single |-> (keep && out_valid_nxt) ^ o_window_full);
+      live[1] |-> !valid_r[own_index[1]] || i_free[own_index[1]]);
 
-  // releases only hit referenced entries
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_release & ~valid_r) == '0);
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= (RING_W + 1)'(RING_DEPTH));
+  // partners are live entries
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_decided & ~complete_r) == '0);
 `endif
 
 endmodule

@@ -118,3 +118,11 @@ coinc_rate_FILES := $(UCO)/coinc.f
 coinc_rate_TOP   := tb_pcp_coinc
 coinc_rate_SEED  := 1
 coinc_rate_ARGS  := +scenario=rate +window=2000 +offer=100 +min_rate=1.25
+
+# With a 1 ns window the pairs stay far below two a clock, so the input side
+# sets the rate; the drain after the last single counts in the clocks.
+TESTS += coinc_rate_input
+coinc_rate_input_FILES := $(UCO)/coinc.f
+coinc_rate_input_TOP   := tb_pcp_coinc
+coinc_rate_input_SEED  := 1
+coinc_rate_input_ARGS  := +scenario=rate +window=250 +offer=100 +min_rate=1.55
