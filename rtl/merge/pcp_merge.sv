@@ -384,11 +384,17 @@ module pcp_merge
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < MAX_SECTORS; s++) begin
-      if (stale_rise[s]) begin
-        stale_stamp_r[s] <= frontier_r;
-      end
-      if (rejoin_pad[s]) begin
-        recover_stamp_r[s] <= horizon_pad[s];
+      // absent sectors hold zero so that no stamp bit is left undriven
+      if (s >= N_SECTORS) begin
+        stale_stamp_r[s]   <= '0;
+        recover_stamp_r[s] <= '0;
+      end else begin
+        if (stale_rise[s]) begin
+          stale_stamp_r[s] <= frontier_r;
+        end
+        if (rejoin_pad[s]) begin
+          recover_stamp_r[s] <= horizon_pad[s];
+        end
       end
     end
   end
