@@ -1,21 +1,5 @@
 #!/usr/bin/env bash
-# tools/run_test.sh: run one simulation test.
-#
-#   run_test.sh NAME FILELIST TOP SEED "EXTRA ARGS" [RANDINIT_MODULE]
-#
-# EXTRA ARGS: +plusargs, -G P=V parameter overrides, -D defines (one string, split
-# on blanks). RANDINIT_MODULE: start that module from a random two-state state.
-# Environment: RTL_DIR (absolute RTL folder; file lists read ${RTL_DIR}),
-# TEST_OUT (output folder, default build/tests), TEST_TIMEOUT (wall seconds, 600),
-# SIM / SIM_FLAGS (from tools/tools.mk, through make).
-#
-# Writes TEST_OUT/NAME.log, TEST_OUT/NAME.status (the simulator's status),
-# TEST_OUT/NAME.rc (this script's exit code) and TEST_OUT/NAME.cmd.
-# Exit: 0 pass; 1 test failure (including the testbench's watchdog, a crash or a
-# missing "TEST PASSED"); 2 build failure (compile or elaboration refused);
-# 3 wall-clock timeout (a failure, but no verdict on the design).
-# A test passes only if the simulator exits 0, the log has the line TEST PASSED,
-# and no TEST FAILED, $error, $fatal or assertion failure.
+# usage: run_test.sh NAME FILELIST TOP SEED "EXTRA ARGS" [RANDINIT_MODULE]
 set -uo pipefail
 
 if [[ $# -lt 5 ]]; then

@@ -1,9 +1,5 @@
 #!/usr/bin/env bash
-# tools/summarize.sh [--quiet] OUT_DIR "KNOWN_FAIL" TEST...
-# Reads OUT_DIR/NAME.rc (written by run_test.sh) for each test and prints one
-# line per test: PASS, FAIL, KNOWN (known failure, still failing) or FIXED
-# (known failure that passed). Then, unless --quiet, the closing line
-# "N passed, N failed". Exit 1 if a test not in KNOWN_FAIL failed.
+# usage: summarize.sh [--quiet] OUT_DIR "KNOWN_FAIL" TEST...
 set -uo pipefail
 quiet=0
 if [[ ${1:-} == --quiet ]]; then

@@ -1,0 +1,60 @@
+# arguments OUT_DIR TOP SDC FILE_LIST [NAME=VALUE ..]; libraries, LEF files,
+# black boxes, barred cells and threads come from the environment (tools/tools.mk)
+lassign $argv out top sdc file_list
+set params [lrange $argv 4 end]
+
+# file lists
+set sources {}
+set includes {}
+set defines {}
+proc read_file_list {path base} {
+  global sources includes defines
+  set channel [open $path]
+  set text [read $channel]
+  close $channel
+  regsub -all -line {(//|#).*$} $text {} text
+  while {[regexp {\$\{?(\w+)\}?} $text match name]} {
+    set text [string map [list $match $::env($name)] $text]
+  }
+  set words [regexp -all -inline {\S+} $text]
+  for {set i 0} {$i < [llength $words]} {incr i} {
+    set word [lindex $words $i]
+    switch -glob -- $word {
+      -F { set list [lindex $words [incr i]]; read_file_list [file join $base $list] [file dirname [file join $base $list]] }
+      -f { read_file_list [file join $base [lindex $words [incr i]]] [pwd] }
+      +incdir+* { foreach dir [lrange [split $word +] 2 end] { lappend includes [file join $base $dir] } }
+      +define+* { foreach name [lrange [split $word +] 2 end] { lappend defines $name } }
+      default { lappend sources [file join $base $word] }
+    }
+  }
+}
+read_file_list $file_list [file dirname $file_list]
+
+# libraries
+foreach lib $env(SYNTH_LIBS) { read_liberty $lib }
+read_lef {*}$env(SYNTH_LEFS)
+set_dont_use $env(SYNTH_DONT_USE)
+set_thread_count $env(SYNTH_THREADS)
+
+# design
+set options [list -top $top]
+foreach param $params { lappend options -parameter $param }
+foreach dir $includes { lappend options -include $dir }
+foreach name $defines { lappend options -define $name }
+foreach box $env(SYNTH_BLACKBOXES) { lappend options -blackbox $box }
+read_rtl {*}$options {*}$sources
+set_design_rules -same_polarity
+# arrays over 4,096 bits belong in SRAM macros (pcp_ram_1p), as in the layout flow
+set_memory_limit 4096
+read_sdc $sdc
+
+synthesize
+write_netlist $out/$top.v
+
+# reports, timed at the period of the constraints
+report_results > $out/results.rpt
+report_cell_usage -flat > $out/cells.rpt
+report_checks -path_count 10 -as_given > $out/paths.rpt
+report_checks -path_count 1000000 -format end -slack_max 0 -as_given > $out/failing.rpt
+report_worst_slack -as_given > $out/wns.rpt
+report_check_types > $out/limits.rpt
