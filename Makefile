@@ -1,21 +1,3 @@
-# Pisolite-CP build frame. No tool is named here: command lines live in
-# tools/tools.mk. Outputs go to build/.
-#
-#   make lint            Verilator -Wall and slang on pcp_top (default and small builds)
-#                        and on the common wrappers
-#   make test            every registered test, in parallel; one line each, then
-#                        "N passed, N failed"
-#   make test-one T=NAME one test (result in $(TEST_OUT)/NAME.rc: 0 pass, 1 fail,
-#                        2 build failure, 3 timeout)
-#   make elab            synthesis front-end checks of pcp_top at both builds
-#   make mutants         the mutant table dv/mutants/mutants.tsv
-#   make ci              lint, elab, mutants and test; fails if any failed
-#   make clean
-#
-# RTL_DIR=DIR reads the design from a copy of rtl/ (the mutant runner's copies).
-# Design file lists under rtl/ name paths relative to themselves and are read
-# with -F; test file lists reach the design through ${RTL_DIR}.
-
 SHELL := bash
 .SHELLFLAGS := -o pipefail -c
 .DEFAULT_GOAL := ci
@@ -23,6 +5,7 @@ MAKEFLAGS += --no-print-directory
 
 NPROC := $(shell nproc 2>/dev/null || echo 2)
 BUILD := $(CURDIR)/build
+# the mutant runner points RTL_DIR at copies of rtl/
 RTL_DIR ?= rtl
 override RTL_DIR := $(abspath $(RTL_DIR))
 export RTL_DIR
@@ -33,9 +16,7 @@ export TEST_OUT
 include tools/tools.mk
 export SIM SIM_FLAGS
 
-# ---------------------------------------------------------------------------
-# Design and builds
-# ---------------------------------------------------------------------------
+# design and builds
 TOP      := pcp_top
 DESIGN_F := $(RTL_DIR)/pcp.f
 MACROS_F := $(RTL_DIR)/macros/macros.f
@@ -45,21 +26,16 @@ BUILDS   := default small
 PARAMS_default := N_SECTORS=16 N_CRYSTALS=2048
 PARAMS_small   := N_SECTORS=4 N_CRYSTALS=512
 
-# ---------------------------------------------------------------------------
-# Tests: each unit's fragment appends to TESTS and sets NAME_FILES, NAME_TOP,
-# NAME_SEED, NAME_ARGS and optionally NAME_RANDINIT. KNOWN_FAIL lists tests
-# known to fail (dv/known_failures.mk, with the reason for each).
-# ---------------------------------------------------------------------------
+# test registry
 TESTS :=
 KNOWN_FAIL :=
 include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/top/tests.mk)
 -include dv/known_failures.mk
 
 .PHONY: ci lint lint-common elab elab-common test test-one mutants clean format format-check
-# lint-BUILD, elab-BUILD and run-test-NAME are pattern rules: not .PHONY, since
-# make skips the pattern search for phony targets.
+# pattern targets stay off .PHONY, since make skips implicit rules for phony targets
 
-# ci: every step runs, test last (so its count is the closing line); fails if any failed.
+# test runs last so that its count is the closing line
 ci:
 	@failed=""; \
 	for step in lint elab mutants test; do \
@@ -68,11 +44,9 @@ ci:
 	done; \
 	if [[ -n "$$failed" ]]; then echo "ci: FAILED:$$failed" >&2; exit 1; fi
 
-# ---------------------------------------------------------------------------
-# Lint
-# ---------------------------------------------------------------------------
+# lint
 COMMON_TOPS := pcp_sync pcp_fifo pcp_ram_1p pcp_ram_2p pcp_divider
-# pcp_ram_1p's macro branch, at each mapped shape, with the macro models.
+# mapped macro shapes
 MACRO_SHAPES := 512x64 1024x64 2048x64 4096x16 2048x128
 
 lint: lint-common $(addprefix lint-,$(BUILDS))
@@ -98,13 +72,9 @@ lint-%:
 	$(VERILATOR_LINT) $(addprefix -G,$(PARAMS_$*)) $(WAIVERS) -F $(DESIGN_F) --top-module $(TOP)
 	$(SLANG_LINT) $(addprefix -G ,$(PARAMS_$*)) -F $(DESIGN_F) --top $(TOP)
 
-# ---------------------------------------------------------------------------
-# Elab: synthesis front end, refusing latches, loops, undriven and multiply
-# driven nets. The report is the elaborated netlist, written only on success.
-# ---------------------------------------------------------------------------
+# elaboration checks
 elab: elab-common $(addprefix elab-,$(BUILDS))
 
-# The wrappers alone, and pcp_ram_1p's macro branch at each mapped shape.
 elab-common:
 	@set -e; mkdir -p $(BUILD)/elab; \
 	for t in $(COMMON_TOPS); do \
@@ -129,9 +99,7 @@ elab-%:
 	@test -s $(BUILD)/elab/$*.v || { echo "elab $*: no report build/elab/$*.v" >&2; exit 1; }
 	@echo "elab $*: clean (build/elab/$*.v)"
 
-# ---------------------------------------------------------------------------
-# Tests
-# ---------------------------------------------------------------------------
+# tests
 test:
 	@rm -rf $(TEST_OUT); mkdir -p $(TEST_OUT)
 	@$(MAKE) -k -j$(NPROC) $(addprefix run-test-,$(TESTS)) || true
@@ -147,15 +115,21 @@ test-one:
 	@tools/run_test.sh '$(T)' '$($(T)_FILES)' '$($(T)_TOP)' '$(or $($(T)_SEED),1)' '$($(T)_ARGS)' $($(T)_RANDINIT); \
 	rc=$$?; tools/summarize.sh --quiet "$(TEST_OUT)" "$(KNOWN_FAIL)" $(T); exit $$rc
 
-# ---------------------------------------------------------------------------
-# Mutants
-# ---------------------------------------------------------------------------
+# mutants
 mutants:
 	@dv/mutants/run.sh dv/mutants/mutants.tsv
 
-# ---------------------------------------------------------------------------
-# Format and clean
-# ---------------------------------------------------------------------------
+# synthesis
+.PHONY: synth
+synth:
+	@test -f $(DESIGN_F) || { echo "synth: $(DESIGN_F) is missing" >&2; exit 1; }
+	@failed=""; \
+	$(foreach b,$(BUILDS),echo "synth $(TOP) ($(b): $(PARAMS_$(b)))"; \
+	  $(call SYNTH_RUN,$(BUILD)/synth/$(b),$(TOP),syn/$(TOP).sdc,$(DESIGN_F),$(PARAMS_$(b))) \
+	  || failed="$$failed $(b)";) \
+	if [[ -n "$$failed" ]]; then echo "synth: FAILED:$$failed" >&2; exit 1; fi
+
+# format and clean
 FORMAT_FILES = $(shell git ls-files '*.sv' 2>/dev/null)
 format:
 	$(FORMAT) --inplace $(FORMAT_FILES)

@@ -1,4 +1,4 @@
-// The whole design. Paths are relative to this file: read it with -F.
+// read with -F
 pkg/pcp_pkg.sv
 pkg/pcp_reg_pkg.sv
 -F common.f

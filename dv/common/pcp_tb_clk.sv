@@ -1,6 +1,3 @@
-// pcp_tb_clk: 64 MHz clock, synchronous active-low reset held for RESET_CYCLES,
-// and a cycle watchdog that ends a hung test as a failure after MAX_CYCLES clocks
-// (+max_cycles=N overrides it).
 module pcp_tb_clk #(
     parameter int unsigned MAX_CYCLES   = 100000,
     parameter int unsigned RESET_CYCLES = 4
@@ -20,6 +17,7 @@ module pcp_tb_clk #(
     o_rst_n <= 1'b1;
   end
 
+  // 64 MHz
   always #7.8125 o_clk = ~o_clk;
 
   always @(posedge o_clk) begin

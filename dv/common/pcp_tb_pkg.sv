@@ -1,7 +1,3 @@
-// pcp_tb_pkg: tiny testbench helper. Count checks with check(), end the test with
-// finish(min_checks): it prints "TEST PASSED" only if no check failed and at least
-// min_checks checks ran; else it prints "TEST FAILED" and raises $error.
-// tools/run_test.sh passes a test only on the "TEST PASSED" line and a clean exit.
 package pcp_tb_pkg;
 
   int unsigned n_checks = 0;
@@ -18,6 +14,7 @@ package pcp_tb_pkg;
   function automatic void finish(input int unsigned min_checks);
     if (n_errors == 0 && n_checks >= min_checks) begin
       $display("%0d checks", n_checks);
+      // the test runner looks for this line to pass a test
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d failed of %0d checks (at least %0d expected)", n_errors, n_checks,

@@ -1,34 +1,22 @@
 #!/usr/bin/env bash
-# dv/mutants/draw.sh: draw mutants (deliberate test bugs) into the mutant table.
-#
-#   dv/mutants/draw.sh -n COUNT -t TEST [-s SEED] [-o TABLE] RTL_FILE...
-#
-# Picks COUNT lines of logic from the RTL files with shuf (its random source is
-# a fixed stream made from SEED and the table's next id, so a draw is
-# reproducible), and for each line one operator of the list below that matches
-# it. Appends one row per mutant to TABLE (default dv/mutants/mutants.tsv):
-#   id  file  line  old  new  kind  test  waiver
-# old and new are the whole line before and after. Existing rows are never
-# rewritten; a (file, line) already in the table is not drawn again.
-# Not drawn: packages, blank lines, comments, declarations, module headers,
-# assertions (everything after the "Assertions" banner, and assert/property
-# lines), begin/end-only lines.
+# usage: dv/mutants/draw.sh -n COUNT -t TEST [-s SEED] [-k control|data] [-o TABLE] RTL_FILE...
 set -euo pipefail
 
-count=0 test="" seed=1
+count=0 test="" seed=1 only_kind=""
 table=dv/mutants/mutants.tsv
-while getopts "n:t:s:o:" opt; do
+while getopts "n:t:s:k:o:" opt; do
   case $opt in
     n) count=$OPTARG ;;
     t) test=$OPTARG ;;
     s) seed=$OPTARG ;;
+    k) only_kind=$OPTARG ;;
     o) table=$OPTARG ;;
     *) exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
-if [[ $count -lt 1 || -z $test || $# -lt 1 ]]; then
-  echo "usage: $0 -n COUNT -t TEST [-s SEED] [-o TABLE] RTL_FILE..." >&2
+if [[ $count -lt 1 || -z $test || $# -lt 1 || ! $only_kind =~ ^(control|data)?$ ]]; then
+  echo "usage: $0 -n COUNT -t TEST [-s SEED] [-k control|data] [-o TABLE] RTL_FILE..." >&2
   exit 2
 fi
 
@@ -45,16 +33,16 @@ if [[ ! -s $table ]]; then
   printf 'id\tfile\tline\told\tnew\tkind\ttest\twaiver\n' >>"$table"
 fi
 
-# Next id: one more than the largest M<n> in the table.
+# next id
 last=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > m) m = n } END { print m + 0 }' "$table")
 
-# Fixed random stream for shuf.
+# seeded random stream, so that a draw can be repeated
 stream() {
   perl -MDigest::MD5=md5_hex -e 'srand(hex(substr(md5_hex($ARGV[0]), 0, 8)));
     print pack("N", int(rand(4294967296))) while 1' "$1"
 }
 
-# Operators, in a fixed order: name, perl substitution (first match only).
+# the order of this list is part of the draw, so append new operators at the end
 ops=(
   'eq_to_ne|s/ == / != /'
   'ne_to_eq|s/ != / == /'
@@ -72,17 +60,26 @@ ops=(
   'const_0_to_1|s/1'"'"'b0/1'"'"'b1/'
   'const_1_to_0|s/1'"'"'b1/1'"'"'b0/'
   'zero_to_ones|s/'"'"'0\b/'"'"'1/'
-  'nxt_swapped|s/\b(\w+)_q(\s*<=\s*)\w+_nxt;/$1_q$2$1_q;/'
+  'nxt_swapped|s/\b(\w+)_r(\s*<=\s*)\w+_nxt;/$1_r$2$1_r;/'
   'index_plus_1|s/\[(\d+)\]/"[".($1+1)."]"/e'
 )
 
-# Candidate lines: file<TAB>line<TAB>text
+# sets kind to control or data
+line_kind() {
+  kind=data
+  if [[ $1 =~ (if[[:space:]]*\(|case|\?|==|!=|<[^=]|>|&&|\|\||busy|done|valid|_en|full|empty|start|state|ptr|count|steps|_we|_re) ]]; then
+    kind=control
+  fi
+}
+
+# candidate lines
 candidates=$(
   for f in "$@"; do
     case $f in *_pkg.sv | */pkg/*) continue ;; esac
     grep -q '^\s*package\b' "$f" && continue
     awk -v file="$f" '
-      /Assertions/ { stop = 1 }
+      /^[[:space:]]*`ifndef[[:space:]]+SYNTHESIS([^[:alnum:]_]|$)/ { stop = 1 }
+      tolower($0) ~ /(\/\/|\/\*).*assertions/ { stop = 1 }
       stop { next }
       /^[[:space:]]*$/ || /^[[:space:]]*\/\// { next }
       /^[[:space:]]*(input|output|inout|logic|wire|reg|bit|int|integer|parameter|localparam|typedef|import|module|endmodule|function|endfunction|task|endtask|genvar)([^[:alnum:]_]|$)/ { next }
@@ -93,9 +90,19 @@ candidates=$(
     ' "$f"
   done
 )
-[[ -n $candidates ]] || { echo "draw: no candidate lines" >&2; exit 1; }
+if [[ -n $only_kind && -n $candidates ]]; then
+  kept=""
+  while IFS= read -r row; do
+    line_kind "${row#*$'\t'*$'\t'}"
+    if [[ $kind == "$only_kind" ]]; then
+      kept+=$row$'\n'
+    fi
+  done <<<"$candidates"
+  candidates=${kept%$'\n'}
+fi
+[[ -n $candidates ]] || { echo "draw: no candidate lines${only_kind:+ of kind $only_kind}" >&2; exit 1; }
 
-# Drop lines already in the table.
+# lines already drawn
 taken=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { print $2 "\t" $3 }' "$table")
 
 drawn=0 id=$last
@@ -103,7 +110,7 @@ while IFS=$'\t' read -r file line text; do
   [[ $drawn -ge $count ]] && break
   if grep -qxF "$file"$'\t'"$line" <<<"$taken"; then continue; fi
   [[ $text == *$'\t'* ]] && continue
-  # Operators that change this line, in a reproducible random order.
+  # operators that change this line
   matching=()
   for op in "${ops[@]}"; do
     new=$(perl -pe "${op#*|}" <<<"$text")
@@ -112,10 +119,7 @@ while IFS=$'\t' read -r file line text; do
   [[ ${#matching[@]} -eq 0 ]] && continue
   pick=$(printf '%s\n' "${matching[@]}" | shuf -n 1 --random-source=<(stream "$seed-$id-$line"))
   new=${pick#*|}
-  kind=data
-  if [[ $text =~ (if[[:space:]]*\(|case|\?|==|!=|<[^=]|>|&&|\|\||busy|done|valid|_en|full|empty|start|state|ptr|count|steps|_we|_re) ]]; then
-    kind=control
-  fi
+  line_kind "$text"
   id=$((id + 1))
   printf 'M%03d\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$id" "$file" "$line" "$text" "$new" "$kind" "$test" >>"$table"
   echo "M$(printf '%03d' "$id") $file:$line ${pick%%|*}"

@@ -1,17 +1,5 @@
 #!/usr/bin/env bash
-# dv/mutants/run.sh [TABLE]: run the mutant table (default dv/mutants/mutants.tsv).
-#
-# For each row: copy rtl/ to build/mutants/<id>/rtl, check that the row's line
-# still reads exactly as its old text (else the row is reported "gone"), put the
-# new text in its place, and run the row's test on the copy:
-#   make test-one T=TEST RTL_DIR=build/mutants/<id>/rtl TEST_OUT=build/mutants/<id>/tests
-# Result (from TEST_OUT/TEST.rc): 1 (test failure, including the testbench's
-# watchdog) = killed; 0 = survived; 2 (compile or elaboration refused) = not
-# built, no kill; 3 (wall-clock timeout) = no kill, counted as survived.
-# First each named test runs once on the real rtl/ and must pass.
-# Exit 1 if a baseline fails, a row survives without a waiver, or more than two
-# rows carry waivers. Environment: MUTANT_JOBS (parallel runs, default nproc),
-# TEST_TIMEOUT (seconds per run, default 300).
+# usage: dv/mutants/run.sh [TABLE]
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -34,7 +22,7 @@ fi
 rm -rf "$out"
 mkdir -p "$out"
 
-# Baselines: each named test must pass on the real RTL.
+# baselines on the real rtl
 tests=$(printf '%s\n' "${rows[@]}" | cut -f7 | sort -u)
 bad_base=0
 for t in $tests; do

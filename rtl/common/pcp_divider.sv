@@ -1,10 +1,3 @@
-// pcp_divider: sequential unsigned restoring divider, one quotient bit per clock.
-// A pulse of i_start while !o_busy loads i_num and i_den. NUM_W clocks later the
-// last quotient bit is formed: o_busy falls and o_done pulses for one clock, with
-// o_quotient, o_remainder and o_div_zero valid; they hold until the next start.
-// From the i_start edge to the o_done edge there are NUM_W + 1 clocks.
-// Division by zero: o_quotient is all ones, o_div_zero is set and o_remainder is
-// i_num cut (or zero-extended) to DEN_W bits. i_start while o_busy is ignored.
 module pcp_divider #(
     parameter int unsigned NUM_W = 16,
     parameter int unsigned DEN_W = 16,
@@ -54,6 +47,7 @@ module pcp_divider #(
         done_nxt = 1'b1;
       end
     end else if (i_start) begin
+      // a zero divisor gives an all-ones quotient and i_num cut to DEN_W bits as remainder
       busy_nxt     = 1'b1;
       div_zero_nxt = (i_den == '0);
       steps_nxt    = CW'(NUM_W);
@@ -89,9 +83,7 @@ module pcp_divider #(
   assign o_remainder = rem_q;
   assign o_div_zero  = div_zero_q;
 
-  // ---------------------------------------------------------------------------
-  // Assertions
-  // ---------------------------------------------------------------------------
+  // assertions
   if (NUM_W < 2 || DEN_W < 1) begin : g_bad_width
     $error("pcp_divider: NUM_W must be at least 2 and DEN_W at least 1");
   end

@@ -1,8 +1,3 @@
-// pcp_fifo: synchronous FIFO with flop storage and show-ahead output.
-// o_data is valid whenever o_empty is low; i_pop takes that word.
-// A push is taken when !o_full, a pop when !o_empty; pushing into a full FIFO or
-// popping an empty one is a caller error (see the assertions at the end) and is
-// ignored by the logic. DEPTH need not be a power of two.
 module pcp_fifo #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 4,
@@ -70,12 +65,11 @@ module pcp_fifo #(
     end
   end
 
+  // show-ahead output, valid while o_empty is low
   assign o_data  = mem_q[rd_ptr_q];
   assign o_count = count_q;
 
-  // ---------------------------------------------------------------------------
-  // Assertions
-  // ---------------------------------------------------------------------------
+  // assertions
   if (DEPTH < 1) begin : g_bad_depth
     $error("pcp_fifo: DEPTH must be at least 1");
   end

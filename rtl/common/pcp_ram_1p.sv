@@ -1,13 +1,3 @@
-// pcp_ram_1p: single-port RAM, one access per clock.
-// i_en && i_we: write i_wdata to i_addr under the bit mask i_wmask (1 = write).
-// i_en && !i_we: read; o_rdata shows the word one clock later and holds it until
-// the next read (a write leaves o_rdata unchanged). No reset: contents start unknown.
-//
-// Simulation, and any build of at most SMALL_BITS bits: a behavioral array.
-// Synthesis (`SYNTHESIS) above SMALL_BITS bits: IHP SG13G2 SRAM macros, one per
-// slice of macro width: 512/1024/2048 x 64 (c2) and 4096 x 16 (c3). Any other
-// shape stops elaboration with an error. rtl/macros/ holds simulation models of
-// the macros, so that this branch can be simulated with +define+SYNTHESIS.
 module pcp_ram_1p #(
     parameter int unsigned DEPTH = 512,
     parameter int unsigned WIDTH = 64,
@@ -48,6 +38,7 @@ module pcp_ram_1p #(
 
   end else begin : g_macro
 
+    // rtl/macros/ models these macros for simulation with SYNTHESIS defined
     localparam int unsigned MACRO_W = (DEPTH == 4096) ? 16 : 64;
     localparam int unsigned N_SLICES = WIDTH / MACRO_W;
     localparam bit MAPPED = ((DEPTH == 512) || (DEPTH == 1024) || (DEPTH == 2048) ||
@@ -149,9 +140,7 @@ module pcp_ram_1p #(
 
   end
 
-  // ---------------------------------------------------------------------------
-  // Assertions
-  // ---------------------------------------------------------------------------
+  // assertions
   if (DEPTH < 2) begin : g_bad_depth
     $error("pcp_ram_1p: DEPTH must be at least 2");
   end

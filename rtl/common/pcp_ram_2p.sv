@@ -1,12 +1,3 @@
-// pcp_ram_2p: two-port RAM, one write port and one read port, one clock.
-// i_we: write i_wdata to i_waddr under the bit mask i_wmask (1 = write).
-// i_re: read i_raddr; o_rdata shows the word one clock later and holds it until
-// the next read. A read of the address written in the same clock gives the old
-// word (read before write). No reset: contents start unknown.
-//
-// Simulation, and any build of at most SMALL_BITS bits: a behavioral array.
-// Synthesis (`SYNTHESIS) above SMALL_BITS bits: no macro is mapped yet, and
-// elaboration stops with an error.
 module pcp_ram_2p #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
@@ -40,6 +31,7 @@ module pcp_ram_2p #(
       end
     end
 
+    // a read of the address written in the same clock returns the old word
     always_ff @(posedge i_clk) begin
       if (i_re) begin
         rdata_q <= mem_q[i_raddr];
@@ -54,9 +46,7 @@ module pcp_ram_2p #(
 
   end
 
-  // ---------------------------------------------------------------------------
-  // Assertions
-  // ---------------------------------------------------------------------------
+  // assertions
   if (DEPTH < 2) begin : g_bad_depth
     $error("pcp_ram_2p: DEPTH must be at least 2");
   end

@@ -1,6 +1,3 @@
-// pcp_sync: two-flop synchronizer for a bus of independent single-bit signals.
-// Each bit is synchronized on its own; use it only for levels that may be sampled
-// bit by bit (flags, static settings), never for a multi-bit value that changes.
 module pcp_sync #(
     parameter int unsigned WIDTH = 1,
     parameter logic [WIDTH-1:0] RESET_VALUE = '0
@@ -14,6 +11,7 @@ module pcp_sync #(
   logic [WIDTH-1:0] meta_q;
   logic [WIDTH-1:0] sync_q;
 
+  // bits are synchronized independently, so never pass a multi-bit value that changes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       meta_q <= RESET_VALUE;
@@ -26,9 +24,7 @@ module pcp_sync #(
 
   assign o_data = sync_q;
 
-  // ---------------------------------------------------------------------------
-  // Assertions
-  // ---------------------------------------------------------------------------
+  // assertions
   if (WIDTH < 1) begin : g_bad_width
     $error("pcp_sync: WIDTH must be at least 1");
   end

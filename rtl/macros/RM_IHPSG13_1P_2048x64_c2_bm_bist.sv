@@ -1,6 +1,3 @@
-// RM_IHPSG13_1P_2048x64_c2_bm_bist: simulation model of the IHP SG13G2 SRAM macro of that name
-// (2048 words of 64 bits), with the macro's module and port names, written from
-// its pin list. The behaviour is in pcp_sram_1p_model.sv.
 module RM_IHPSG13_1P_2048x64_c2_bm_bist (
     input  logic        A_CLK,
     input  logic        A_MEN,

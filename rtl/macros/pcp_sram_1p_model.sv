@@ -1,11 +1,3 @@
-// pcp_sram_1p_model: behavioral simulation model shared by the models of the
-// IHP SG13G2 single-port SRAM macros (RM_IHPSG13_1P_*_bm_bist) in this folder.
-// Written from the macros' pin list, not copied from the kit. Behaviour:
-// on the rising edge of A_CLK with A_MEN high, A_WEN writes A_DIN under the bit
-// mask A_BM (1 = write); A_REN (without A_WEN) reads the word to A_DOUT, which holds
-// it until the next read; A_WEN and A_REN together write and show the written word.
-// BIST is not modelled: A_BIST_EN must stay low (checked).
-// not for synthesis, where the macros stay black boxes
 module pcp_sram_1p_model #(
     parameter int unsigned AW = 9,
     parameter int unsigned DW = 64
@@ -50,9 +42,7 @@ module pcp_sram_1p_model #(
 
   assign A_DOUT = dout_q;
 
-  // ---------------------------------------------------------------------------
-  // Assertions
-  // ---------------------------------------------------------------------------
+  // assertions
   a_bist_off :
   assert property (@(posedge A_CLK) A_BIST_EN === 1'b0)
   else $error("%m: A_BIST_EN is not tied low");
@@ -69,7 +59,7 @@ module pcp_sram_1p_model #(
   assert property (@(posedge A_CLK) A_DLY === 1'b1)
   else $error("%m: A_DLY is not tied high");
 
-  // BIST inputs are not used by the model; read them so that lint sees no unused pins.
+  // read the unmodelled bist pins to keep lint quiet
   logic unused_bist;
   assign unused_bist = ^{A_BIST_CLK, A_BIST_MEN, A_BIST_WEN, A_BIST_REN, A_BIST_ADDR, A_BIST_DIN,
                          A_BIST_BM};

@@ -1,5 +1,4 @@
-// Unit tests of the common wrappers. Paths relative to this file (-F);
-// ${RTL_DIR} is the absolute RTL folder that make exports.
+// paths are relative to this file, so read it with -F
 -F ${RTL_DIR}/common.f
 ../../common/pcp_tb_pkg.sv
 ../../common/pcp_tb_clk.sv

@@ -1,3 +1,3 @@
-// As common.f, plus the SRAM macro models, for runs with +define+SYNTHESIS.
+// for runs with SYNTHESIS defined
 -F ${RTL_DIR}/macros/macros.f
 -F common.f

@@ -1,6 +1,3 @@
-// tb_pcp_divider: random operands against the / and % operators (allowed in a
-// testbench), small and edge values, division by zero, and start pulses while busy
-// are not sent (the DUT asserts on them). Parameters NUM_W, DEN_W (-G).
 module tb_pcp_divider #(
     parameter int unsigned NUM_W  = 16,
     parameter int unsigned DEN_W  = 11,

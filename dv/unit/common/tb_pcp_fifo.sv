@@ -1,5 +1,3 @@
-// tb_pcp_fifo: random push/pop against a queue model, full and empty, o_count,
-// and a reset in the middle of traffic. Parameters WIDTH and DEPTH (-G).
 module tb_pcp_fifo #(
     parameter int unsigned WIDTH = 12,
     parameter int unsigned DEPTH = 5,
@@ -49,7 +47,7 @@ module tb_pcp_fifo #(
     @(posedge rst_base_n);
     for (int unsigned cyc = 0; cyc < N_CYCLES; cyc++) begin
       @(negedge clk);
-      // Outputs against the model (state after the previous edge).
+      // outputs against the model
       check(count == CW'(model.size()), $sformatf("count %0d, model %0d", count, model.size()));
       check(empty == (model.size() == 0), "empty flag");
       check(full == (model.size() == DEPTH), "full flag");
@@ -57,7 +55,7 @@ module tb_pcp_fifo #(
         check(dout == model[0], $sformatf("data %h, model %h", dout, model[0]));
       if (full) n_full++;
       if (empty) n_empty++;
-      // Reset in mid-traffic, twice.
+      // reset mid-traffic, twice
       if (cyc == N_CYCLES / 3 || cyc == (2 * N_CYCLES) / 3) begin
         rst_tb_n = 1'b0;
         push = $urandom_range(0, 1);
@@ -69,7 +67,7 @@ module tb_pcp_fifo #(
         push = 1'b0;
         continue;
       end
-      // Phases that lean to filling or to draining, so that full and empty are met.
+      // alternate filling and draining phases so that full and empty are reached
       push_pct = ((cyc / 200) % 2 == 0) ? 75 : 25;
       push = ($urandom_range(0, 99) < push_pct) && !full;
       pop = ($urandom_range(0, 99) < 50) && !empty;

@@ -1,7 +1,3 @@
-// tb_pcp_ram: random masked writes and reads against an array model, for
-// pcp_ram_1p (PORTS = 1) or pcp_ram_2p (PORTS = 2). Run it with +define+SYNTHESIS
-// and rtl/macros/macros.f to check pcp_ram_1p's macro branch with the macro models.
-// o_rdata is checked one clock after each read and must hold until the next read.
 module tb_pcp_ram #(
     parameter int unsigned PORTS = 1,
     parameter int unsigned DEPTH = 64,
@@ -74,7 +70,7 @@ module tb_pcp_ram #(
     wmask = '0;
     expected_valid = 1'b0;
     @(posedge rst_n);
-    // Fill every word once, with all mask bits set.
+    // fill every word
     for (int a = 0; a < DEPTH; a++) begin
       @(negedge clk);
       en = 1'b1;
@@ -131,7 +127,7 @@ module tb_pcp_ram #(
     re = 1'b0;
     if (expected_valid)
       check(rdata === expected, $sformatf("read %h, expected %h", rdata, expected));
-    // Read every word back.
+    // read every word back
     for (int a = 0; a < DEPTH; a++) begin
       @(negedge clk);
       en = 1'b1;

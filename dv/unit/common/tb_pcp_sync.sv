@@ -1,5 +1,3 @@
-// tb_pcp_sync: reset value, then each input change reaches o_data exactly two
-// clocks later.
 module tb_pcp_sync #(
     parameter int unsigned WIDTH = 3,
     parameter logic [WIDTH-1:0] RESET_VALUE = 3'b101,

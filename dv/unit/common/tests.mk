@@ -1,7 +1,3 @@
-# Unit tests of the common wrappers (rtl/common/). One stanza per test:
-#   TESTS += NAME; NAME_FILES (file list), NAME_TOP, NAME_SEED, NAME_ARGS
-#   (+plusargs, -G P=V, -D M), optional NAME_RANDINIT (module started from a
-#   random two-state state).
 UC := dv/unit/common
 
 TESTS += common_fifo
@@ -53,7 +49,7 @@ common_ram_2p_TOP   := tb_pcp_ram
 common_ram_2p_SEED  := 1
 common_ram_2p_ARGS  := -G PORTS=2 -G DEPTH=64 -G WIDTH=24
 
-# pcp_ram_1p's SYNTHESIS branch on the macro models (rtl/macros/).
+# macro branch of pcp_ram_1p
 TESTS += common_ram_1p_macro_2048x64
 common_ram_1p_macro_2048x64_FILES := $(UC)/common_macros.f
 common_ram_1p_macro_2048x64_TOP   := tb_pcp_ram
