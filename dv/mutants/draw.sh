@@ -26,7 +26,7 @@ header='# Mutant table: deliberate test bugs. Each row is one small change to on
 # Rows are only added (dv/mutants/draw.sh), never rewritten. A row that survives
 # needs a better test, or a reason in the waiver column (at most two waivers).
 # Columns, tab-separated: id, file, line, old (whole line), new (whole line),
-# kind (control or data), test that should catch it, waiver (empty, or the reason).'
+# kind (control or data), tests that should catch it (tried in order), waiver (empty, or the reason).'
 if [[ ! -s $table ]]; then
   mkdir -p "$(dirname "$table")"
   printf '%s\n' "$header" >"$table"

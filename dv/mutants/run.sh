@@ -23,7 +23,8 @@ rm -rf "$out"
 mkdir -p "$out"
 
 # baselines on the real rtl
-tests=$(printf '%s\n' "${rows[@]}" | cut -f7 | sort -u)
+# the test column may name several tests, tried in order
+tests=$(printf '%s\n' "${rows[@]}" | cut -f7 | tr ' ' '\n' | sort -u)
 bad_base=0
 for t in $tests; do
   make test-one T="$t" TEST_OUT="$out/baseline" >/dev/null 2>&1
@@ -38,7 +39,7 @@ if [[ $bad_base -ne 0 ]]; then
 fi
 
 run_one() {
-  local row=$1 id file line old new kind test waiver dir cur rc
+  local row=$1 id file line old new kind test waiver dir cur rc result t
   IFS=$'\t' read -r id file line old new kind test waiver <<<"$row"
   dir=$out/$id
   mkdir -p "$dir"
@@ -58,15 +59,19 @@ run_one() {
     echo "not built" >"$dir/result"
     return
   }
-  make test-one T="$test" RTL_DIR="$dir/rtl" TEST_OUT="$dir/tests" >"$dir/make.log" 2>&1
-  rc=$(cat "$dir/tests/$test.rc" 2>/dev/null || echo none)
-  case $rc in
-    1) echo killed ;;
-    0) echo survived ;;
-    2) echo "not built" ;;
-    3) echo "survived (timeout)" ;;
-    *) echo "not built" ;;
-  esac >"$dir/result"
+  result="survived"
+  for t in $test; do
+    make test-one T="$t" RTL_DIR="$dir/rtl" TEST_OUT="$dir/tests" >>"$dir/make.log" 2>&1
+    rc=$(cat "$dir/tests/$t.rc" 2>/dev/null || echo none)
+    case $rc in
+      0) continue ;;
+      1) result="killed by $t" ;;
+      3) result="survived (timeout in $t)" ;;
+      *) result="not built" ;;
+    esac
+    break
+  done
+  echo "$result" >"$dir/result"
 }
 export -f run_one
 export out
@@ -81,7 +86,7 @@ for row in "${rows[@]}"; do
   res=$(cat "$out/$id/result" 2>/dev/null || echo "not built")
   [[ -n $waiver ]] && n_waivers=$((n_waivers + 1))
   case $res in
-    killed) killed=$((killed + 1)) ;;
+    killed*) killed=$((killed + 1)) ;;
     survived*)
       survived=$((survived + 1))
       if [[ -n $waiver ]]; then
