@@ -1,0 +1,140 @@
+module tb_apb_master (
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  logic [63:0] i_edge,
+    output logic        o_psel,
+    output logic        o_penable,
+    output logic        o_pwrite,
+    output logic [17:0] o_paddr,
+    output logic [31:0] o_pwdata,
+    output logic [ 3:0] o_pstrb,
+    output logic [ 2:0] o_pprot,
+    input  logic [31:0] i_prdata,
+    input  logic        i_pready,
+    input  logic        i_pslverr
+);
+
+  import pcp_reg_pkg::*;
+  import tb_top_pkg::*;
+
+  localparam int TABLE_WAIT_MAX = 4;
+
+  bit busy = 0;
+  int violations = 0;
+  int table_accesses = 0;
+  bit table_completion_check = 0;
+  bit table_timing_check = 0;
+  int table_violations = 0;
+  longint last_edge;
+  longint writes;
+  longint reads;
+
+  initial begin
+    o_psel = 0;
+    o_penable = 0;
+    o_pwrite = 0;
+    o_paddr = 0;
+    o_pwdata = 0;
+    o_pstrb = 0;
+    o_pprot = 0;
+  end
+
+  // one transfer: setup in the next cycle, then access until PREADY
+  task automatic transfer(input bit write, input logic [17:0] addr, input logic [31:0] data,
+                          input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    int waits;
+    bit table_access;
+    logic sampled_ready;
+    logic [31:0] sampled_data;
+    logic sampled_err;
+    logic sampled_reset_n;
+    int table_sector;
+    int tready_low;
+    logic tready_at_end;
+    while (busy) @(posedge i_clk);
+    busy = 1;
+    table_access = addr >= REG_TABLE_BASE;
+    table_sector = int'((addr - REG_TABLE_BASE) >> 13);
+    tready_low = 0;
+    if (table_access) tb_top.links.table_access = 1;
+    o_psel <= 1'b1;
+    o_penable <= 1'b0;
+    o_pwrite <= write;
+    o_paddr <= addr;
+    o_pwdata <= data;
+    o_pstrb <= strb;
+    o_pprot <= 3'($urandom_range(7));
+    @(posedge i_clk);
+    o_penable <= 1'b1;
+    waits = 0;
+    forever begin
+      // sampled half a clock early, where every simulator sees the settled values
+      @(negedge i_clk);
+      sampled_ready = i_pready;
+      sampled_data = i_prdata;
+      sampled_err = i_pslverr;
+      sampled_reset_n = i_rst_n;
+      if (table_access && table_sector < tb_top.N_SECTORS) begin
+        tready_at_end = tb_top.sector_tready[table_sector];
+        if (tready_at_end !== 1'b1) tready_low++;
+      end
+      @(posedge i_clk);
+      if (!sampled_reset_n) begin
+        err   = 1;
+        rdata = 0;
+        break;
+      end
+      if (sampled_ready) begin
+        rdata = sampled_data;
+        err = sampled_err;
+        last_edge = longint'(i_edge);
+        break;
+      end
+      waits++;
+      if (!table_access && waits == 1) begin
+        violations++;
+        $error("APB: wait state on register %h", addr);
+      end
+      if (waits > TABLE_WAIT_MAX) begin
+        violations++;
+        $error("APB: %0d wait states on %h", waits, addr);
+        if (waits > 64) break;
+      end
+    end
+    o_psel <= 1'b0;
+    o_penable <= 1'b0;
+    if (table_access) tb_top.links.table_access = 0;
+
+    // the datapath gives up exactly one clock, the one in which the access completes
+    if (table_timing_check && table_access && table_sector < tb_top.N_SECTORS && !err && i_rst_n) begin
+      table_accesses++;
+      if (tready_low != 1 || (table_completion_check && tready_at_end !== 1'b0)) begin
+        table_violations++;
+        if (table_violations <= 3)
+          $display(
+              "APB: table access to sector %0d held TREADY low %0d clocks, low at completion %0d",
+              table_sector,
+              tready_low,
+              !tready_at_end
+          );
+      end
+    end
+    if (write) begin
+      writes++;
+      if (strb == 4'hF && i_rst_n) model.add_apb_write(last_edge, addr, data, err);
+    end else begin
+      reads++;
+    end
+    busy = 0;
+  endtask
+
+  task automatic write(input logic [17:0] addr, input logic [31:0] data, output bit err);
+    logic [31:0] unused;
+    transfer(1, addr, data, 4'hF, unused, err);
+  endtask
+
+  task automatic read(input logic [17:0] addr, output logic [31:0] data, output bit err);
+    transfer(0, addr, 0, 4'hF, data, err);
+  endtask
+
+endmodule

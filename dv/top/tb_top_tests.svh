@@ -1,0 +1,1375 @@
+task automatic check_identity();
+  logic [31:0] data;
+  reg_read(REG_ID, data);
+  check(data == ID_VALUE, $sformatf("ID %h", data));
+  reg_read(REG_BUILD, data);
+  check(data[4:0] == 5'(N_SECTORS) && data[15:8] == 8'($clog2(N_CRYSTALS
+        )) && data[23:16] == 8'(MAX_GATES), $sformatf("BUILD %h", data));
+endtask
+
+// a few pairs placed by hand
+task automatic test_smoke();
+  longint base;
+  int far;
+  bring_up(32'h0001_0000);
+  check_identity();
+  traffic_off();
+  traffic.disorder = 0;
+  start_links();
+  clocks(50);
+  base = local_now() + 2_000_000;
+  far  = N_SECTORS / 2;
+  traffic.push_single(0, 10, 1600, base);
+  traffic.push_single(far, 20, 1650, base + 300);
+  traffic.push_single(1, 5, 1500, base + 100_000);
+  traffic.push_single(1 + far, 5, 1700, base + 100_000 - 250);
+  traffic.push_single(0, 1, 1500, base + 200_000);
+  traffic.push_single(0, 2, 1500, base + 200_400);
+  traffic.push_single(1, 7, 1500, base + 300_000);
+  traffic.push_single(far, 9, 1500, base + 325_500);
+  traffic.push_single(0, 3, 1500, base + 400_000);
+  traffic.push_single(1, 4, 1400, base + 400_200);
+  traffic.push_single(far, 6, 1300, base + 400_700);
+  traffic.push_single(1 + far, 6, 1300, base + 400_900);
+  traffic.push_beat(1 + far, base + 500_000 + traffic.latency, single_beat(
+                    N_CRYSTALS + 3, 1500, base + 500_000), 1);
+  traffic.push_beat(1, base + 500_000 + traffic.latency, {2'd2, 126'd0}, 0);
+  traffic.push_single(far, 11, 1500, base + 600_000);
+  // five microseconds late against the sector's own disorder term
+  traffic.push_beat(far, base + 600_000 + traffic.latency + 10, single_beat(
+                    12, 1500, base + 600_000 - 1_500_000), 1);
+  clocks(600);
+  drain(flush_timeout * 4);
+  finish_and_check();
+endtask
+
+// random acquisition settings of one time-mark epoch
+int policy_start = -1;
+
+// the policy goes round ALL, DISCARD and BEST from a random start
+task automatic random_tm_settings(int phase, bit allow_cal);
+  int policy;
+  int fov_kind;
+  logic [11:0] energy_low;
+  if (policy_start < 0) policy_start = int'($urandom_range(2));
+  policy = (policy_start + phase) % 3;
+  reg_write(REG_WINDOW, $urandom_range(WINDOW_MAX, WINDOW_MIN));
+  reg_write(REG_DELAY, $urandom_range(40000, DELAY_MIN));
+  reg_write(REG_POLICY, policy);
+  energy_low = 12'($urandom_range(900));
+  reg_write(REG_ENERGY_WINDOW, {4'd0, 12'($urandom_range(4095, 2000)), 4'd0, energy_low});
+  fov_kind = int'($urandom_range(2));
+  write_fov(fov_kind, N_SECTORS / 2 - 1, N_SECTORS / 2 + 1);
+  case ($urandom_range(
+      2
+  ))
+    0: reg_write(REG_TS_RANGE, 32'hFFFF_FFFF);
+    1: reg_write(REG_TS_RANGE, 2000);
+    default: reg_write(REG_TS_RANGE, 1000);
+  endcase
+  if (allow_cal) reg_write(REG_CAL_CTRL, {30'd0, 1'($urandom_range(1)), 1'($urandom_range(1))});
+  $display("phase %0d at edge %0d: policy %0d, fov %0d", phase, edge_now(), policy, fov_kind);
+endtask
+
+task automatic compressed_cardiac(logic [23:0] gate_delay, logic [23:0] rr_nominal);
+  reg_write(REG_TRIGGER_LATENCY, 0);
+  reg_write(REG_GATE_DELAY, {8'd0, gate_delay});
+  reg_write(REG_GATE_COUNT, 8);
+  reg_write(REG_RR_NOMINAL, {8'd0, rr_nominal});
+  reg_write(REG_RR_LOW, {8'd0, 24'(rr_nominal - rr_nominal / 24'd4)});
+  reg_write(REG_RR_HIGH, {8'd0, 24'(rr_nominal + rr_nominal / 24'd4)});
+  reg_write(REG_MISSED_LIMIT, {8'd0, 24'(rr_nominal * 24'd2)});
+  reg_write(REG_DETECT_LATENCY, 100);
+endtask
+
+bit rwave_running = 0;
+longint rwave_gap_min = 4500;
+longint rwave_gap_max = 8000;
+int rwave_miss_percent = 10;
+
+initial begin : rwave_source
+  forever begin
+    longint trigger_edge;
+    longint gap;
+    @(posedge clk);
+    if (rwave_running && rst_n) begin
+      rwave_pulse(trigger_edge);
+      gap = uniform(rwave_gap_min, rwave_gap_max);
+      if ($urandom_range(99) < rwave_miss_percent) gap = gap * 3;
+      for (longint k = 0; k < gap && rwave_running; k++) @(posedge clk);
+    end
+  end
+end
+
+// beats that the ingress must drop: old singles (RANGE or LATE by the epoch's TS_RANGE),
+// crystals out of range and reserved kinds
+bit strays_running = 0;
+
+initial begin : stray_source
+  forever begin
+    @(posedge clk);
+    if (strays_running && rst_n) begin
+      int sector;
+      longint now;
+      sector = int'($urandom_range(N_SECTORS - 1));
+      now = local_now();
+      case ($urandom_range(
+          2
+      ))
+        0:
+        traffic.push_beat(sector, now, single_beat(
+                          int'($urandom_range(N_CRYSTALS - 1)), 1500, now - 5_000_000), 1);
+        1:
+        traffic.push_beat(sector, now, single_beat(3000 + int'($urandom_range(100)), 1500, now), 1);
+        default: traffic.push_beat(sector, now, {2'(2 + $urandom_range(1)), 126'(now)}, 0);
+      endcase
+      repeat ($urandom_range(3000, 1000)) @(posedge clk);
+    end
+  end
+end
+
+task automatic random_mix(real scale);
+  traffic.pair_gap = gap_for(600.0e3 * scale);
+  traffic.random_gap = gap_for(1.2e6 * scale);
+  traffic.scatter_gap = gap_for(400.0e3 * scale);
+  traffic.triple_gap = gap_for(100.0e3 * scale);
+  traffic.echo_gap = gap_for(200.0e3 * scale);
+  traffic.disorder = DISORDER_BOUND;
+endtask
+
+// random traffic through several epochs, every policy, masks and beats
+task automatic test_random(int phases, int phase_clocks);
+  bring_up(32'h0004_0000);
+  memory.mode = int'($urandom_range(AXI_ALTERNATE, AXI_ALWAYS));
+  memory.ready_percent = int'($urandom_range(90, 30));
+  host_pace = int'($urandom_range(400, 16));
+  $display("AXI ready pattern %0d (%0d %%), host polls every %0d clocks", memory.mode,
+           memory.ready_percent, host_pace);
+  set_time_step(32'hF424_0000);
+  random_tm_settings(int'($urandom_range(2)), 0);
+  compressed_cardiac(600, 5722);
+  commit(2'b11);
+  random_mix(1.0);
+  traffic.start(local_now());
+  start_links();
+  wait_commit_idle(2'b11, 2000);
+  rwave_running  = 1;
+  strays_running = 1;
+  for (int phase = 0; phase < phases; phase++) begin
+    clocks(int'($urandom_range(phase_clocks, phase_clocks / 2)));
+    random_tm_settings(phase, 0);
+    traffic.echo_delay = 25000;
+    commit(2'b01);
+    wait_commit_idle(2'b01, 2000);
+  end
+  clocks(phase_clocks / 2);
+  rwave_running  = 0;
+  strays_running = 0;
+  drain(flush_timeout * 4);
+  finish_and_check();
+endtask
+
+// settings applied while only idles flow, with a fast local clock
+task automatic fast_forward_commit();
+  set_time_step(STEP_FAST);
+  commit(2'b01);
+  wait_commit_idle(2'b01, 4000);
+  set_time_step(NOMINAL_STEP[31:0]);
+endtask
+
+longint window_singles;
+longint window_offered;
+longint window_backlog;
+
+function automatic longint accepted_singles();
+  longint singles;
+  singles = 0;
+  for (int s = 0; s < N_SECTORS; s++) singles += links.accepted_singles[s];
+  return singles;
+endfunction
+
+// singles offered and accepted inside the traffic window, and the backlog left at its end
+task automatic measure_window(longint traffic_clocks);
+  longint singles_before;
+  longint made_before;
+  singles_before = accepted_singles();
+  made_before = traffic.singles_made;
+  clocks(int'(traffic_clocks));
+  window_singles = accepted_singles() - singles_before;
+  window_offered = traffic.singles_made - made_before;
+  // singles whose send time has passed but that the link has not taken yet
+  window_backlog = 0;
+  for (int s = 0; s < N_SECTORS; s++)
+    for (int i = 0; i < traffic.pending[s].size(); i++)
+      if ($signed(traffic.pending[s][i].send) < local_now() && traffic.pending[s][i].single)
+        window_backlog++;
+endtask
+
+task automatic report_rates(longint traffic_clocks);
+  real seconds;
+  seconds = real'(traffic_clocks) / 64.0e6;
+  $display(
+      "singles generated %0d, accepted %0d in %0d clocks: %0.1f Mcps offered, %0.1f Mcps sustained",
+      window_offered, window_singles, traffic_clocks, real'(window_offered) / seconds / 1.0e6,
+      real'(window_singles) / seconds / 1.0e6);
+  $display("singles overdue at the end of the window %0d", window_backlog);
+  $display("prompts %0d, delayeds %0d: %0.2f Mcps prompt rate, %0.2f Mcps delayed rate",
+           model.prompts, model.delayeds, real'(model.prompts) / seconds / 1.0e6,
+           real'(model.delayeds) / seconds / 1.0e6);
+  $display("link backpressure on %0d of %0d offered clocks", links.backpressure_clocks,
+           links.offered_clocks);
+endtask
+
+task automatic check_no_loss();
+  longint value;
+  for (int s = 0; s < N_SECTORS; s++) begin
+    for (int c = 0; c < INGRESS_LOSS_CAUSES; c++) begin
+      read_counter(REG_SECTOR_COUNT_BASE + 18'(SECTOR_COUNT_STRIDE * s + 4 * c), value);
+      check(value == 0, $sformatf("sector %0d loss counter %0d moved to %0d", s, c, value));
+    end
+    read_counter(REG_SECTOR_COUNT_BASE + 18'(SECTOR_COUNT_STRIDE * s + 4 * SECTOR_COUNT_FORCED),
+                 value);
+    check(value == 0, $sformatf("sector %0d FORCED %0d", s, value));
+  end
+  for (int c = COINC_COUNT_WINDOW_FULL; c <= COINC_COUNT_HOLD_CLOSED; c++) begin
+    read_counter(REG_COINC_COUNT_BASE + 18'(4 * c), value);
+    check(value == 0, $sformatf("coincidence loss counter %0d moved to %0d", c, value));
+  end
+  for (int c = OUTPUT_COUNT_DROP_PROMPTS; c <= OUTPUT_COUNT_DROP_OTHER; c++) begin
+    read_counter(REG_OUTPUT_COUNT_BASE + 18'(4 * c), value);
+    check(value == 0, $sformatf("output drop counter %0d moved to %0d", c, value));
+  end
+endtask
+
+// 96 Mcps over 16 sectors: 20 % in true pairs across opposite sectors, 50 % randoms, 30 %
+// scatter below the energy window; the mask passes sector distances 6 to 10 only (40 of 136
+// sector pairs); W = 4 ns, policy ALL; the AXI sink is ready on every other clock
+task automatic test_throughput(int traffic_clocks);
+  real rate_scale;
+  bring_up(32'h0010_0000);
+  memory.mode = $test$plusargs("axi_always") ? AXI_ALWAYS : AXI_ALTERNATE;
+  host_pace   = 16;
+  reg_write(REG_WINDOW, 1000);
+  reg_write(REG_POLICY, POLICY_ALL);
+  reg_write(REG_ENERGY_WINDOW, {4'd0, 12'd4095, 4'd0, 12'd1000});
+  write_fov(0, N_SECTORS / 2 - 2, N_SECTORS / 2 + 2);
+  links.idle_percent = 40;
+  start_links();
+  fast_forward_commit();
+  if (!$value$plusargs("rate_scale=%f", rate_scale)) rate_scale = 1.0;
+  traffic.pair_gap = gap_for(9.6e6 * rate_scale);
+  traffic.random_gap = gap_for(48.0e6 * rate_scale);
+  traffic.scatter_gap = gap_for(28.8e6 * rate_scale);
+  traffic.disorder = DISORDER_BOUND;
+  traffic.tof_max = 400;
+  traffic.start(local_now());
+  measure_window(longint'(traffic_clocks));
+  check(window_backlog < 16 * N_SECTORS, $sformatf(
+        "the links keep up: %0d singles waiting after the window", window_backlog));
+  drain(flush_timeout * 4);
+  finish_and_check();
+  report_rates(longint'(traffic_clocks));
+  check_no_loss();
+endtask
+
+// W = 8 ns and every sector pair passing at a rate the output cannot carry
+task automatic test_stress(int traffic_clocks);
+  bring_up(32'h0010_0000);
+  host_pace = 16;
+  reg_write(REG_WINDOW, WINDOW_MAX);
+  reg_write(REG_POLICY, POLICY_ALL);
+  write_fov(1, 0, 0);
+  links.idle_percent = 40;
+  start_links();
+  fast_forward_commit();
+  traffic.pair_gap = gap_for(20.0e6);
+  traffic.random_gap = gap_for(60.0e6);
+  traffic.scatter_gap = gap_for(20.0e6);
+  traffic.disorder = DISORDER_BOUND;
+  traffic.queue_limit = 16;
+  traffic.start(local_now());
+  measure_window(longint'(traffic_clocks));
+  check(links.backpressure_clocks > 0, "overload shows as link backpressure");
+  drain(flush_timeout * 4);
+  finish_and_check();
+  report_rates(longint'(traffic_clocks));
+  check_no_loss();
+endtask
+
+
+// time-mark commits under load: window, delay, mask, policy, energy window and bank swaps
+task automatic test_commit_tm(int commits);
+  logic bank;
+  bring_up(32'h0004_0000);
+  memory.mode = AXI_RANDOM;
+  host_pace   = int'($urandom_range(200, 20));
+  set_time_step(32'hF424_0000);
+  traffic.crystal_limit = 64;
+  bank = 1;
+  write_tables(64);
+  random_tm_settings(0, 0);
+  reg_write(REG_CAL_CTRL, {30'd0, bank, 1'b1});
+  commit(2'b01);
+  random_mix(1.5);
+  traffic.start(local_now());
+  start_links();
+  wait_commit_idle(2'b01, 2000);
+  for (int k = 0; k < commits; k++) begin
+    write_tables(64);
+    clocks(int'($urandom_range(3000, 200)));
+    random_tm_settings(k + 1, 0);
+    bank = !bank;
+    reg_write(REG_CAL_CTRL, {30'd0, bank, 1'($urandom_range(3) != 0)});
+    commit(2'b01);
+    // shadow writes and table accesses are refused while the class is pending
+    reg_write_expect(REG_WINDOW, 500, 1);
+    reg_write_expect(REG_TABLE_BASE, 0, 1);
+    reg_write_expect(REG_COMMIT, 1, 1);
+    wait_commit_idle(2'b01, 2000);
+  end
+  begin
+    logic [31:0] status;
+    reg_read(REG_IRQ_STATUS, status);
+    check(status[IRQ_COMMIT_REFUSED_BIT] && status[IRQ_TM_APPLIED_BIT], $sformatf(
+          "IRQ_STATUS %h after refused and applied commits", status));
+  end
+  clocks(2000);
+  drain(flush_timeout * 4);
+  finish_and_check();
+endtask
+
+// R-wave class commits: with no beat open, at an R-wave, and at a missed close
+task automatic test_rclass_commit();
+  longint trigger_edge;
+  bring_up(32'h0004_0000);
+  set_time_step(32'hF424_0000);
+  random_mix(1.0);
+  traffic.start(local_now());
+  start_links();
+
+  // no beat open: applies at the first mark after the guard
+  compressed_cardiac(600, 5722);
+  commit(2'b10);
+  wait_commit_idle(2'b10, 2000);
+  for (int k = 0; k < 3; k++) begin
+    rwave_pulse(trigger_edge);
+    clocks(6000);
+  end
+
+  begin
+    logic [31:0] status;
+    reg_read(REG_IRQ_STATUS, status);
+    check(status[IRQ_R_APPLIED_BIT], $sformatf("IRQ_STATUS %h has R_APPLIED", status));
+  end
+
+  // beat open: applies at the next R-wave
+  reg_write(REG_GATE_COUNT, 16);
+  reg_write(REG_GATE_DELAY, 900);
+  reg_write(REG_RR_NOMINAL, 6000);
+  commit(2'b10);
+  reg_write_expect(REG_GATE_COUNT, 4, 1);
+  rwave_pulse(trigger_edge);
+  wait_commit_idle(2'b10, 100);
+  clocks(6000);
+  rwave_pulse(trigger_edge);
+  clocks(6000);
+  rwave_pulse(trigger_edge);
+
+  // missed close: the commit is requested inside the long gap
+  clocks(3000);
+  reg_write(REG_GATE_COUNT, 12);
+  reg_write(REG_TRIGGER_LATENCY, 20);
+  commit(2'b10);
+  clocks(24000);
+  wait_commit_idle(2'b10, 100);
+  for (int k = 0; k < 3; k++) begin
+    rwave_pulse(trigger_edge);
+    clocks(6000);
+  end
+  drain(flush_timeout * 4);
+  finish_and_check();
+endtask
+
+// local time steps of 40000 from an edge that keeps L(n) a multiple of 40000
+task automatic aligned_step();
+  longint target;
+  target = 255;
+  while (target < edge_now() + 16) target += 256;
+  host_enable = 0;
+  while (edge_now() < target - 2 || apb.busy) @(posedge clk);
+  set_time_step(32'h9C40_0000);
+  host_enable = 1;
+  check(apb.last_edge == target, $sformatf(
+        "TIME_STEP write completed at edge %0d, not %0d", apb.last_edge, target));
+endtask
+
+// commit, time mark and R-wave on one event time
+task automatic test_same_time();
+  longint trigger_edge;
+  longint mark;
+  longint edge_target;
+  logic [23:0] gate_delay;
+  int position;
+  logic [63:0] actual[$];
+  bring_up(32'h0004_0000);
+  aligned_step();
+  random_mix(1.0);
+  traffic.start(local_now());
+  start_links();
+  gate_delay = 625;
+  compressed_cardiac(gate_delay, 9000);
+  commit(2'b10);
+  wait_commit_idle(2'b10, 4000);
+  rwave_pulse(trigger_edge);
+
+  // the first mark that the guard still allows after a few clocks
+  mark = ((local_now() + 64'd2_500_000 + 64'd400_000) / MARK_PERIOD + 1) * MARK_PERIOD;
+  edge_target = -1;
+  for (longint n = edge_now(); n < edge_now() + 40000; n++) begin
+    if (model.local_time(n) + longint'(gate_delay) * 65536 == mark) begin
+      edge_target = n;
+      break;
+    end
+  end
+  check(edge_target > 0, "an edge exists whose R-wave starts its beat on the mark");
+  while (model.local_time(edge_now() + 8) + 64'd2_500_000 <= mark - MARK_PERIOD) @(posedge clk);
+  random_tm_settings(1, 0);
+  reg_write(REG_GATE_COUNT, 10);
+  commit(2'b11);
+  check(apb.last_edge < edge_target - 4, "commit requested before the R-wave");
+  begin
+    logic [31:0] low;
+    logic [31:0] high;
+    reg_read(REG_COMMIT_TIME_LO, low);
+    reg_read(REG_COMMIT_TIME_HI, high);
+    check({high[15:0], low} == mark[47:0], $sformatf(
+          "COMMIT_TIME %0d, expected %0d", {high[15:0], low}, mark));
+  end
+  while (edge_now() < edge_target - 4) @(posedge clk);
+  rwave_pulse(trigger_edge);
+  check(trigger_edge + 2 == edge_target, $sformatf(
+        "R-trigger sampled at %0d, wanted %0d", trigger_edge, edge_target - 2));
+  wait_commit_idle(2'b11, 2000);
+  clocks(3000);
+  drain(flush_timeout * 4);
+  finish_and_check();
+
+  // the order of the words around the flagged mark
+  foreach (ring_words[k])
+    if (pcp_model::compared_word(ring_words[k])) actual.push_back(ring_words[k]);
+  position = -1;
+  foreach (actual[k]) if (actual[k] == {WORD_TIME_MARK, 11'd0, 1'b1, mark[47:0]}) position = k;
+  check(position >= 0, "flagged time mark written");
+  if (position >= 0 && position + 6 < actual.size()) begin
+    int next;
+    check(
+        actual[position+1][63:60] == WORD_EPOCH && actual[position+1][59:58] == EPOCH_CLASS_TIME_MARK,
+        "time-mark epoch marker follows the mark");
+    check(actual[position+2][63:60] == WORD_EPOCH_COUNTS, "epoch counts follow");
+    next = position + 3;
+    while (next < actual.size() && is_coincidence_word(actual[next])) next++;
+    check(
+        next + 3 < actual.size() && actual[next][63:60] == WORD_RWAVE &&
+          actual[next][47:0] == 48'(mark - longint'(gate_delay) * 65536),
+        "R-wave follows the mark");
+    check(actual[next+1][63:60] == WORD_VERDICT, "verdict follows the R-wave");
+    check(actual[next+2][63:60] == WORD_EPOCH && actual[next+2][59:58] == EPOCH_CLASS_RWAVE,
+          "R-wave epoch marker follows the verdict");
+  end
+endtask
+
+// R-waves with gaps beyond the missed limit
+task automatic test_missed_beats();
+  longint trigger_edge;
+  bring_up(32'h0004_0000);
+  set_time_step(32'hF424_0000);
+  random_mix(1.0);
+  traffic.start(local_now());
+  start_links();
+  compressed_cardiac(600, 4500);
+  commit(2'b10);
+  wait_commit_idle(2'b10, 2000);
+  for (int k = 0; k < 12; k++) begin
+    rwave_pulse(trigger_edge);
+    if (k % 3 == 2) clocks(int'($urandom_range(16000, 11000)));
+    else clocks(int'($urandom_range(5000, 3500)));
+  end
+  clocks(12000);
+  drain(flush_timeout * 4);
+  finish_and_check();
+endtask
+
+// a sector falls silent while windows are open, goes stale and rejoins
+task automatic test_stale_window();
+  int silent_sector;
+  bring_up(32'h0004_0000);
+  set_time_step(32'hF424_0000);
+  reg_write(REG_STALE_TIMEOUT, 400);
+  commit(2'b01);
+  start_links();
+  wait_commit_idle(2'b01, 4000);
+  links.stale_timeout = 400;
+  random_mix(2.0);
+  traffic.start(local_now());
+  clocks(3000);
+
+  // a commit while one sector is stale: the stale sector does not hold it pending
+  links.silence_from[N_SECTORS-1]  = edge_now() + 1;
+  links.silence_until[N_SECTORS-1] = edge_now() + 1 + 12000;
+  clocks(800);
+  reg_write(REG_WINDOW, 1800);
+  commit(2'b01);
+  wait_commit_idle(2'b01, 2000);
+  check(edge_now() < links.silence_until[N_SECTORS-1] - 100,
+        "the time-mark commit applied while a sector was stale");
+  // the singles queued during the silence drain first, and hold the merge meanwhile
+  while (edge_now() < links.silence_until[N_SECTORS-1] + 6000) clocks(100);
+
+  for (int k = 0; k < 3; k++) begin
+    silent_sector = k % N_SECTORS;
+    links.silence_from[silent_sector] = edge_now() + 1;
+    links.silence_until[silent_sector] = edge_now() + 1 + longint'($urandom_range(3000, 1200));
+    if ($test$plusargs("trace_stale"))
+      $display(
+          "sector %0d silent from edge %0d to %0d",
+          silent_sector,
+          links.silence_from[silent_sector],
+          links.silence_until[silent_sector]
+      );
+    clocks(int'($urandom_range(6000, 4000)));
+  end
+
+  // a longer timeout applies once its commit is done: a short silence is no longer stale
+  reg_write(REG_STALE_TIMEOUT, 3000);
+  commit(2'b01);
+  wait_commit_idle(2'b01, 2000);
+  links.stale_timeout = 3000;
+  links.silence_from[1] = edge_now() + 1;
+  links.silence_until[1] = edge_now() + 1 + 1500;
+  clocks(6000);
+  links.silence_from[1]  = edge_now() + 1;
+  links.silence_until[1] = edge_now() + 1 + 4500;
+  clocks(10000);
+
+  // every sector silent at once: the frontier follows local time
+  for (int s = 0; s < N_SECTORS; s++) begin
+    links.silence_from[s]  = edge_now() + 1;
+    links.silence_until[s] = edge_now() + 1 + 6000 + 100 * s;
+  end
+  clocks(6000);
+  drain(flush_timeout * 4);
+  finish_and_check();
+  begin
+    longint value;
+    longint total;
+    total = 0;
+    for (int s = 0; s < N_SECTORS; s++) begin
+      read_counter(
+          REG_SECTOR_COUNT_BASE + 18'(SECTOR_COUNT_STRIDE * s + 4 * SECTOR_COUNT_STALE_LATE),
+          value);
+      total += value;
+    end
+    $display("STALE_LATE drops %0d", total);
+    check(count_words(WORD_RECOVER) >= 5 + N_SECTORS, $sformatf(
+          "%0d RECOVER words", count_words(WORD_RECOVER)));
+  end
+endtask
+
+// a slow host: coincidences dropped by type, markers kept, a loss marker
+task automatic test_ring_overflow();
+  logic [31:0] status;
+  ring_watermark = 32'h0000_0800;
+  bring_up(32'h0000_1000);
+  reg_write(REG_IRQ_ENABLE, 1 << IRQ_WATERMARK_BIT);
+  set_time_step(32'hF424_0000);
+  drop_mode = DROP_COINCIDENCES;
+  host_pace = 3000;
+  random_mix(3.0);
+  traffic.start(local_now());
+  start_links();
+  clocks(4000);
+  check(irq === 1'b1, "WATERMARK interrupt raised while the ring is full");
+  reg_read(REG_IRQ_STATUS, status);
+  check(status[IRQ_WATERMARK_BIT], "IRQ_STATUS.WATERMARK set");
+  clocks(16000);
+  host_pace = 20;
+  drain(flush_timeout * 4);
+  finish_and_check();
+  check(count_words(WORD_LOSS) > 0, "loss markers written");
+endtask
+
+// an error response stops the writer; RESTART resumes with a loss marker
+task automatic test_axi_error();
+  longint restart_edge;
+  logic [31:0] status;
+  int polls;
+  bring_up(32'h0004_0000);
+  set_time_step(32'hF424_0000);
+  memory.mode = AXI_RANDOM;
+  memory.error_burst = 30;
+  drop_mode = DROP_GAP;
+  random_mix(2.0);
+  traffic.start(local_now());
+  start_links();
+  polls = 0;
+  do begin
+    clocks(100);
+    reg_read(REG_DMA_STATUS, status);
+    polls++;
+  end while (!status[DMA_STATUS_ERROR_BIT] && polls < 400);
+  check(status[DMA_STATUS_ERROR_BIT], "DMA_STATUS.ERROR after the error response");
+  reg_read(REG_IRQ_STATUS, status);
+  check(status[IRQ_DMA_ERROR_BIT], "IRQ_STATUS.DMA_ERROR set");
+  clocks(3000);
+  wait (memory.outstanding == 0);
+  clocks(4);
+  reg_write(REG_DMA_CTRL, 3);
+  restart_edge = apb.last_edge;
+  reg_read(REG_DMA_STATUS, status);
+  check(!status[DMA_STATUS_ERROR_BIT], $sformatf(
+        "RESTART clears ERROR (DMA_STATUS %h at edge %0d)", status, apb.last_edge));
+  for (int k = 0; k < 5; k++) begin
+    reg_read(REG_DMA_STATUS, status);
+    $display("DMA_STATUS %h at edge %0d, RESTART written at edge %0d", status, apb.last_edge,
+             restart_edge);
+  end
+  clocks(6000);
+  drain(flush_timeout * 4);
+  finish_and_check();
+endtask
+
+// reset in the middle of traffic, then every port used in the first cycle after it
+task automatic test_reset_mid();
+  logic [31:0] data;
+  bit err;
+  bring_up(32'h0004_0000);
+  set_time_step(32'hF424_0000);
+  random_mix(2.0);
+  traffic.start(local_now());
+  start_links();
+  clocks(5000);
+
+  @(posedge clk);
+  host_enable = 0;
+  test_rst_n <= 1'b0;
+  clocks(5);
+  model.clear();
+  traffic = new(N_SECTORS);
+  traffic.crystal_limit = N_CRYSTALS;
+  ring_words.delete();
+  links.clear_counts();
+  for (int s = 0; s < N_SECTORS; s++) traffic.push_beat(s, -1, idle_beat(0), 0);
+  links.prime = 1;
+  clocks(1);
+  test_rst_n <= 1'b1;
+  apb.read(REG_ID, data, err);
+  check(apb.last_edge == 1, $sformatf("APB access after reset completed at edge %0d", apb.last_edge
+        ));
+  check(!err && data == ID_VALUE, "ID read in the first cycle after reset");
+  clocks(2);
+  check(links.first_accept_edge == 1, $sformatf(
+        "first beat after reset accepted at edge %0d", links.first_accept_edge));
+  links.prime = 0;
+  setup_dma(32'h0004_0000);
+  set_time_step(32'hF424_0000);
+  random_mix(1.0);
+  traffic.start(local_now());
+  clocks(8000);
+  drain(flush_timeout * 4);
+  finish_and_check();
+endtask
+
+// the 48-bit time wraps inside an open window: the watermarks first carry the
+// frontier around the circle in steps below 2^47, which emits every mark on the way
+task automatic test_wrap();
+  longint target;
+  longint marks;
+  int read_index;
+  longint base;
+  bring_up(32'h0010_0000);
+  host_pace = 16;
+  traffic.cap = 0;
+  traffic.follow_margin = -(64'd1 << 49);
+  start_links();
+  // the watermark stays within 2^45 of the last mark written, so that every time
+  // compared in the block stays within half the circle of the others
+  target = (64'd1 << 48) - 64'd2_000_000;
+  marks = 0;
+  read_index = 0;
+  while (traffic.cap < target) begin
+    longint next_cap;
+    while (read_index < ring_words.size()) begin
+      if (ring_words[read_index][63:60] == WORD_TIME_MARK) marks++;
+      read_index++;
+    end
+    next_cap = marks * MARK_PERIOD + (64'd1 << 45);
+    traffic.cap = next_cap < target ? next_cap : target;
+    clocks(20000);
+    $display("edge %0d: %0d marks read, watermark %0d", edge_now(), marks, traffic.cap);
+  end
+  while (marks < target / MARK_PERIOD - 2) begin
+    clocks(20000);
+    while (read_index < ring_words.size()) begin
+      if (ring_words[read_index][63:60] == WORD_TIME_MARK) marks++;
+      read_index++;
+    end
+  end
+  // singles on both sides of the wrap, sent now: their times are far from local time
+  // in the testbench's unwrapped count but near it on the 48-bit circle
+  base = (64'd1 << 48) - 64'd400_000;
+  traffic.cap = base - 100_000;
+  clocks(200);
+  for (int s = 0; s < N_SECTORS; s++)
+    traffic.push_beat(s, local_now(), single_beat(3 + s, 1500, base + 1000 * s), 1);
+  traffic.push_beat(0, local_now(), single_beat(9, 1600, (64'd1 << 48) - 300), 1);
+  traffic.push_beat(N_SECTORS / 2, local_now(), single_beat(19, 1600, 200), 1);
+  traffic.push_beat(1, local_now(), single_beat(29, 1600, 5000), 1);
+  traffic.push_beat(N_SECTORS / 2 + 1, local_now(), single_beat(39, 1600, 30_700), 1);
+  clocks(50);
+  traffic.cap = (64'd1 << 48) + 50_000_000;
+  clocks(2000);
+  drain(flush_timeout * 4);
+  finish_and_check();
+  check(model.marks_emitted > 1_125_900, $sformatf(
+        "%0d marks, the count wrapped", model.marks_emitted));
+endtask
+
+// ties in the merge order, equal crystals, a full window, a full delay line and forced
+// releases, placed by hand with W = 8 ns, D = 256 ns and every sector pair passing
+task automatic test_directed();
+  longint base;
+  int far;
+  bring_up(32'h0004_0000);
+  reg_write(REG_WINDOW, WINDOW_MAX);
+  reg_write(REG_DELAY, DELAY_MAX);
+  reg_write(REG_POLICY, POLICY_ALL);
+  write_fov(1, 0, 0);
+  traffic_off();
+  traffic.disorder = 0;
+  start_links();
+  fast_forward_commit();
+  set_time_step(32'hF424_0000);
+  far  = N_SECTORS / 2;
+  base = local_now() + 4_000_000;
+
+  // equal times across sectors and within one sector, and one crystal twice
+  traffic.push_single(far, 40, 1500, base);
+  traffic.push_single(0, 41, 1500, base);
+  traffic.push_single(0, 42, 1400, base);
+  traffic.push_single(1, 43, 1300, base + 10);
+  traffic.push_single(1, 43, 1300, base + 700);
+  traffic.push_single(1, 43, 1300, base + 64_000 + 500);
+
+  // nine singles inside 2000: the ninth has eight earlier partners
+  base += 1_000_000;
+  for (int k = 0; k < 9; k++) traffic.push_single(k % N_SECTORS, 100 + k, 1500, base + 200 * k);
+
+  // 72 openers 251 apart fill the delay line of 64
+  base += 1_000_000;
+  for (int k = 0; k < 72; k++) traffic.push_single(k % N_SECTORS, 200 + k, 1500, base + 251 * k);
+  traffic.push_single(far, 300, 1500, base + 64_000 + 1000);
+
+  // one sector with 40 singles inside 1 us: the sorter of SORTER_DEPTH forces releases
+  base += 2_000_000;
+  for (int k = 0; k < 40; k++) traffic.push_single(0, 400 + k, 1500, base + 20 * k);
+  traffic.push_beat(0, base + 20 * 40 + traffic.latency + 1, single_beat(480, 1500, base + 60), 1);
+  clocks(2000);
+  drain(flush_timeout * 4);
+  finish_and_check();
+  check(model.window_full > 0 && model.delay_full > 0,
+        "the model saw a full window and delay line");
+  check(model.sector_count[0][SECTOR_COUNT_FORCED] > 0, "the model saw forced releases");
+  $display("WINDOW_FULL %0d, DELAY_FULL %0d, FORCED %0d, LATE %0d", model.window_full,
+           model.delay_full, model.sector_count[0][SECTOR_COUNT_FORCED],
+           model.sector_count[0][SECTOR_COUNT_LATE]);
+endtask
+
+// a single at or after T accepted before the commit request
+task automatic test_late_commit();
+  longint mark;
+  logic [31:0] data;
+  bring_up(32'h0004_0000);
+  set_time_step(32'hF424_0000);
+  reg_write(REG_COMMIT_GUARD, 2_000_000);
+  random_mix(0.5);
+  traffic.start(local_now());
+  start_links();
+  clocks(2000);
+  while ((local_now() % MARK_PERIOD) < MARK_PERIOD - 64'd6_000_000) clocks(1);
+  mark = (local_now() / MARK_PERIOD + 1) * MARK_PERIOD;
+  traffic.push_beat(1, local_now(), single_beat(7, 1500, mark + 100), 1);
+  clocks(20);
+  reg_write(REG_WINDOW, 1500);
+  commit(2'b01);
+  wait_commit_idle(2'b01, 2000);
+  reg_read(REG_LATE_COMMIT, data);
+  check(data[1] == 1'b1, $sformatf("LATE_COMMIT %h", data));
+  reg_read(REG_IRQ_STATUS, data);
+  check(data[IRQ_LATE_COMMIT_BIT], "IRQ_STATUS.LATE_COMMIT set");
+  clocks(3000);
+  drain(flush_timeout * 4);
+  finish_and_check();
+endtask
+
+task automatic expect_read(logic [17:0] addr, logic [31:0] expected, string what);
+  logic [31:0] data;
+  bit err;
+  apb.read(addr, data, err);
+  check(!err && data == expected, $sformatf(
+        "%s: read %h (PSLVERR %0d), expected %h", what, data, err, expected));
+endtask
+
+task automatic expect_refused_read(logic [17:0] addr, string what);
+  logic [31:0] data;
+  bit err;
+  apb.read(addr, data, err);
+  check(err && data == 0, $sformatf(
+        "%s: read %h with PSLVERR %0d, expected refused with 0", what, data, err));
+endtask
+
+// register map rules: refusals, read-back, active copies, counters the build lacks,
+// crystal tables, interrupts and local time
+task automatic test_registers();
+  logic [31:0] data;
+  logic [31:0] unused;
+  bit err;
+  longint read_edge;
+  bring_up(32'h0000_1000);
+  start_links();
+
+  // identity and reset values
+  check_identity();
+  expect_read(REG_FLUSH_TIMEOUT, flush_timeout, "FLUSH_TIMEOUT as written");
+  expect_read(REG_SPI_DIV, SPI_DIV_RESET, "SPI_DIV reset");
+  expect_read(REG_COMMIT_GUARD, COMMIT_GUARD_RESET, "COMMIT_GUARD reset");
+  expect_read(REG_WINDOW, WINDOW_RESET, "WINDOW reset");
+  expect_read(REG_WINDOW + ACTIVE_OFFSET, WINDOW_RESET, "active WINDOW reset");
+  expect_read(REG_STALE_TIMEOUT, STALE_TIMEOUT_RESET, "STALE_TIMEOUT reset");
+  expect_read(REG_TS_RANGE, TS_RANGE_RESET, "TS_RANGE reset");
+  expect_read(REG_RR_NOMINAL, RR_NOMINAL_RESET, "RR_NOMINAL reset");
+  expect_read(REG_BAND_PERCENT, BAND_PERCENT_RESET, "BAND_PERCENT reset");
+  for (int row = 0; row < 16; row++)
+    expect_read(REG_FOV_MASK_BASE + 18'(4 * row), fov_row_reset(row), $sformatf(
+                "FOV_MASK[%0d] reset", row));
+  expect_read(REG_COMMIT, 0, "COMMIT reads 0");
+
+  // refusals
+  expect_refused_read(18'h0_00FC, "unmapped read");
+  reg_write_expect(18'h0_00FC, 1, 1);
+  reg_write_expect(REG_ID, 0, 1);
+  expect_read(REG_ID, ID_VALUE, "ID after a refused write");
+  apb.transfer(1, REG_WINDOW, 600, 4'h3, unused, err);
+  check(err, "write with PSTRB 0011 refused");
+  expect_read(REG_WINDOW, WINDOW_RESET, "WINDOW after a partial-strobe write");
+  reg_write_expect(REG_WINDOW, WINDOW_MIN - 1, 1);
+  reg_write_expect(REG_WINDOW, WINDOW_MAX + 1, 1);
+  reg_write_expect(REG_WINDOW, WINDOW_MIN, 0);
+  expect_read(REG_WINDOW, WINDOW_MIN, "WINDOW read-back");
+  reg_write_expect(REG_DELAY, DELAY_MIN - 1, 1);
+  reg_write_expect(REG_DELAY, DELAY_MAX + 1, 1);
+  reg_write_expect(REG_POLICY, 3, 1);
+  reg_write_expect(REG_STALE_TIMEOUT, 0, 1);
+  reg_write_expect(REG_GATE_COUNT, 0, 1);
+  reg_write_expect(REG_GATE_COUNT, 33, 1);
+  reg_write_expect(REG_GATE_COUNT, 32, 0);
+  reg_write_expect(REG_RR_NOMINAL, RR_NOMINAL_MIN - 1, 1);
+  reg_write_expect(REG_RR_NOMINAL, RR_NOMINAL_MIN, 0);
+  reg_write_expect(REG_BAND_PERCENT, 0, 1);
+  reg_write_expect(REG_BAND_PERCENT, 101, 1);
+  reg_write_expect(REG_BAND_PERCENT, 100, 0);
+  reg_write_expect(REG_GATE_DELAY, 32'hAB00_0123, 0);
+  expect_read(REG_GATE_DELAY, 32'h0000_0123, "coarse field drops bits 31:24");
+  expect_read(REG_GATE_DELAY + ACTIVE_OFFSET, GATE_DELAY_RESET,
+              "active GATE_DELAY before a commit");
+  reg_write_expect(REG_WINDOW + ACTIVE_OFFSET, 500, 1);
+
+  // host interface rules
+  reg_write_expect(REG_RING_SIZE, 32'h0000_2000, 1);
+  reg_write_expect(REG_RD_PTR, 4, 1);
+  reg_write(REG_DMA_CTRL, 0);
+  clocks(flush_timeout + 100);
+  expect_read(REG_DMA_STATUS, 32'h2, "DMA_STATUS idle after ENABLE cleared");
+  reg_write_expect(REG_RING_SIZE, 32'd1000, 1);
+  reg_write_expect(REG_RING_SIZE, 32'd768, 1);
+  reg_write_expect(REG_RING_BASE_LO, 32'h0000_0080, 1);
+  reg_write_expect(REG_RING_SIZE, 32'h0000_1000, 0);
+  host_rd = 0;
+  reg_write(REG_RD_PTR, 0);
+  reg_write(REG_DMA_CTRL, 1);
+  expect_read(REG_WR_PTR, 0, "WR_PTR after ENABLE");
+
+  // counters the build lacks
+  if (N_SECTORS < 16)
+    for (int c = 0; c < SECTOR_COUNTS; c++)
+      expect_read(REG_SECTOR_COUNT_BASE + 18'(SECTOR_COUNT_STRIDE * 15 + 4 * c), 0,
+                  "counter of a sector the build lacks");
+  expect_read(REG_GATE_COUNT_BASE + 18'(GATE_COUNT_STRIDE * MAX_GATES), 0,
+              "gate counter above MAX_GATES");
+
+  // crystal tables: the shadow bank, limits, bits 31:24, and the access completing in the
+  // one clock that the datapath gives up
+  apb.table_completion_check = 1;
+  apb.table_timing_check = 1;
+  reg_write_expect(REG_TABLE_BASE + 18'(TABLE_SECTOR_STRIDE * 1 + 4 * 5), 32'hFF12_3456, 0);
+  expect_read(REG_TABLE_BASE + 18'(TABLE_SECTOR_STRIDE * 1 + 4 * 5), 32'h0012_3456,
+              "table read-back");
+  if (N_CRYSTALS < 2048) begin
+    reg_write_expect(REG_TABLE_BASE + 18'(TABLE_SECTOR_STRIDE * 1 + 4 * N_CRYSTALS), 0, 1);
+    expect_refused_read(REG_TABLE_BASE + 18'(TABLE_SECTOR_STRIDE * 1 + 4 * N_CRYSTALS),
+                        "crystal beyond the build");
+  end
+  if (N_SECTORS < 16) reg_write_expect(REG_TABLE_BASE + 18'(TABLE_SECTOR_STRIDE * 15), 0, 1);
+
+  // commit: active copies, COMMIT_TIME, EPOCH, interrupts
+  reg_write(REG_IRQ_ENABLE, 32'h3F);
+  reg_write(REG_CAL_CTRL, 32'h2);
+  reg_write(REG_WINDOW, 1234);
+  commit(2'b01);
+  reg_read(REG_COMMIT_STATUS, data);
+  check(data[0] == 1'b1, "time-mark class pending after COMMIT");
+  reg_write_expect(REG_COMMIT, 32'h3, 1);
+  reg_read(REG_IRQ_STATUS, data);
+  check(data[IRQ_COMMIT_REFUSED_BIT], "COMMIT_REFUSED after a refused COMMIT");
+  check(irq === 1'b1, "o_irq with an enabled status bit");
+  reg_write(REG_IRQ_STATUS, 1 << IRQ_COMMIT_REFUSED_BIT);
+  reg_read(REG_IRQ_STATUS, data);
+  check(!data[IRQ_COMMIT_REFUSED_BIT], "IRQ_STATUS bit cleared by writing 1");
+  begin
+    logic [31:0] low;
+    logic [31:0] high;
+    reg_read(REG_COMMIT_TIME_LO, low);
+    reg_read(REG_COMMIT_TIME_HI, high);
+    check({high[15:0], low} == 48'(MARK_PERIOD), $sformatf("COMMIT_TIME %0d", {high[15:0], low}));
+  end
+  fast_forward_wait();
+  expect_read(REG_WINDOW + ACTIVE_OFFSET, 1234, "active WINDOW after the commit");
+  expect_read(REG_EPOCH, 1, "EPOCH after one commit");
+  reg_read(REG_IRQ_STATUS, data);
+  check(data[IRQ_TM_APPLIED_BIT], "TM_APPLIED after the commit");
+  // bank 1 is active now, so the table window reaches bank 0
+  reg_read(REG_TABLE_BASE + 18'(TABLE_SECTOR_STRIDE * 1 + 4 * 5), data);
+  check(data !== 32'h0012_3456, "table window moved to the other bank after the swap");
+  reg_write(REG_TABLE_BASE + 18'(TABLE_SECTOR_STRIDE * 1 + 4 * 5), 32'h00AB_CDEF);
+  expect_read(REG_TABLE_BASE + 18'(TABLE_SECTOR_STRIDE * 1 + 4 * 5), 32'h00AB_CDEF,
+              "bank 0 read-back");
+  reg_write(REG_IRQ_STATUS, 32'h3F);
+  reg_write(REG_IRQ_ENABLE, 0);
+
+  // local time: a read completing at edge e returns L(e), the high half latched by it
+  begin
+    logic [31:0] low;
+    logic [31:0] high;
+    longint value;
+    apb.read(REG_LOCAL_TIME_LO, low, err);
+    read_edge = apb.last_edge;
+    apb.read(REG_LOCAL_TIME_HI, high, err);
+    value = model.local_time(read_edge);
+    check({high[15:0], low} == value[47:0], $sformatf(
+          "LOCAL_TIME %0d at edge %0d, model %0d", {high[15:0], low}, read_edge, value));
+  end
+  traffic_off();
+  drain(flush_timeout * 4);
+  finish_and_check();
+endtask
+
+// the time-mark class applies after local time passes T; only idles flow meanwhile
+task automatic fast_forward_wait();
+  set_time_step(STEP_FAST);
+  wait_commit_idle(2'b01, 4000);
+  set_time_step(NOMINAL_STEP[31:0]);
+endtask
+
+// late singles tagged with the old epoch after the commit applied: their range and
+// energy checks follow the old epoch's settings
+task automatic test_tag_settings();
+  longint mark;
+  bring_up(32'h0004_0000);
+  set_time_step(32'hF424_0000);
+  random_mix(0.5);
+  traffic.scatter_gap = 0;
+  traffic.start(local_now());
+  start_links();
+  reg_write(REG_TS_RANGE, 1000);
+  reg_write(REG_ENERGY_WINDOW, {4'd0, 12'd4095, 4'd0, 12'd1000});
+  commit(2'b01);
+  mark = model.first_mark_after(apb.last_edge);
+  wait_commit_idle(2'b01, 4000);
+
+  // inside the new range but below the new energy window
+  while (local_now() < mark + 64'd2_000_000) clocks(1);
+  traffic.push_beat(1, local_now(), single_beat(5, 500, mark - 1000), 1);
+
+  // outside the new range
+  while (local_now() < mark + 64'd8_000_000) clocks(1);
+  traffic.push_beat(2, local_now(), single_beat(6, 1500, mark - 2000), 1);
+  clocks(3000);
+  drain(flush_timeout * 4);
+  finish_and_check();
+  check(
+      model.sector_count[1][SECTOR_COUNT_FILTERED] == 0 && model.sector_count[2][SECTOR_COUNT_RANGE] == 0,
+      "the model applies the old epoch to both singles");
+endtask
+
+// ENABLE cleared under traffic: intake stops, the buffer is flushed, and the writer
+// restarts at offset 0 without losing a word
+task automatic test_dma_pause();
+  logic [31:0] status;
+  bring_up(32'h0004_0000);
+  set_time_step(32'hF424_0000);
+  memory.mode = AXI_RANDOM;
+  random_mix(1.5);
+  traffic.start(local_now());
+  start_links();
+  for (int k = 0; k < 3; k++) begin
+    clocks(int'($urandom_range(5000, 2000)));
+    reg_write(REG_DMA_CTRL, 0);
+    clocks(flush_timeout + 200);
+    reg_read(REG_DMA_STATUS, status);
+    check(status[DMA_STATUS_IDLE_BIT], $sformatf("DMA_STATUS %h after ENABLE cleared", status));
+    host_enable = 0;
+    while (apb.busy) @(posedge clk);
+    host_enable = 1;
+    host_poll();
+    host_enable = 0;
+    clocks(int'($urandom_range(2000, 500)));
+    reg_write(REG_RD_PTR, 0);
+    host_rd = 0;
+    reg_write(REG_DMA_CTRL, 1);
+    host_enable = 1;
+  end
+  clocks(3000);
+  drain(flush_timeout * 4);
+  finish_and_check();
+endtask
+
+// BEAT_SOURCE = 1 selects the ECG detector, which makes no R-waves in this release
+task automatic test_beat_source();
+  longint trigger_edge;
+  bring_up(32'h0004_0000);
+  set_time_step(32'hF424_0000);
+  random_mix(1.0);
+  traffic.start(local_now());
+  start_links();
+  compressed_cardiac(600, 5722);
+  commit(2'b10);
+  wait_commit_idle(2'b10, 2000);
+  for (int k = 0; k < 2; k++) begin
+    rwave_pulse(trigger_edge);
+    clocks(5000);
+  end
+  clocks(14000);
+  reg_write(REG_BEAT_SOURCE, 1);
+  commit(2'b10);
+  wait_commit_idle(2'b10, 2000);
+  for (int k = 0; k < 3; k++) begin
+    rwave_pulse(trigger_edge);
+    clocks(5000);
+  end
+  reg_write(REG_BEAT_SOURCE, 0);
+  commit(2'b10);
+  wait_commit_idle(2'b10, 2000);
+  for (int k = 0; k < 2; k++) begin
+    rwave_pulse(trigger_edge);
+    clocks(5000);
+  end
+  drain(flush_timeout * 4);
+  finish_and_check();
+  check(model.beat_count[BEAT_COUNT_BEATS] == 4, $sformatf(
+        "%0d beats in the model", model.beat_count[BEAT_COUNT_BEATS]));
+endtask
+
+// crystal-table accesses under traffic: each one holds its sector's datapath for
+// exactly one clock, and the shadow bank reads back what was written
+task automatic test_table_access();
+  logic [31:0] written[int];
+  bring_up(32'h0004_0000);
+  set_time_step(32'hF424_0000);
+  random_mix(2.0);
+  traffic.start(local_now());
+  start_links();
+  apb.table_timing_check = 1;
+  for (int round = 0; round < 3; round++) begin
+    for (int s = 0; s < N_SECTORS; s++) begin
+      for (int c = 0; c < 48; c++) begin
+        logic [31:0] value;
+        value = {8'd0, 24'($urandom)};
+        reg_write(REG_TABLE_BASE + 18'(TABLE_SECTOR_STRIDE * s + 4 * c), value);
+        written[s*4096+c] = value;
+      end
+    end
+    foreach (written[key]) begin
+      logic [31:0] data;
+      reg_read(REG_TABLE_BASE + 18'(TABLE_SECTOR_STRIDE * (key / 4096) + 4 * (key % 4096)), data);
+      check(data == written[key], $sformatf(
+            "table sector %0d crystal %0d read %h, wrote %h",
+            key / 4096,
+            key % 4096,
+            data,
+            written[key]
+            ));
+    end
+  end
+  clocks(2000);
+  drain(flush_timeout * 4);
+  finish_and_check();
+endtask
+
+// coincidences that cross the flagged mark: old-epoch pairs anchored after it and
+// new-epoch pairs anchored before it (a new tag pulled before T by its offset)
+task automatic test_epoch_order();
+  longint mark;
+  bring_up(32'h0004_0000);
+  set_time_step(32'hF424_0000);
+  traffic_off();
+  traffic.disorder = 0;
+  for (int s = 0; s < N_SECTORS; s++) begin
+    for (int c = 0; c < 8; c++) begin
+      logic [11:0] offset;
+      offset = (c == 3) ? 12'hE0C : 12'd0;
+      reg_write(REG_TABLE_BASE + 18'(TABLE_SECTOR_STRIDE * s + 4 * c), {8'd0, 12'd2048, offset});
+    end
+  end
+  reg_write(REG_WINDOW, WINDOW_MAX);
+  reg_write(REG_DELAY, 20000);
+  write_fov(1, 0, 0);
+  reg_write(REG_CAL_CTRL, 32'h3);
+  commit(2'b01);
+  mark = model.first_mark_after(apb.last_edge);
+  start_links();
+
+  // old opener, new anchor after the mark
+  traffic.push_single(0, 1, 1500, mark - 200);
+  traffic.push_single(1, 2, 1500, mark + 300);
+  // new opener corrected to mark - 400, old anchor at mark - 300
+  traffic.push_single(2, 3, 1500, mark + 100);
+  traffic.push_single(3 % N_SECTORS, 4, 1500, mark - 300);
+  // old delayed window [mark + 5000, mark + 6000] holding a new single
+  traffic.push_single(1, 5, 1500, mark - 20_000);
+  traffic.push_single(3 % N_SECTORS, 6, 1500, mark + 5500);
+  // new delayed window holding a later new single
+  traffic.push_single(0, 7, 1500, mark + 30_000);
+  traffic.push_single(2, 7, 1500, mark + 50_500);
+  wait_commit_idle(2'b01, 4000);
+  clocks(2000);
+  drain(flush_timeout * 4);
+  finish_and_check();
+  check(model.moved_old > 0 && model.moved_new > 0, $sformatf(
+        "the model moved %0d old-epoch and %0d new-epoch pairs across the mark",
+        model.moved_old,
+        model.moved_new
+        ));
+endtask
+
+// one process per test keeps each test a routine of its own in Verilator
+bit test_started = 0;
+bit test_found = 0;
+bit test_done = 0;
+
+initial begin : run_smoke
+  wait (test_started);
+  if (test_name == "top_smoke") begin
+    test_found = 1;
+    test_smoke();
+    test_done = 1;
+  end
+end
+
+initial begin : run_random
+  wait (test_started);
+  if (test_name == "top_random") begin
+    test_found = 1;
+    test_random(4, 8000);
+    test_done = 1;
+  end
+end
+
+initial begin : run_default_build
+  wait (test_started);
+  if (test_name == "top_default_build") begin
+    test_found = 1;
+    test_random(2, 4000);
+    test_done = 1;
+  end
+end
+
+initial begin : run_throughput
+  wait (test_started);
+  if (test_name == "top_throughput") begin
+    test_found = 1;
+    test_throughput(20000);
+    test_done = 1;
+  end
+end
+
+initial begin : run_stress_8ns
+  wait (test_started);
+  if (test_name == "top_stress_8ns") begin
+    test_found = 1;
+    test_stress(15000);
+    test_done = 1;
+  end
+end
+
+initial begin : run_commit_tm
+  wait (test_started);
+  if (test_name == "top_commit_tm") begin
+    test_found = 1;
+    test_commit_tm(6);
+    test_done = 1;
+  end
+end
+
+initial begin : run_rclass_commit
+  wait (test_started);
+  if (test_name == "top_rclass_commit") begin
+    test_found = 1;
+    test_rclass_commit();
+    test_done = 1;
+  end
+end
+
+initial begin : run_same_time
+  wait (test_started);
+  if (test_name == "top_same_time") begin
+    test_found = 1;
+    test_same_time();
+    test_done = 1;
+  end
+end
+
+initial begin : run_missed_beats
+  wait (test_started);
+  if (test_name == "top_missed_beats") begin
+    test_found = 1;
+    test_missed_beats();
+    test_done = 1;
+  end
+end
+
+initial begin : run_stale_window
+  wait (test_started);
+  if (test_name == "top_stale_window") begin
+    test_found = 1;
+    test_stale_window();
+    test_done = 1;
+  end
+end
+
+initial begin : run_wrap
+  wait (test_started);
+  if (test_name == "top_wrap") begin
+    test_found = 1;
+    test_wrap();
+    test_done = 1;
+  end
+end
+
+initial begin : run_ring_overflow
+  wait (test_started);
+  if (test_name == "top_ring_overflow") begin
+    test_found = 1;
+    test_ring_overflow();
+    test_done = 1;
+  end
+end
+
+initial begin : run_axi_error
+  wait (test_started);
+  if (test_name == "top_axi_error") begin
+    test_found = 1;
+    test_axi_error();
+    test_done = 1;
+  end
+end
+
+initial begin : run_reset_mid
+  wait (test_started);
+  if (test_name == "top_reset_mid") begin
+    test_found = 1;
+    test_reset_mid();
+    test_done = 1;
+  end
+end
+
+initial begin : run_randinit
+  wait (test_started);
+  if (test_name == "top_randinit") begin
+    test_found = 1;
+    test_random(1, 4000);
+    test_done = 1;
+  end
+end
+
+initial begin : run_directed
+  wait (test_started);
+  if (test_name == "top_directed") begin
+    test_found = 1;
+    test_directed();
+    test_done = 1;
+  end
+end
+
+initial begin : run_late_commit
+  wait (test_started);
+  if (test_name == "top_late_commit") begin
+    test_found = 1;
+    test_late_commit();
+    test_done = 1;
+  end
+end
+
+initial begin : run_tag_settings
+  wait (test_started);
+  if (test_name == "top_tag_settings") begin
+    test_found = 1;
+    test_tag_settings();
+    test_done = 1;
+  end
+end
+
+initial begin : run_dma_pause
+  wait (test_started);
+  if (test_name == "top_dma_pause") begin
+    test_found = 1;
+    test_dma_pause();
+    test_done = 1;
+  end
+end
+
+initial begin : run_beat_source
+  wait (test_started);
+  if (test_name == "top_beat_source") begin
+    test_found = 1;
+    test_beat_source();
+    test_done = 1;
+  end
+end
+
+initial begin : run_table_access
+  wait (test_started);
+  if (test_name == "top_table_access") begin
+    test_found = 1;
+    test_table_access();
+    test_done = 1;
+  end
+end
+
+initial begin : run_epoch_order
+  wait (test_started);
+  if (test_name == "top_epoch_order") begin
+    test_found = 1;
+    test_epoch_order();
+    test_done = 1;
+  end
+end
+
+initial begin : run_registers
+  wait (test_started);
+  if (test_name == "top_registers") begin
+    test_found = 1;
+    test_registers();
+    test_done = 1;
+  end
+end
+
+

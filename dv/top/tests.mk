@@ -1,0 +1,186 @@
+# Top-level tests of pcp_top against the transaction-level model (dv/model/).
+# One stanza per test: NAME_FILES, NAME_TOP, NAME_SEED, NAME_ARGS, NAME_RANDINIT.
+TOP_DV := dv/top
+TOP_SMALL := -GN_SECTORS=4 -GN_CRYSTALS=512
+TOP_FULL := -GN_SECTORS=16 -GN_CRYSTALS=2048
+
+TESTS += top_smoke
+top_smoke_FILES := $(TOP_DV)/tb_top.f
+top_smoke_TOP := tb_top
+top_smoke_SEED := 1
+top_smoke_ARGS := +test=top_smoke $(TOP_SMALL) +max_cycles=200000
+
+TESTS += top_random
+top_random_FILES := $(TOP_DV)/tb_top.f
+top_random_TOP := tb_top
+top_random_SEED := 1
+top_random_ARGS := +test=top_random $(TOP_SMALL) +max_cycles=400000
+
+TESTS += top_random_2
+top_random_2_FILES := $(TOP_DV)/tb_top.f
+top_random_2_TOP := tb_top
+top_random_2_SEED := 2
+top_random_2_ARGS := +test=top_random $(TOP_SMALL) +max_cycles=400000
+
+TESTS += top_random_3
+top_random_3_FILES := $(TOP_DV)/tb_top.f
+top_random_3_TOP := tb_top
+top_random_3_SEED := 3
+top_random_3_ARGS := +test=top_random $(TOP_SMALL) +max_cycles=400000
+
+TESTS += top_default_build
+top_default_build_FILES := $(TOP_DV)/tb_top.f
+top_default_build_TOP := tb_top
+top_default_build_SEED := 1
+top_default_build_ARGS := +test=top_default_build $(TOP_FULL) +max_cycles=300000
+
+TESTS += top_throughput
+top_throughput_FILES := $(TOP_DV)/tb_top.f
+top_throughput_TOP := tb_top
+top_throughput_SEED := 1
+top_throughput_ARGS := +test=top_throughput -GN_SECTORS=16 -GN_CRYSTALS=512 +max_cycles=400000
+
+TESTS += top_stress_8ns
+top_stress_8ns_FILES := $(TOP_DV)/tb_top.f
+top_stress_8ns_TOP := tb_top
+top_stress_8ns_SEED := 1
+top_stress_8ns_ARGS := +test=top_stress_8ns -GN_SECTORS=16 -GN_CRYSTALS=512 +max_cycles=400000
+
+TESTS += top_commit_tm
+top_commit_tm_FILES := $(TOP_DV)/tb_top.f
+top_commit_tm_TOP := tb_top
+top_commit_tm_SEED := 1
+top_commit_tm_ARGS := +test=top_commit_tm $(TOP_SMALL) +max_cycles=400000
+
+TESTS += top_rclass_commit
+top_rclass_commit_FILES := $(TOP_DV)/tb_top.f
+top_rclass_commit_TOP := tb_top
+top_rclass_commit_SEED := 1
+top_rclass_commit_ARGS := +test=top_rclass_commit $(TOP_SMALL) +max_cycles=400000
+
+TESTS += top_same_time
+top_same_time_FILES := $(TOP_DV)/tb_top.f
+top_same_time_TOP := tb_top
+top_same_time_SEED := 1
+top_same_time_ARGS := +test=top_same_time $(TOP_SMALL) +max_cycles=400000
+
+TESTS += top_missed_beats
+top_missed_beats_FILES := $(TOP_DV)/tb_top.f
+top_missed_beats_TOP := tb_top
+top_missed_beats_SEED := 1
+top_missed_beats_ARGS := +test=top_missed_beats $(TOP_SMALL) +max_cycles=400000
+
+TESTS += top_stale_window
+top_stale_window_FILES := $(TOP_DV)/tb_top.f
+top_stale_window_TOP := tb_top
+top_stale_window_SEED := 1
+top_stale_window_ARGS := +test=top_stale_window $(TOP_SMALL) +max_cycles=400000
+
+TESTS += top_wrap
+top_wrap_FILES := $(TOP_DV)/tb_top.f
+top_wrap_TOP := tb_top
+top_wrap_SEED := 1
+top_wrap_ARGS := +test=top_wrap $(TOP_SMALL) +max_cycles=4500000
+
+TESTS += top_ring_overflow
+top_ring_overflow_FILES := $(TOP_DV)/tb_top.f
+top_ring_overflow_TOP := tb_top
+top_ring_overflow_SEED := 1
+top_ring_overflow_ARGS := +test=top_ring_overflow $(TOP_SMALL) +max_cycles=400000
+
+TESTS += top_axi_error
+top_axi_error_FILES := $(TOP_DV)/tb_top.f
+top_axi_error_TOP := tb_top
+top_axi_error_SEED := 1
+top_axi_error_ARGS := +test=top_axi_error $(TOP_SMALL) +max_cycles=400000
+
+TESTS += top_reset_mid
+top_reset_mid_FILES := $(TOP_DV)/tb_top.f
+top_reset_mid_TOP := tb_top
+top_reset_mid_SEED := 1
+top_reset_mid_ARGS := +test=top_reset_mid $(TOP_SMALL) +max_cycles=400000
+
+TESTS += top_randinit
+top_randinit_FILES := $(TOP_DV)/tb_top.f
+top_randinit_TOP := tb_top
+top_randinit_SEED := 5
+top_randinit_ARGS := +test=top_randinit $(TOP_SMALL) +max_cycles=300000
+top_randinit_RANDINIT := pcp_top
+
+TESTS += top_model_selftest
+top_model_selftest_FILES := dv/model/selftest.f
+top_model_selftest_TOP := tb_model_selftest
+top_model_selftest_SEED := 1
+top_model_selftest_ARGS :=
+
+TESTS += top_directed
+top_directed_FILES := $(TOP_DV)/tb_top.f
+top_directed_TOP := tb_top
+top_directed_SEED := 1
+top_directed_ARGS := +test=top_directed $(TOP_SMALL) +max_cycles=300000
+
+TESTS += top_late_commit
+top_late_commit_FILES := $(TOP_DV)/tb_top.f
+top_late_commit_TOP := tb_top
+top_late_commit_SEED := 1
+top_late_commit_ARGS := +test=top_late_commit $(TOP_SMALL) +max_cycles=300000
+
+TESTS += top_registers
+top_registers_FILES := $(TOP_DV)/tb_top.f
+top_registers_TOP := tb_top
+top_registers_SEED := 1
+top_registers_ARGS := +test=top_registers $(TOP_SMALL) +max_cycles=200000
+
+TESTS += top_tag_settings
+top_tag_settings_FILES := $(TOP_DV)/tb_top.f
+top_tag_settings_TOP := tb_top
+top_tag_settings_SEED := 1
+top_tag_settings_ARGS := +test=top_tag_settings $(TOP_SMALL) +max_cycles=200000
+
+TESTS += top_dma_pause
+top_dma_pause_FILES := $(TOP_DV)/tb_top.f
+top_dma_pause_TOP := tb_top
+top_dma_pause_SEED := 1
+top_dma_pause_ARGS := +test=top_dma_pause $(TOP_SMALL) +max_cycles=300000
+
+TESTS += top_commit_tm_2
+top_commit_tm_2_FILES := $(TOP_DV)/tb_top.f
+top_commit_tm_2_TOP := tb_top
+top_commit_tm_2_SEED := 2
+top_commit_tm_2_ARGS := +test=top_commit_tm $(TOP_SMALL) +max_cycles=400000
+
+TESTS += top_random_4
+top_random_4_FILES := $(TOP_DV)/tb_top.f
+top_random_4_TOP := tb_top
+top_random_4_SEED := 4
+top_random_4_ARGS := +test=top_random $(TOP_SMALL) +max_cycles=400000
+
+TESTS += top_random_5
+top_random_5_FILES := $(TOP_DV)/tb_top.f
+top_random_5_TOP := tb_top
+top_random_5_SEED := 5
+top_random_5_ARGS := +test=top_random -GN_SECTORS=6 -GN_CRYSTALS=1024 +max_cycles=400000
+
+TESTS += top_beat_source
+top_beat_source_FILES := $(TOP_DV)/tb_top.f
+top_beat_source_TOP := tb_top
+top_beat_source_SEED := 1
+top_beat_source_ARGS := +test=top_beat_source $(TOP_SMALL) +max_cycles=300000
+
+TESTS += top_commit_tm_full
+top_commit_tm_full_FILES := $(TOP_DV)/tb_top.f
+top_commit_tm_full_TOP := tb_top
+top_commit_tm_full_SEED := 3
+top_commit_tm_full_ARGS := +test=top_commit_tm $(TOP_FULL) +max_cycles=600000
+
+TESTS += top_table_access
+top_table_access_FILES := $(TOP_DV)/tb_top.f
+top_table_access_TOP := tb_top
+top_table_access_SEED := 1
+top_table_access_ARGS := +test=top_table_access $(TOP_SMALL) +max_cycles=300000
+
+TESTS += top_epoch_order
+top_epoch_order_FILES := $(TOP_DV)/tb_top.f
+top_epoch_order_TOP := tb_top
+top_epoch_order_SEED := 1
+top_epoch_order_ARGS := +test=top_epoch_order $(TOP_SMALL) +max_cycles=200000
