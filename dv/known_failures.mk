@@ -8,10 +8,7 @@ KNOWN_FAIL += merge_marker_flood
 
 # a single raw before T that arrives after the time-mark class stopped pending
 # is checked with the new range and energy window instead of counted late
-KNOWN_FAIL += top_tag_settings top_random_4 top_random_5
-
-# outputs hold their state in the cycle before the first edge that samples reset
-KNOWN_FAIL += top_reset_mid top_randinit
+KNOWN_FAIL += top_tag_settings top_random_4 top_random_5 top_randinit
 
 # ERROR clears two clocks after a RESTART write
 KNOWN_FAIL += top_axi_error

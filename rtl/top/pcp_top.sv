@@ -65,6 +65,13 @@ module pcp_top
     input  logic i_rtrig
 );
 
+  // handshakes gated by reset
+  logic [N_SECTORS-1:0] sector_tready;
+  logic axi_awvalid;
+  logic axi_wvalid;
+  logic axi_bready;
+  logic irq;
+
   // local time and settings
   time_t local_time;
   logic [TIME_STEP_W-1:0] time_step;
@@ -177,7 +184,7 @@ module pcp_top
       .o_apb_prdata     (o_apb_prdata),
       .o_apb_pready     (o_apb_pready),
       .o_apb_pslverr    (o_apb_pslverr),
-      .o_irq            (o_irq),
+      .o_irq            (irq),
       .i_local_time     (local_time),
       .o_time_step      (time_step),
       .o_commit_guard   (commit_guard),
@@ -254,7 +261,7 @@ module pcp_top
         .i_clk           (i_clk),
         .i_rst_n         (i_rst_n),
         .i_tvalid        (i_sector_tvalid[sector]),
-        .o_tready        (o_sector_tready[sector]),
+        .o_tready        (sector_tready[sector]),
         .i_tdata         (beat_t'(i_sector_tdata[sector])),
         .i_local_time    (local_time),
         .i_tm_settings   (tm_settings),
@@ -399,17 +406,17 @@ module pcp_top
       .o_axi_awcache  (o_axi_awcache),
       .o_axi_awprot   (o_axi_awprot),
       .o_axi_awqos    (o_axi_awqos),
-      .o_axi_awvalid  (o_axi_awvalid),
+      .o_axi_awvalid  (axi_awvalid),
       .i_axi_awready  (i_axi_awready),
       .o_axi_wdata    (o_axi_wdata),
       .o_axi_wstrb    (o_axi_wstrb),
       .o_axi_wlast    (o_axi_wlast),
-      .o_axi_wvalid   (o_axi_wvalid),
+      .o_axi_wvalid   (axi_wvalid),
       .i_axi_wready   (i_axi_wready),
       .i_axi_bid      (i_axi_bid),
       .i_axi_bresp    (i_axi_bresp),
       .i_axi_bvalid   (i_axi_bvalid),
-      .o_axi_bready   (o_axi_bready),
+      .o_axi_bready   (axi_bready),
       .i_enable       (dma_enable),
       .i_restart      (dma_restart),
       .i_ring_base    (ring_base),
@@ -426,6 +433,14 @@ module pcp_top
       .o_counts       (dma_counts)
   );
 
+  // registered outputs still hold their old state in the first cycle of a reset,
+  // so every handshake and the interrupt are also gated by the reset input
+  assign o_sector_tready = i_rst_n ? sector_tready : '0;
+  assign o_axi_awvalid = i_rst_n && axi_awvalid;
+  assign o_axi_wvalid = i_rst_n && axi_wvalid;
+  assign o_axi_bready = i_rst_n && axi_bready;
+  assign o_irq = i_rst_n && irq;
+
   // ecg spi held idle
   assign o_ecg_cs_n = 1'b1;
   assign o_ecg_sclk = 1'b0;
@@ -433,9 +448,8 @@ module pcp_top
 
 `ifndef SYNTHESIS
   a_quiet_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n && $past(
-      !i_rst_n
-  ) |-> o_sector_tready == '0 && !o_apb_pready && !o_axi_awvalid && !o_axi_wvalid && !o_irq)
+  assert property (@(posedge i_clk) !i_rst_n |-> o_sector_tready == '0 && !o_apb_pready &&
+                    !o_axi_awvalid && !o_axi_wvalid && !o_axi_bready && !o_irq)
   else $error("pcp_top: an output is active during reset");
 
   a_no_rwave_from_ecg :
