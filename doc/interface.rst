@@ -546,7 +546,8 @@ arriving word is dropped and counted instead of stalling the stream. A burst
 whose address was already issued is completed on the bus, and its words are
 counted when its response returns. RESTART is remembered while ERROR is set
 and is ignored otherwise. Once the last outstanding response has returned it
-clears ERROR and resumes writing at WR_PTR, starting with a DMA loss marker.
+clears ERROR within 8 clocks and resumes writing at WR_PTR, starting with a DMA
+loss marker.
 ERROR is cleared only by RESTART. A loss marker that is itself lost in a
 failed burst is counted as three other words.
 
@@ -589,7 +590,10 @@ time-mark class is pending.
 Time-mark class. T is the first mark M_k for which ``M_k - L(n)`` is at least
 COMMIT_GUARD, and it can be read from COMMIT_TIME. Each single carries a
 one-bit epoch tag. A single whose raw timestamp is at or after T gets the new
-tag, and every other single the old one. The raw timestamp decides because the
+tag, and every other single the old one. A sector gives the old tag only until
+its horizon, after every earlier beat, is after ``T + 2048``: from then on no
+old-tag single can enter its sorter, so every single gets the new tag, and a
+late single raw before T is checked with the new range and energy window. The raw timestamp decides because the
 calibration offset comes from the table bank that the tag selects. A single's
 calibration, energy window and timestamp range follow its tag. The pairing
 settings of a coincidence follow its opener's tag. The mark at T carries the
@@ -738,8 +742,9 @@ The crystal table of sector s is reached at ``0x10000 + 0x2000 s + 4 c`` for
 local crystal c. Data bits [23:12] hold the gain and [11:0] the offset; bits
 [31:24] read as zero and are ignored on a write. Every access goes to the
 shadow bank, the bank not selected by the active BANK bit. An access waits
-with PREADY low until the sector's datapath gives up one clock, which takes at
-most 4 clocks. An access to a crystal at or above N_CRYSTALS or a sector the
+with PREADY low while the sector's datapath gives up a read slot. The link is
+held with TREADY low for at most two clocks per access, and the access
+completes within 4 clocks of its access phase. An access to a crystal at or above N_CRYSTALS or a sector the
 build lacks is refused with PSLVERR, as is any table access while the
 time-mark class is pending. Table contents are not changed by reset.
 
@@ -749,8 +754,8 @@ Requests that meet
 ============================================== ===================================================
 Requests                                       Outcome
 ============================================== ===================================================
-APB table access and a datapath read of the    The datapath is held for one clock (TREADY low)
-same sector                                    and the access completes in that clock.
+APB table access and a datapath read of the    The link is held (TREADY low) for at most two
+same sector                                    clocks and the access completes within 4 clocks.
 Shadow write while its class is pending        Refused with PSLVERR, no change.
 COMMIT while a requested class is pending      Whole write refused with PSLVERR, COMMIT_REFUSED set.
 Host RD_PTR write and a WR_PTR advance in      Both take effect. FILL and the room use the new
