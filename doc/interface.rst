@@ -154,8 +154,8 @@ Sector links
 A transfer takes place on a clock edge where TVALID and TREADY are both high.
 Each link accepts one beat per clock. TREADY is low only while the link's
 sorter is full and its oldest entry is releasable but not taken by the merge,
-or for one clock while a host access to that sector's crystal table is
-served, or during reset.
+or for at most two clocks while a host access to that sector's crystal table
+is served, or during reset.
 
 .. table:: TDATA layout
 
@@ -627,10 +627,12 @@ Bits outside a register's fields are ignored on a write and read as zero,
 and FOV_MASK bits below the diagonal are dropped.
 An access to an unmapped address, a write to a read-only register, a write
 with other strobes, or a write of an illegal value is refused with PSLVERR
-and changes nothing. A refused read returns 0. Register accesses complete
-without wait states. A counter read returns the value of the clock before the
-access completes, so an increment in the same clock shows in the next read.
-Counters are 32 bits and wrap.
+and changes nothing. A refused read returns 0. Register reads and writes
+complete without wait states. A crystal-table read that is served takes one
+wait state more than a write, as its data is registered before it is returned.
+A counter read returns the value of the clock before the access completes, so
+an increment in the same clock shows in the next read. Counters are 32 bits
+and wrap.
 
 .. table:: Control and status
 
@@ -646,7 +648,7 @@ Counters are 32 bits and wrap.
    0x024   COMMIT_STATUS     RO   0                   Bit 0 time-mark class pending, bit 1 R-wave class pending
    0x028   COMMIT_TIME_LO    RO   0                   T of the last time-mark commit [31:0]
    0x02C   COMMIT_TIME_HI    RO   0                   T [47:32]
-   0x030   EPOCH             RO   0                   Epoch counter
+   0x030   EPOCH             RO   0                   Epoch markers written so far; steps a few clocks after the commit stops pending
    0x034   COMMIT_GUARD      RW   2500000             Guard between local time and T, scanner LSBs
    0x040   IRQ_STATUS        W1C  0                   Bit 0 WATERMARK, 1 DMA_ERROR, 2 LATE_COMMIT, 3 COMMIT_REFUSED, 4 TM_APPLIED, 5 R_APPLIED
    0x044   IRQ_ENABLE        RW   0                   Same bits

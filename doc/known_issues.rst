@@ -1,0 +1,66 @@
+Known issues
+============
+
+Each entry is a feature not yet built, a target not met, a test that fails, or
+a weakness that a test, a probe or a reading of the design has shown. Tests
+that fail are listed in ``dv/known_failures.mk`` with the same reason, run in
+every ``make test`` and do not stop it.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - State
+   * - ECG front end (SPI master, data-ready timestamps, clock-offset fit)
+     - Not built. The SPI outputs are held idle and BEAT_SOURCE = 1 gives no
+       R-waves.
+   * - R-wave detector (band-pass, decimation, normalized cross-correlation)
+     - Not built. The detection target is therefore not measured.
+   * - Adaptive RR band (histogram of the last 128 intervals, median walk)
+     - Not built. BAND_MODE = 1 behaves as the fixed band.
+   * - Lead-off detection
+     - Not built, so no lead-off verdict is ever written.
+   * - Line and branch coverage, formal proofs, place and route
+     - Not run yet.
+
+Failing tests and unmet targets
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test or target
+     - Reason
+   * - merge_marker_flood
+     - The merge keeps one pending stale and one pending recovery marker per
+       sector. A sector that flaps between stale and live faster than the
+       token walk loses markers. STALE_TIMEOUT is at least 64 clocks, which
+       keeps legal settings out of this case.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Area
+     - Weakness
+   * - Top-level testbench under Verilator
+     - Reads of FOV_MASK rows 1 to 15 and of the per-sector counters return
+       zero under Verilator while the simulator used by ``make test`` returns
+       the right values, so the top-level tests do not yet pass there. Not yet
+       diagnosed.
+   * - Timing-dependent losses
+     - HOLD_CLOSED, late R-waves and dropped beat records are not predicted by
+       the model. The tests check that their counters equal their loss words.
+   * - Time marks
+     - A time mark and the loss reports after it take at least three clocks,
+       and marks are never skipped. A jump of local time by more than half the
+       48-bit range after every sector went stale takes about 1.8 million
+       clocks to catch up.
