@@ -1,2 +1,4 @@
 output/pcp_dma_pkg.sv
+output/pcp_dma_distance.sv
+output/pcp_dma_counter.sv
 output/pcp_dma_writer.sv

@@ -89,7 +89,8 @@ module pcp_config
   localparam int SECTOR_INDEX_W = SECTOR_W;
 
   // bus phase
-  logic alive_r;
+  logic held_r;
+  reg_addr_t addr_r;
   logic access;
   logic complete;
   logic write_ok;
@@ -101,9 +102,12 @@ module pcp_config
   logic table_hit;
   logic table_legal;
   logic table_done;
+  logic table_wait;
   logic [SECTOR_INDEX_W-1:0] table_sector;
   logic [LOCAL_ID_W-1:0] table_crystal;
   cal_t table_rdata;
+  cal_t table_data_r;
+  logic table_returned_r;
 
   // read path
   logic [31:0] read_data;
@@ -127,14 +131,21 @@ module pcp_config
   logic tm_tag_r;
   logic tm_requested_r;
   logic tm_search_r;
+  logic tm_first_r;
   logic tm_pending_r;
   time_t tm_candidate_r;
   time_t tm_request_time_r;
+  time_t time_prev_r;
+  time_t candidate;
+  time_t request_time;
   logic [31:0] tm_guard_r;
   time_t commit_time_r;
   time_t mark_r, mark_nxt;
-  time_t candidate_distance;
-  logic  candidate_found;
+  time_t mark_step_r;
+  logic [MARK_LEAD_W-1:0] mark_lead;
+  logic mark_passed;
+  logic [SEARCH_W-1:0] search_margin;
+  logic candidate_found;
 
   r_settings_t r_shadow_r, r_shadow_nxt;
   r_settings_t r_pending_r;
@@ -162,9 +173,12 @@ module pcp_config
   logic r_write_legal;
 
   // bus phase and decode
-  assign access = i_apb_psel && i_apb_penable && alive_r && i_rst_n;
+  // The address is registered in the setup phase, so the read multiplexer
+  // does not hang off the address port. A transfer without a setup phase (one
+  // held through reset) waits a clock for it.
+  assign access = i_apb_psel && i_apb_penable && held_r && i_rst_n;
   assign strobe_ok = (i_apb_pstrb == 4'hF);
-  assign word_addr = {i_apb_paddr[APB_ADDR_W-1:2], 2'b00};
+  assign word_addr = {addr_r[APB_ADDR_W-1:2], 2'b00};
   assign offset = word_addr[PAGE_W-1:0];
 
   assign table_hit = (word_addr[17:16] == 2'b01) || (word_addr[17:16] == 2'b10);
@@ -174,8 +188,10 @@ module pcp_config
       !tm_requested_r && (!i_apb_pwrite || strobe_ok);
   assign table_done = |(i_table_done & o_table_valid);
 
-  // a legal table access waits for the sector's table, everything else is done at once
-  assign complete = access && (!(table_hit && table_legal) || table_done);
+  // a legal table access waits for the sector's table, a read one clock more for its
+  // registered data, and everything else is done at once
+  assign table_wait = table_hit && table_legal && (i_apb_pwrite ? !table_done : !table_returned_r);
+  assign complete = access && !table_wait;
 
   assign write_ok = complete && i_apb_pwrite && !table_hit && write_legal;
 
@@ -185,7 +201,7 @@ module pcp_config
     table_rdata   = '0;
     for (int sector = 0; sector < N_SECTORS; sector++) begin
       if (table_sector == SECTOR_INDEX_W'(sector)) begin
-        o_table_valid[sector] = access && table_hit && table_legal;
+        o_table_valid[sector] = access && table_hit && table_legal && !table_returned_r;
         table_rdata           = i_table_rdata[sector];
       end
     end
@@ -197,11 +213,23 @@ module pcp_config
   assign o_table_wdata = i_apb_pwdata[CAL_W-1:0];
 
   // first mark at or after the local time of this clock
-  assign mark_nxt = time_before(mark_r, i_local_time) ? mark_r + TIME_MARK_PERIOD : mark_r;
+  // Local time is within one period of mark_r and moves by at most 2^16 per
+  // clock, so the low bits of the difference tell whether the mark has passed.
+  // Marks are thousands of clocks apart, so the next one is formed a clock late.
+  assign mark_lead = mark_r[MARK_LEAD_W-1:0] - i_local_time[MARK_LEAD_W-1:0];
+  assign mark_passed = mark_lead[MARK_LEAD_W-1];
+  assign mark_nxt = mark_passed ? mark_step_r : mark_r;
 
   // commit time search
-  assign candidate_distance = tm_candidate_r - tm_request_time_r;
-  assign candidate_found = (candidate_distance >= time_t'(tm_guard_r));
+  // The first step takes the mark and local time of the request clock from
+  // registers that follow them in every clock, so the write decode does not
+  // reach the candidate adder. While the search runs, the candidate's margin
+  // over the guard lies within +-2^32, so its sign in 33 bits decides.
+  assign candidate = tm_first_r ? mark_r : tm_candidate_r;
+  assign request_time = tm_first_r ? time_prev_r : tm_request_time_r;
+  assign search_margin = candidate[SEARCH_W-1:0] - request_time[SEARCH_W-1:0] -
+      SEARCH_W'(tm_guard_r);
+  assign candidate_found = !search_margin[SEARCH_W-1];
 
   // register writes
   always_comb begin
@@ -329,9 +357,27 @@ module pcp_config
   assign time_high_nxt = (complete && !i_apb_pwrite && (word_addr == REG_LOCAL_TIME_LO)) ?
       i_local_time[TIME_W-1:32] : time_high_r;
 
+  // bus state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      alive_r         <= 1'b0;
+      held_r           <= 1'b0;
+      addr_r           <= '0;
+      table_returned_r <= 1'b0;
+      table_data_r     <= '0;
+    end else begin
+      held_r <= i_apb_psel && !complete;
+      if (i_apb_psel && !held_r) begin
+        addr_r <= i_apb_paddr;
+      end
+      table_returned_r <= access && table_done && !i_apb_pwrite;
+      if (table_done) begin
+        table_data_r <= table_rdata;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       time_step_r     <= TIME_STEP_RESET;
       commit_guard_r  <= COMMIT_GUARD_RESET;
       time_high_r     <= '0;
@@ -350,7 +396,6 @@ module pcp_config
       flush_timeout_r <= FLUSH_TIMEOUT_RESET;
       spi_div_r       <= SPI_DIV_RESET;
     end else begin
-      alive_r       <= 1'b1;
       time_high_r   <= time_high_nxt;
       irq_status_r  <= irq_status_nxt;
       irq_r         <= |(irq_status_nxt & (write_ok ? irq_enable_nxt : irq_enable_r));
@@ -381,28 +426,34 @@ module pcp_config
       tm_tag_r          <= 1'b0;
       tm_requested_r    <= 1'b0;
       tm_search_r       <= 1'b0;
+      tm_first_r        <= 1'b0;
       tm_pending_r      <= 1'b0;
       tm_candidate_r    <= '0;
       tm_request_time_r <= '0;
+      time_prev_r       <= '0;
       tm_guard_r        <= '0;
       commit_time_r     <= '0;
       mark_r            <= TIME_MARK_PERIOD;
+      mark_step_r       <= 2 * TIME_MARK_PERIOD;
     end else begin
-      mark_r <= mark_nxt;
+      mark_r      <= mark_nxt;
+      mark_step_r <= mark_r + TIME_MARK_PERIOD;
+      time_prev_r <= i_local_time;
       if (write_ok && request_tm) begin
         tm_bank_r[~tm_tag_r] <= tm_shadow_r;
         tm_requested_r       <= 1'b1;
         tm_search_r          <= 1'b1;
-        tm_candidate_r       <= mark_nxt;
-        tm_request_time_r    <= i_local_time;
+        tm_first_r           <= 1'b1;
         tm_guard_r           <= commit_guard_r;
       end else if (tm_search_r) begin
+        tm_first_r        <= 1'b0;
+        tm_request_time_r <= request_time;
         if (candidate_found) begin
           tm_search_r   <= 1'b0;
           tm_pending_r  <= 1'b1;
-          commit_time_r <= tm_candidate_r;
+          commit_time_r <= candidate;
         end else begin
-          tm_candidate_r <= tm_candidate_r + TIME_MARK_PERIOD;
+          tm_candidate_r <= candidate + TIME_MARK_PERIOD;
         end
       end else if (i_tm_retire && tm_pending_r) begin
         tm_tag_r       <= ~tm_tag_r;
@@ -473,14 +524,14 @@ module pcp_config
 
   // bus outputs, low while reset is asserted
   always_comb begin
-    o_apb_pready  = i_rst_n && alive_r && !(access && table_hit && table_legal && !table_done);
+    o_apb_pready  = i_rst_n && held_r && !table_wait;
     o_apb_pslverr = 1'b0;
     o_apb_prdata  = '0;
-    if (i_rst_n && complete) begin
+    if (complete) begin
       if (table_hit) begin
         o_apb_pslverr = !table_legal;
         if (table_legal && !i_apb_pwrite) begin
-          o_apb_prdata[CAL_W-1:0] = table_rdata;
+          o_apb_prdata[CAL_W-1:0] = table_data_r;
         end
       end else if (i_apb_pwrite) begin
         o_apb_pslverr = !write_legal;
@@ -541,6 +592,27 @@ module pcp_config
   a_pending_after_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tm_pending_r |-> tm_requested_r)
   else $error("pcp_config: pending without a request");
+
+  a_mark_passed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_passed == time_before(
+      mark_r, i_local_time
+  ))
+  else $error("pcp_config: narrow mark comparison disagrees");
+
+  a_mark_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mark_passed |-> mark_step_r == mark_r + TIME_MARK_PERIOD)
+  else $error("pcp_config: mark successor not ready");
+
+  a_candidate_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tm_search_r |-> candidate_found == ((candidate - request_time) >= time_t'(tm_guard_r)))
+  else $error("pcp_config: narrow commit time comparison disagrees");
+
+  a_address_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_apb_psel && held_r |-> i_apb_paddr == addr_r)
+  else $error("pcp_config: address changed within a transfer");
 `endif
 
 endmodule

@@ -32,6 +32,12 @@ package pcp_config_pkg;
 
   localparam int BAND_PERCENT_MAX = 100;
 
+  // low bits of local time that tell whether a mark has passed
+  localparam int MARK_LEAD_W = 29;
+
+  // low bits of the distance from a commit request to its candidate mark
+  localparam int SEARCH_W = 33;
+
   // fov row i keeps only the bits j >= i
   function automatic logic [MAX_SECTORS-1:0] fov_row_mask(int unsigned row);
     logic [MAX_SECTORS-1:0] mask;

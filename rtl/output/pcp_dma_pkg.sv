@@ -43,8 +43,10 @@ package pcp_dma_pkg;
     logic [WORD_W-1:0] word0;
   } word_pair_t;
 
+  typedef word_class_e [1:0] beat_classes_t;
+
   typedef struct packed {
-    word_class_e [1:0]     classes;
+    beat_classes_t         classes;
     logic [AXI_DATA_W-1:0] data;
   } ring_beat_t;
 

@@ -50,8 +50,13 @@ module pcp_dma_writer
 );
 
   localparam int IN_COUNT_W = $clog2(IN_FIFO_DEPTH + 1);
+  localparam int LOST_W = BURST_WORDS_W + 1;
+  localparam int ROOM_W = 12;
+  localparam int HALF_W = RING_W / 2;
+  localparam int RING_BLOCK_W = $clog2(BURST_BYTES);
   localparam logic [WORD_W-1:0] NULL_WORD = '0;
 
+  // plain ring arithmetic, the reference for the assertions
   function automatic logic [RING_W-1:0] ring_add(logic [RING_W-1:0] offset,
                                                  logic [RING_W-1:0] delta, logic [RING_W-1:0] size);
     logic [RING_W:0] sum;
@@ -66,7 +71,7 @@ module pcp_dma_writer
 
   // state
   logic active_r, active_nxt;
-  logic settle_r, settle_nxt;
+  logic [1:0] settle_r, settle_nxt;
   logic error_r, error_nxt;
   logic restart_req_r, restart_req_nxt;
   logic restart_marker_r, restart_marker_nxt;
@@ -77,11 +82,23 @@ module pcp_dma_writer
   logic [WORD_W-1:0] half_word_r, half_word_nxt;
   word_class_e half_class_r, half_class_nxt;
   logic [RING_W-1:0] wr_ptr_r, wr_ptr_nxt;
+  logic [RING_W-1:0] wr_wrap_r, wr_wrap_nxt;
   logic [RING_W-1:0] issue_off_r, issue_off_nxt;
-  logic [RING_W-1:0] accept_off_r, accept_off_nxt;
-  logic [RING_W-1:0] fill_r;
-  logic [RING_W-1:0] used_r;
+  logic [RING_W:0] issue_low_r;
+  logic [RING_W-1:0] accept_base_r, accept_base_nxt;
+  logic [RING_W:0] excess_direct_r, excess_direct_nxt;
+  logic [RING_W:0] excess_wrap_r, excess_wrap_nxt;
   logic [1:0] accepted_prev_r;
+  logic [1:0] accepted_prev2_r;
+  logic [RING_W-1:0] ring_size_r;
+  logic [RING_W-RING_BLOCK_W-1:0] ring_last_block_r;
+  logic [1:0][RING_W:0] excess_at_end_r;
+  logic [AXI_ADDR_W-1:0] ring_base_r;
+  logic [AXI_ADDR_W-RING_W-1:0] ring_base_up_r;
+  logic [31:0] flush_timeout_r;
+  logic b_done_r;
+  logic [BURST_LEN_W-1:0] b_len_r;
+  logic [LOST_W-1:0] b_words_r;
   logic [RING_W-1:0] limit_coinc_r;
   logic [RING_W-1:0] limit_coinc_next_r;
   logic [RING_W-1:0] limit_other_r;
@@ -98,8 +115,11 @@ module pcp_dma_writer
   logic [BURST_WORDS_W-1:0] w_others_r, w_others_nxt;
   logic bready_r;
   logic [LOSS_COUNTS-1:0][31:0] since_r, since_nxt;
-  logic [LOSS_COUNTS-1:0][31:0] dropped_r, dropped_nxt;
-  logic [31:0] acked_words_r, acked_words_nxt;
+  logic [LOSS_COUNTS-1:0][31:0] since_now;
+  logic [LOSS_COUNTS-1:0][LOST_W-1:0] lost_r;
+  logic [LOSS_COUNTS-1:0][31:0] dropped;
+  logic [LOST_W-1:0] acked_add;
+  logic [31:0] acked_words;
 
   // fifo ports
   word_pair_t in_push_data;
@@ -120,6 +140,12 @@ module pcp_dma_writer
   logic beat_full;
   logic beat_empty;
   logic [BEAT_COUNT_W-1:0] beat_count;
+  // the class fifo moves with the data fifo, so its flags repeat the data fifo's
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic class_full;
+  logic class_empty;
+  logic [BEAT_COUNT_W-1:0] class_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic wlen_push;
   logic wlen_pop;
@@ -162,19 +188,51 @@ module pcp_dma_writer
       .o_count(in_count)
   );
 
+  // A start or restart settles for two clocks, in which the room registers
+  // follow the new offset before the first word is admitted.
+  logic settling;
+
+  assign settling = settle_r != '0;
+
   // room for the words of this clock
-  logic [RING_W-1:0] used_now;
+  // The used bytes are kept as their excess over the coincidence limit, so
+  // every limit is a small constant and only the low bits of the excess are
+  // compared. The words of the last two clocks are not in the excess yet.
+  logic [RING_W:0] excess;
+  logic excess_high_zeros;
+  logic excess_high_ones;
+  logic excess_near;
+  logic signed [ROOM_W-1:0] excess_low;
+  logic [ROOM_W-1:0] pending_bytes;
   logic fits_coinc_first;
   logic fits_coinc_second;
   logic fits_other_first;
   logic fits_other_second;
 
-  // used_r lags accept_off_r by a clock, so the words added in that clock are put back
-  assign used_now = used_r + RING_W'({accepted_prev_r, 3'b000});
-  assign fits_coinc_first = used_now <= limit_coinc_r;
-  assign fits_coinc_second = used_now <= limit_coinc_next_r;
-  assign fits_other_first = used_now <= limit_other_r;
-  assign fits_other_second = used_now <= limit_other_next_r;
+  function automatic logic room_fits(logic near, logic negative, logic signed [ROOM_W-1:0] low,
+                                     logic signed [ROOM_W-1:0] limit);
+    return near ? (low <= limit) : negative;
+  endfunction
+
+  assign pending_bytes = ROOM_W'({3'(accepted_prev_r) + 3'(accepted_prev2_r), 3'b000});
+  assign excess_near = (excess_high_zeros && excess[HALF_W-1:ROOM_W-1] == '0) ||
+      (excess_high_ones && excess[HALF_W-1:ROOM_W-1] == '1);
+  assign excess_low = excess[ROOM_W-1:0];
+  assign fits_coinc_first = room_fits(
+      excess_near, excess[RING_W], excess_low, ROOM_W'(0) - pending_bytes
+  );
+  assign fits_coinc_second = room_fits(
+      excess_near, excess[RING_W], excess_low, ROOM_W'(-WORD_BYTES) - pending_bytes
+  );
+  assign fits_other_first = room_fits(
+      excess_near, excess[RING_W], excess_low, ROOM_W'(LIMIT_COINC - LIMIT_OTHER) - pending_bytes
+  );
+  assign fits_other_second = room_fits(
+      excess_near,
+      excess[RING_W],
+      excess_low,
+      ROOM_W'(LIMIT_COINC - LIMIT_OTHER - WORD_BYTES) - pending_bytes
+  );
 
   // admission
   logic [1:0][WORD_W-1:0] lane_word;
@@ -209,7 +267,7 @@ module pcp_dma_writer
       drop = lane_valid;
     end else if (marker_phase_r) begin
       emit_last = fits_other_first && !beat_full;
-    end else if (!settle_r) begin
+    end else if (!settling) begin
       if (loss_pending_r && (restart_marker_r || accept_first)) begin
         emit_first = fits_other_second && !beat_full;
       end else if (lane_valid[0]) begin
@@ -269,12 +327,12 @@ module pcp_dma_writer
     new_class = lane_class;
     new_count = 2'd0;
     if (emit_first) begin
-      new_word[0] = dma_loss_word(LOSS_DMA_PROMPT, since_r[LOSS_COUNT_PROMPT]);
-      new_word[1] = dma_loss_word(LOSS_DMA_DELAYED, since_r[LOSS_COUNT_DELAYED]);
+      new_word[0] = dma_loss_word(LOSS_DMA_PROMPT, since_now[LOSS_COUNT_PROMPT]);
+      new_word[1] = dma_loss_word(LOSS_DMA_DELAYED, since_now[LOSS_COUNT_DELAYED]);
       new_class   = {CLASS_OTHER, CLASS_OTHER};
       new_count   = 2'd2;
     end else if (emit_last) begin
-      new_word[0] = dma_loss_word(LOSS_DMA_OTHER, since_r[LOSS_COUNT_OTHER]);
+      new_word[0] = dma_loss_word(LOSS_DMA_OTHER, since_now[LOSS_COUNT_OTHER]);
       new_class[0] = CLASS_OTHER;
       new_count = 2'd1;
     end else if (take[0]) begin
@@ -282,7 +340,7 @@ module pcp_dma_writer
     end
   end
 
-  assign flush_due = (idle_count_r >= i_flush_timeout) || (!active_r && in_empty);
+  assign flush_due = (idle_count_r >= flush_timeout_r) || (!active_r && in_empty);
   assign pad = (new_count == 2'd0) && half_valid_r && !error_r && !marker_phase_r &&
       flush_due && !beat_full;
 
@@ -318,19 +376,36 @@ module pcp_dma_writer
     end
   end
 
+  // the data and the word classes are kept apart, because one array of both
+  // would exceed the largest register array that synthesis builds
   pcp_fifo #(
-      .WIDTH($bits(ring_beat_t)),
+      .WIDTH(AXI_DATA_W),
       .DEPTH(BEAT_FIFO_DEPTH)
   ) u_beat_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (beat_push),
-      .i_data (beat_push_data),
+      .i_data (beat_push_data.data),
       .o_full (beat_full),
       .i_pop  (beat_pop),
-      .o_data (beat_head),
+      .o_data (beat_head.data),
       .o_empty(beat_empty),
       .o_count(beat_count)
+  );
+
+  pcp_fifo #(
+      .WIDTH($bits(beat_classes_t)),
+      .DEPTH(BEAT_FIFO_DEPTH)
+  ) u_class_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (beat_push),
+      .i_data (beat_push_data.classes),
+      .o_full (class_full),
+      .i_pop  (beat_pop),
+      .o_data (beat_head.classes),
+      .o_empty(class_empty),
+      .o_count(class_count)
   );
 
   always_comb begin
@@ -349,14 +424,27 @@ module pcp_dma_writer
   logic full_burst;
   logic issue;
   logic [4:0] issue_beats;
+  logic [RING_W-RING_BLOCK_W-1:0] issue_block_up_r;
+  logic issue_end;
+  logic [RING_W-1:0] issue_next_block;
+  logic [RING_W-1:0] issue_in_block;
   logic aw_fire;
 
   assign unclaimed = beat_count - claimed_r;
   assign burst_limit = 5'd16 - {1'b0, issue_off_r[7:4]};
   assign full_burst = {1'b0, unclaimed} >= {{(BEAT_COUNT_W - 4) {1'b0}}, burst_limit};
   assign issue = !awvalid_r && (outstanding_r < OUTSTANDING_W'(MAX_OUTSTANDING)) && !error_r &&
-      !b_error && !settle_r && (full_burst || (flush_due && !half_valid_r && unclaimed != '0));
+      !b_error && !settling && (full_burst || (flush_due && !half_valid_r && unclaimed != '0));
   assign issue_beats = full_burst ? burst_limit : 5'(unclaimed);
+  // A full burst ends on the next block boundary and a flushed one inside its
+  // block, so neither needs an adder after the beat count. issue_block_up_r
+  // holds the next block a clock late, as the offset never moves in the clock
+  // before an issue.
+  assign issue_end = issue_block_up_r == ring_size_r[RING_W-1:RING_BLOCK_W];
+  assign issue_next_block = issue_end ? '0 : {issue_block_up_r, RING_BLOCK_W'(0)};
+  assign issue_in_block = {
+    issue_off_r[RING_W-1:RING_BLOCK_W], issue_off_r[RING_BLOCK_W-1:4] + unclaimed[3:0], 4'h0
+  };
   assign aw_fire = awvalid_r && i_axi_awready;
 
   always_comb begin
@@ -367,11 +455,17 @@ module pcp_dma_writer
     if (aw_fire) begin
       awvalid_nxt = 1'b0;
     end
+    // The address is summed a clock ahead in issue_low_r. The issue offset
+    // never moves in the clock before an issue (AW is still valid after an
+    // issue, and a start or restart settles).
     if (issue) begin
       awvalid_nxt = 1'b1;
-      awaddr_nxt = i_ring_base + {32'd0, issue_off_r};
+      awaddr_nxt = {
+        issue_low_r[RING_W] ? ring_base_up_r : ring_base_r[AXI_ADDR_W-1:RING_W],
+        issue_low_r[RING_W-1:0]
+      };
       awlen_nxt = BURST_LEN_W'(issue_beats - 5'd1);
-      issue_off_nxt = ring_add(issue_off_r, RING_W'({issue_beats, 4'h0}), i_ring_size);
+      issue_off_nxt = full_burst ? issue_next_block : issue_in_block;
     end
   end
 
@@ -497,7 +591,7 @@ module pcp_dma_writer
   end
 
   // losses by class
-  logic [LOSS_COUNTS-1:0][BURST_WORDS_W:0] lost;
+  logic [LOSS_COUNTS-1:0][LOST_W-1:0] lost;
 
   always_comb begin
     lost = '0;
@@ -519,28 +613,113 @@ module pcp_dma_writer
       endcase
     end
     if (discard) begin
-      lost[LOSS_COUNT_PROMPT] += (BURST_WORDS_W + 1)'(beat_prompts);
-      lost[LOSS_COUNT_DELAYED] += (BURST_WORDS_W + 1)'(beat_delayeds);
-      lost[LOSS_COUNT_OTHER] += (BURST_WORDS_W + 1)'(beat_others);
+      lost[LOSS_COUNT_PROMPT] += LOST_W'(beat_prompts);
+      lost[LOSS_COUNT_DELAYED] += LOST_W'(beat_delayeds);
+      lost[LOSS_COUNT_OTHER] += LOST_W'(beat_others);
     end
     if (b_lost) begin
-      lost[LOSS_COUNT_PROMPT] += (BURST_WORDS_W + 1)'(info_head.prompts);
-      lost[LOSS_COUNT_DELAYED] += (BURST_WORDS_W + 1)'(info_head.delayeds);
-      lost[LOSS_COUNT_OTHER] += (BURST_WORDS_W + 1)'(info_head.others);
+      lost[LOSS_COUNT_PROMPT] += LOST_W'(info_head.prompts);
+      lost[LOSS_COUNT_DELAYED] += LOST_W'(info_head.delayeds);
+      lost[LOSS_COUNT_OTHER] += LOST_W'(info_head.others);
     end
   end
 
+  // The losses of a clock come late, so since_r takes them from lost_r a
+  // clock later and the loss marker reads since_r with lost_r added.
   always_comb begin
     for (int cause = 0; cause < LOSS_COUNTS; cause++) begin
-      since_nxt[cause]   = (emit_last ? 32'd0 : since_r[cause]) + 32'(lost[cause]);
-      dropped_nxt[cause] = dropped_r[cause] + 32'(lost[cause]);
-    end
-    acked_words_nxt = acked_words_r;
-    if (b_okay) begin
-      acked_words_nxt = acked_words_r + 32'(info_head.prompts) + 32'(info_head.delayeds) +
-          32'(info_head.others);
+      since_now[cause] = since_r[cause] + 32'(lost_r[cause]);
+      since_nxt[cause] = emit_last ? 32'd0 : since_now[cause];
     end
   end
+
+  // register counters
+  for (genvar cause = 0; cause < LOSS_COUNTS; cause++) begin : g_dropped
+    pcp_dma_counter #(
+        .STEP_W(LOST_W)
+    ) u_dropped (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_step (lost[cause]),
+        .o_count(dropped[cause])
+    );
+  end
+
+  assign acked_add = b_done_r ? b_words_r : '0;
+
+  pcp_dma_counter #(
+      .STEP_W(LOST_W)
+  ) u_acked (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_step (acked_add),
+      .o_count(acked_words)
+  );
+
+  // ring offsets
+  // WR_PTR and the accept offset step a clock after their response or words,
+  // from registers. Each distance from RD_PTR takes one subtraction from a
+  // register with the offset and one from a register with the offset past the
+  // ring end (wr_wrap_r, excess_wrap_r).
+  logic [RING_W-1:0] wr_step;
+  logic wr_carry;
+  logic [RING_W-1:0] wr_sum;
+  logic wr_end;
+  logic [RING_W-1:0] accept_step;
+  logic [RING_BLOCK_W-1:0] accept_low;
+  logic accept_carry;
+  logic [RING_W-1:0] accept_sum;
+  logic accept_end;
+  logic [1:0] accepted_nxt;
+  logic [1:0] accepted_prev_nxt;
+  logic [RING_W-1:0] fill;
+  // the fill level is below the ring size, so its sign and flags are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RING_W:0] fill_difference;
+  logic fill_high_zeros;
+  logic fill_high_ones;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Ring sizes are multiples of 256 and no step passes the ring end by a whole
+  // block, so a step reaches the end exactly when its block is the last one
+  // and it carries out of the block, or it lands on the end's block. A burst
+  // never crosses a block, so WR_PTR wraps only to zero.
+  assign wr_step = RING_W'({b_len_r, 4'h0}) + RING_W'(BEAT_BYTES);
+  assign wr_carry = ({1'b0, wr_ptr_r[RING_BLOCK_W-1:4]} + {1'b0, b_len_r} + 5'd1) > 5'd15;
+  assign wr_sum = wr_ptr_r + wr_step;
+  assign wr_end = wr_carry && (wr_ptr_r[RING_W-1:RING_BLOCK_W] == ring_last_block_r);
+  assign accept_step = RING_W'({accepted_prev_r, 3'b000});
+  assign {accept_carry, accept_low} = {1'b0, accept_base_r[RING_BLOCK_W-1:0]} +
+      (RING_BLOCK_W + 1)'({accepted_prev_r, 3'b000});
+  assign accept_sum = accept_base_r + accept_step;
+  assign accept_end = accept_carry ? (accept_base_r[RING_W-1:RING_BLOCK_W] == ring_last_block_r) :
+      (accept_base_r[RING_W-1:RING_BLOCK_W] == ring_size_r[RING_W-1:RING_BLOCK_W]);
+
+  pcp_dma_distance u_fill (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_to        (wr_ptr_r),
+      .i_direct    ({1'b0, wr_ptr_r}),
+      .i_wrapped   ({1'b0, wr_wrap_r}),
+      .i_from      (i_rd_ptr),
+      .o_difference(fill_difference),
+      .o_high_zeros(fill_high_zeros),
+      .o_high_ones (fill_high_ones)
+  );
+
+  assign fill = fill_difference[RING_W-1:0];
+
+  pcp_dma_distance u_room (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_to        (accept_base_r),
+      .i_direct    (excess_direct_r),
+      .i_wrapped   (excess_wrap_r),
+      .i_from      (i_rd_ptr),
+      .o_difference(excess),
+      .o_high_zeros(excess_high_zeros),
+      .o_high_ones (excess_high_ones)
+  );
 
   // control
   logic drained;
@@ -548,14 +727,14 @@ module pcp_dma_writer
   logic restart_now;
 
   assign drained = (outstanding_r == '0) && !awvalid_r && beat_empty && !half_valid_r &&
-      in_empty && !marker_phase_r;
+      in_empty && !marker_phase_r && !b_done_r;
   assign start = i_enable && !active_r && drained;
   assign restart_now = error_r && restart_req_r && (outstanding_r == '0) && !awvalid_r &&
       beat_empty && !half_valid_r;
 
   always_comb begin
     active_nxt = active_r;
-    settle_nxt = 1'b0;
+    settle_nxt = {settle_r[0], 1'b0};
     error_nxt = error_r || b_error;
     restart_req_nxt = error_r && (restart_req_r || i_restart);
     restart_marker_nxt = restart_marker_r && !emit_first;
@@ -566,12 +745,26 @@ module pcp_dma_writer
     end else if (emit_last || b_error || error_r) begin
       marker_phase_nxt = 1'b0;
     end
-    wr_ptr_nxt = wr_ptr_r;
-    if (b_okay) begin
-      wr_ptr_nxt =
-          ring_add(wr_ptr_r, RING_W'({info_head.len, 4'h0}) + RING_W'(BEAT_BYTES), i_ring_size);
+    // while an offset rests, its companions follow the ring size and the limit
+    wr_ptr_nxt  = wr_ptr_r;
+    wr_wrap_nxt = wr_ptr_r + ring_size_r;
+    if (b_done_r) begin
+      wr_ptr_nxt  = wr_end ? '0 : wr_sum;
+      wr_wrap_nxt = wr_end ? wr_sum : wr_wrap_r + wr_step;
     end
-    accept_off_nxt = ring_add(accept_off_r, RING_W'({new_count + 2'(pad), 3'b000}), i_ring_size);
+    accept_base_nxt = accept_end ? RING_W'(accept_low) : accept_sum;
+    if (accepted_prev_r == '0) begin
+      excess_direct_nxt = {1'b0, accept_base_r} - {1'b0, limit_coinc_r};
+      excess_wrap_nxt   = {1'b0, accept_base_r} + (RING_W + 1)'(LIMIT_COINC);
+    end else if (accept_end) begin
+      excess_direct_nxt = excess_at_end_r[accept_low[3]];
+      excess_wrap_nxt   = (RING_W + 1)'(accept_low) + (RING_W + 1)'(LIMIT_COINC);
+    end else begin
+      excess_direct_nxt = excess_direct_r + {1'b0, accept_step};
+      excess_wrap_nxt   = excess_wrap_r + {1'b0, accept_step};
+    end
+    accepted_nxt = new_count + 2'(pad);
+    accepted_prev_nxt = accepted_prev_r;
     if (!i_enable) begin
       active_nxt = 1'b0;
     end
@@ -580,14 +773,19 @@ module pcp_dma_writer
       restart_req_nxt = 1'b0;
       restart_marker_nxt = 1'b1;
       loss_pending_nxt = 1'b1;
-      settle_nxt = 1'b1;
-      accept_off_nxt = wr_ptr_r;
+      settle_nxt = 2'b01;
+      accept_base_nxt = wr_ptr_r;
+      accepted_nxt = '0;
+      accepted_prev_nxt = '0;
     end
     if (start) begin
       active_nxt = 1'b1;
-      settle_nxt = 1'b1;
+      settle_nxt = 2'b01;
       wr_ptr_nxt = '0;
-      accept_off_nxt = '0;
+      wr_wrap_nxt = ring_size_r;
+      accept_base_nxt = '0;
+      accepted_nxt = '0;
+      accepted_prev_nxt = '0;
     end
   end
 
@@ -606,7 +804,7 @@ module pcp_dma_writer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
-      settle_r <= 1'b0;
+      settle_r <= '0;
       error_r <= 1'b0;
       restart_req_r <= 1'b0;
       restart_marker_r <= 1'b0;
@@ -617,15 +815,18 @@ module pcp_dma_writer
       half_word_r <= '0;
       half_class_r <= CLASS_NULL;
       wr_ptr_r <= '0;
+      wr_wrap_r <= '0;
       issue_off_r <= '0;
-      accept_off_r <= '0;
-      fill_r <= '0;
-      used_r <= '0;
+      issue_low_r <= '0;
+      issue_block_up_r <= '0;
+      accept_base_r <= '0;
+      excess_direct_r <= '0;
+      excess_wrap_r <= '0;
       accepted_prev_r <= '0;
-      limit_coinc_r <= '0;
-      limit_coinc_next_r <= '0;
-      limit_other_r <= '0;
-      limit_other_next_r <= '0;
+      accepted_prev2_r <= '0;
+      b_done_r <= 1'b0;
+      b_len_r <= '0;
+      b_words_r <= '0;
       idle_count_r <= '0;
       claimed_r <= '0;
       awvalid_r <= 1'b0;
@@ -638,8 +839,7 @@ module pcp_dma_writer
       w_others_r <= '0;
       bready_r <= 1'b0;
       since_r <= '0;
-      dropped_r <= '0;
-      acked_words_r <= '0;
+      lost_r <= '0;
     end else begin
       active_r <= active_nxt;
       settle_r <= settle_nxt;
@@ -653,15 +853,19 @@ module pcp_dma_writer
       half_word_r <= half_word_nxt;
       half_class_r <= half_class_nxt;
       wr_ptr_r <= wr_ptr_nxt;
+      wr_wrap_r <= wr_wrap_nxt;
       issue_off_r <= issue_base_off;
-      accept_off_r <= accept_off_nxt;
-      fill_r <= ring_distance(wr_ptr_r, i_rd_ptr, i_ring_size);
-      used_r <= ring_distance(accept_off_r, i_rd_ptr, i_ring_size);
-      accepted_prev_r <= new_count + 2'(pad);
-      limit_coinc_r <= i_ring_size - RING_W'(LIMIT_COINC);
-      limit_coinc_next_r <= i_ring_size - RING_W'(LIMIT_COINC + WORD_BYTES);
-      limit_other_r <= i_ring_size - RING_W'(LIMIT_OTHER);
-      limit_other_next_r <= i_ring_size - RING_W'(LIMIT_OTHER + WORD_BYTES);
+      issue_low_r <= {1'b0, ring_base_r[RING_W-1:0]} + {1'b0, issue_off_r};
+      issue_block_up_r <= issue_off_r[RING_W-1:RING_BLOCK_W] + 1'b1;
+      accept_base_r <= accept_base_nxt;
+      excess_direct_r <= excess_direct_nxt;
+      excess_wrap_r <= excess_wrap_nxt;
+      accepted_prev_r <= accepted_nxt;
+      accepted_prev2_r <= accepted_prev_nxt;
+      b_done_r <= b_okay;
+      b_len_r <= info_head.len;
+      b_words_r <= LOST_W'(info_head.prompts) + LOST_W'(info_head.delayeds) +
+          LOST_W'(info_head.others);
       idle_count_r <= idle_count_nxt;
       claimed_r <= claimed_nxt;
       awvalid_r <= awvalid_nxt;
@@ -674,9 +878,24 @@ module pcp_dma_writer
       w_others_r <= w_others_nxt;
       bready_r <= 1'b1;
       since_r <= since_nxt;
-      dropped_r <= dropped_nxt;
-      acked_words_r <= acked_words_nxt;
+      lost_r <= lost;
     end
+  end
+
+  // The ring settings are copied in every clock, in reset as well, so the
+  // copies are valid when the writer starts in the first clock after reset.
+  always_ff @(posedge i_clk) begin
+    ring_size_r <= i_ring_size;
+    ring_last_block_r <= i_ring_size[RING_W-1:RING_BLOCK_W] - 1'b1;
+    excess_at_end_r[0] <= '0 - {1'b0, limit_coinc_r};
+    excess_at_end_r[1] <= (RING_W + 1)'(WORD_BYTES) - {1'b0, limit_coinc_r};
+    ring_base_r <= i_ring_base;
+    ring_base_up_r <= ring_base_r[AXI_ADDR_W-1:RING_W] + 1'b1;
+    flush_timeout_r <= i_flush_timeout;
+    limit_coinc_r <= i_ring_size - RING_W'(LIMIT_COINC);
+    limit_coinc_next_r <= i_ring_size - RING_W'(LIMIT_COINC + WORD_BYTES);
+    limit_other_r <= i_ring_size - RING_W'(LIMIT_OTHER);
+    limit_other_next_r <= i_ring_size - RING_W'(LIMIT_OTHER + WORD_BYTES);
   end
 
   // outputs
@@ -692,15 +911,15 @@ module pcp_dma_writer
   assign o_axi_awvalid = awvalid_r;
 
   assign o_wr_ptr = wr_ptr_r;
-  assign o_fill = fill_r;
+  assign o_fill = fill;
   assign o_error = error_r;
   assign o_error_event = b_error && !error_r;
   assign o_idle = !active_r && drained;
-  assign o_watermark_hit = (i_watermark != '0) && (fill_r >= i_watermark);
-  assign o_counts[0] = dropped_r[LOSS_COUNT_PROMPT];
-  assign o_counts[1] = dropped_r[LOSS_COUNT_DELAYED];
-  assign o_counts[2] = dropped_r[LOSS_COUNT_OTHER];
-  assign o_counts[3] = acked_words_r;
+  assign o_watermark_hit = (i_watermark != '0) && (fill >= i_watermark);
+  assign o_counts[0] = dropped[LOSS_COUNT_PROMPT];
+  assign o_counts[1] = dropped[LOSS_COUNT_DELAYED];
+  assign o_counts[2] = dropped[LOSS_COUNT_OTHER];
+  assign o_counts[3] = acked_words;
 
 `ifndef SYNTHESIS
 
@@ -811,10 +1030,87 @@ module pcp_dma_writer
   ) <= RING_W'(BURST_BYTES))
   else $error("pcp_dma_writer: WR_PTR moved backward");
 
+  // the room, the pointers and the address against their plain forms
+  logic [RING_W-1:0] used_now;
+  logic [RING_W-1:0] accept_off_plain;
+  logic [RING_W-1:0] used_plain;
+  logic [RING_W-1:0] used_now_plain;
+  logic [1:0] accepted_plain;
+  logic [RING_W-1:0] ring_size_prev;
+  logic ring_steady;
+  logic [AXI_ADDR_W-1:0] ring_base_prev;
+  logic ring_base_steady;
+  logic room_plain_valid;
+
+  assign used_now = RING_W'(excess + {1'b0, limit_coinc_r}) + RING_W'(pending_bytes);
+  assign used_now_plain = used_plain + RING_W'({accepted_plain, 3'b000});
+  assign room_plain_valid = active_r && !settling && !error_r && ring_steady &&
+      (i_ring_size >= 32'd1024);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accept_off_plain <= '0;
+      used_plain <= '0;
+      accepted_plain <= '0;
+      ring_size_prev <= '0;
+      ring_steady <= 1'b0;
+      ring_base_prev <= '0;
+      ring_base_steady <= 1'b0;
+    end else begin
+      accept_off_plain <= ring_add(
+          accept_off_plain, RING_W'({new_count + 2'(pad), 3'b000}), i_ring_size
+      );
+      if (restart_now) accept_off_plain <= wr_ptr_r;
+      if (start) accept_off_plain <= '0;
+      used_plain <= ring_distance(accept_off_plain, i_rd_ptr, i_ring_size);
+      accepted_plain <= new_count + 2'(pad);
+      ring_size_prev <= i_ring_size;
+      ring_steady <= (ring_size_prev == i_ring_size) && (i_ring_size[RING_BLOCK_W-1:0] == '0);
+      ring_base_prev <= i_ring_base;
+      ring_base_steady <= (ring_base_prev == i_ring_base);
+    end
+  end
+
   a_ring_not_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      active_r && !settle_r && !error_r |-> used_now <= i_ring_size - RING_W'(WORD_BYTES))
+      active_r && !settling && !error_r |-> used_now <= i_ring_size - RING_W'(WORD_BYTES))
   else $error("pcp_dma_writer: ring space overrun");
+
+  a_restart_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_now |-> !b_done_r)
+  else $error("pcp_dma_writer: restart with a response still to be taken");
+
+  a_room_plain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      room_plain_valid |-> used_now == used_now_plain &&
+      fits_coinc_first == (used_now_plain <= limit_coinc_r) &&
+      fits_coinc_second == (used_now_plain <= limit_coinc_next_r) &&
+      fits_other_first == (used_now_plain <= limit_other_r) &&
+      fits_other_second == (used_now_plain <= limit_other_next_r))
+  else $error("pcp_dma_writer: room differs from its plain form");
+
+  a_fill_plain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_steady |=> fill == ring_distance(
+      $past(wr_ptr_r), $past(i_rd_ptr), $past(i_ring_size)
+  ))
+  else $error("pcp_dma_writer: FILL differs from its plain form");
+
+  a_wr_ptr_plain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_done_r && !start && ring_steady |-> wr_ptr_nxt ==
+      ring_add(
+      wr_ptr_r, RING_W'({b_len_r, 4'h0}) + RING_W'(BEAT_BYTES), i_ring_size
+  ))
+  else $error("pcp_dma_writer: WR_PTR step differs from its plain form");
+
+  a_issue_plain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && ring_steady && ring_base_steady && $stable(
+      i_ring_base
+  ) |-> awaddr_nxt == i_ring_base + {32'd0, issue_off_r} && issue_off_nxt == ring_add(
+      issue_off_r, RING_W'({issue_beats, 4'h0}), i_ring_size
+  ))
+  else $error("pcp_dma_writer: burst address differs from its plain form");
 
   a_reset_quiet :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_axi_awvalid && !o_axi_wvalid &&

@@ -179,6 +179,8 @@ module tb_pcp_config #(
   int table_countdown = 0;
   int table_sector_busy = 0;
   int unsigned table_accesses = 0;
+  // a table read completes in the clock after done, with the data registered
+  bit table_read_back = 0;
 
   initial begin
     table_done = '0;
@@ -318,7 +320,7 @@ module tb_pcp_config #(
     logic [N_SECTORS-1:0] expected_valid;
     addr = paddr & ~18'h3;
     expect_request = (psel && penable && edge_index >= 1 && model.is_table(addr) &&
-                      model.table_legal(pwrite, addr, pstrb));
+                      model.table_legal(pwrite, addr, pstrb) && !table_read_back);
     expected_valid = '0;
     if (expect_request) expected_valid[model.table_sector(addr)] = 1'b1;
     check(table_valid === expected_valid, $sformatf(
@@ -328,10 +330,14 @@ module tb_pcp_config #(
       check(table_bank === model.shadow_bank(), "o_table_bank");
       check(table_write === pwrite, "o_table_write");
       if (pwrite) check(table_wdata === pwdata[23:0], "o_table_wdata");
+    end else if (table_read_back) begin
+      check(psel && penable && !pwrite && pready === 1'b1,
+            "table read not completed in the clock after done");
     end else begin
       check(pready === 1'b1 || !(psel && penable) || edge_index < 1,
             "register access with a wait state");
     end
+    table_read_back = (table_done != '0) && psel && penable && !pwrite;
   endtask
 
   always @(posedge clk) begin
@@ -353,6 +359,7 @@ module tb_pcp_config #(
       end
       check(pready === 1'b0 && pslverr === 1'b0, "PREADY or PSLVERR during reset");
       check(table_valid === '0, "table request during reset");
+      table_read_back = 0;
       if (model != null) model.reset();
       edge_index = -1;
       in_reset = 1;
@@ -808,16 +815,22 @@ module tb_pcp_config #(
     check(model.commits_tm == tm_before + 1, "held commit counted once");
   endtask
 
+  // a table write waits up to 4 clocks for the table, a read one clock more
   task automatic table_access(input int sector, input int crystal);
     addr_t addr = REG_TABLE_BASE + addr_t'(TABLE_SECTOR_STRIDE * sector) + addr_t'(4 * crystal);
+    int unsigned wait_limit = 4;
     case ($urandom_range(
         0, 5
     ))
-      0, 1, 2: u_apb.apb_read(addr, read_value, error);
+      0, 1, 2: begin
+        u_apb.apb_read(addr, read_value, error);
+        wait_limit = 5;
+      end
       3, 4: u_apb.apb_write(addr, $urandom(), error);
       default: u_apb.apb_write_strobe(addr, $urandom(), 4'($urandom_range(0, 14)), error);
     endcase
-    check(u_apb.last_wait <= 4, $sformatf("table access took %0d wait states", u_apb.last_wait));
+    check(u_apb.last_wait <= wait_limit, $sformatf(
+          "table access took %0d wait states", u_apb.last_wait));
   endtask
 
   task automatic scenario_table(input int unsigned accesses);

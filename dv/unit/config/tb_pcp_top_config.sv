@@ -138,13 +138,17 @@ module tb_pcp_top_config #(
       int sector;
       int crystal;
       int key;
+      int unsigned wait_limit;
       logic [31:0] value;
       sector = $urandom_range(0, N_SECTORS - 1);
       crystal = $urandom_range(0, N_CRYSTALS - 1);
       key = sector * 4096 + crystal;
       value = $urandom();
+      // a table write waits up to 4 clocks for the table, a read one clock more
+      wait_limit = 4;
       if (written.exists(key) && $urandom_range(0, 1)) begin
         u_apb.apb_read(table_addr(sector, crystal), data, error);
+        wait_limit = 5;
         check(!error && data === {8'd0, written[key]}, $sformatf(
               "table %0d crystal %0d: 0x%08h, written 0x%06h", sector, crystal, data, written[key]
               ));
@@ -153,7 +157,8 @@ module tb_pcp_top_config #(
         check(!error, "table write accepted");
         written[key] = value[23:0];
       end
-      check(u_apb.last_wait <= 4, $sformatf("table access took %0d wait states", u_apb.last_wait));
+      check(u_apb.last_wait <= wait_limit, $sformatf(
+            "table access took %0d wait states", u_apb.last_wait));
       if (u_apb.last_wait > max_wait) max_wait = u_apb.last_wait;
     end
     foreach (written[key]) begin
