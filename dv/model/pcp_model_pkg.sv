@@ -423,11 +423,13 @@ package pcp_model_pkg;
       longint sorter[$];
       int rejoin_index;
       int arrival;
+      longint tag_floor;
       horizon = -1;
       has_latest = 0;
       has_rejoin = 0;
       rejoin_index = 0;
       arrival = 0;
+      tag_floor = 0;
       for (int c = 0; c < SECTOR_COUNTS; c++) sector_count[sector][c] = 0;
       for (int i = 0; i < beats[sector].size(); i++) begin
         longint edge_n;
@@ -460,6 +462,12 @@ package pcp_model_pkg;
           rejoin_index++;
         end
 
+        // once the horizon is past T + 2048 every later single takes the new tag
+        foreach (tm_request[j]) begin
+          if (tm_request[j] < edge_n && horizon > tm_time[j] + OFFSET_SPAN && j + 1 > tag_floor)
+            tag_floor = j + 1;
+        end
+
         // times are unwrapped next to the horizon once it runs ahead of local time
         reference = (horizon > now) ? horizon : now;
         kind = data[127:126];
@@ -481,6 +489,7 @@ package pcp_model_pkg;
         end
         stamp = unwrap(data[47:0], reference);
         epoch = tm_epoch_of(edge_n, stamp);
+        if (tag_floor > epoch) epoch = tag_floor;
         settings = tm_epoch[epoch];
 
         // range, by modular distance

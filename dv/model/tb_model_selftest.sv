@@ -114,6 +114,30 @@ module tb_model_selftest;
                model.sector_count[0][SECTOR_COUNT_LATE]);
     end
 
+    // a single raw before T takes the new tag once the horizon is past T + 2048
+    model = new(4, 512);
+    model.add_apb_write(5, REG_ENERGY_WINDOW, 32'h0FFF_0064, 0);
+    model.add_apb_write(8, REG_COMMIT, 1, 0);
+    model.add_beat(0, 10, idle(249_990_000));
+    model.add_beat(0, 11, single(1, 50, 249_995_000));
+    model.add_beat(0, 12, idle(250_005_000));
+    model.add_beat(0, 13, single(2, 50, 249_999_900));
+    model.add_beat(1, 14, idle(250_002_000));
+    model.add_beat(1, 15, single(3, 50, 249_999_990));
+    idles(model, 4, 30, 300_000_000);
+    model.end_edge = 100;
+    model.run();
+    checks++;
+    if (model.sector_count[0][SECTOR_COUNT_SINGLES] != 1 ||
+        model.sector_count[0][SECTOR_COUNT_FILTERED] != 1 ||
+        model.sector_count[1][SECTOR_COUNT_SINGLES] != 1) begin
+      failures++;
+      $display("tag after horizon: sector 0 singles %0d filtered %0d, sector 1 singles %0d",
+               model.sector_count[0][SECTOR_COUNT_SINGLES],
+               model.sector_count[0][SECTOR_COUNT_FILTERED],
+               model.sector_count[1][SECTOR_COUNT_SINGLES]);
+    end
+
     if (failures == 0 && checks > 0) $display("TEST PASSED");
     else $error("%0d of %0d model checks failed", failures, checks);
     $finish;

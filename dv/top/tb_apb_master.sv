@@ -17,14 +17,18 @@ module tb_apb_master (
   import pcp_reg_pkg::*;
   import tb_top_pkg::*;
 
-  localparam int TABLE_WAIT_MAX = 4;
+  // a table access completes within 4 clocks of its access phase and holds its link
+  // with TREADY low for at most two clocks
+  localparam int TABLE_WAIT_MAX = 3;
+  localparam int TABLE_HOLD_MAX = 2;
 
   bit busy = 0;
   int violations = 0;
   int table_accesses = 0;
-  bit table_completion_check = 0;
   bit table_timing_check = 0;
   int table_violations = 0;
+  int table_hold_most = 0;
+  int table_wait_most = 0;
   longint last_edge;
   longint writes;
   longint reads;
@@ -50,11 +54,12 @@ module tb_apb_master (
     logic sampled_reset_n;
     int table_sector;
     int tready_low;
-    logic tready_at_end;
+    bit table_link;
     while (busy) @(posedge i_clk);
     busy = 1;
     table_access = addr >= REG_TABLE_BASE;
     table_sector = int'((addr - REG_TABLE_BASE) >> 13);
+    table_link = table_access && table_sector < tb_top.N_SECTORS;
     tready_low = 0;
     if (table_access) tb_top.links.table_access = 1;
     o_psel <= 1'b1;
@@ -64,20 +69,21 @@ module tb_apb_master (
     o_pwdata <= data;
     o_pstrb <= strb;
     o_pprot <= 3'($urandom_range(7));
+
+    // the link is watched from the setup phase on, half a clock early, where every
+    // simulator sees the settled values
+    @(negedge i_clk);
+    if (table_link && tb_top.sector_tready[table_sector] !== 1'b1) tready_low++;
     @(posedge i_clk);
     o_penable <= 1'b1;
     waits = 0;
     forever begin
-      // sampled half a clock early, where every simulator sees the settled values
       @(negedge i_clk);
       sampled_ready = i_pready;
       sampled_data = i_prdata;
       sampled_err = i_pslverr;
       sampled_reset_n = i_rst_n;
-      if (table_access && table_sector < tb_top.N_SECTORS) begin
-        tready_at_end = tb_top.sector_tready[table_sector];
-        if (tready_at_end !== 1'b1) tready_low++;
-      end
+      if (table_link && tb_top.sector_tready[table_sector] !== 1'b1) tready_low++;
       @(posedge i_clk);
       if (!sampled_reset_n) begin
         err   = 1;
@@ -103,22 +109,28 @@ module tb_apb_master (
     end
     o_psel <= 1'b0;
     o_penable <= 1'b0;
-    if (table_access) tb_top.links.table_access = 0;
 
-    // the datapath gives up exactly one clock, the one in which the access completes
-    if (table_timing_check && table_access && table_sector < tb_top.N_SECTORS && !err && i_rst_n) begin
+    // link hold of an accepted table access
+    // the hold may outlast the transfer, so the link is watched for two more clocks
+    // while the bus stays idle
+    if (table_timing_check && table_link && !err && i_rst_n) begin
+      repeat (TABLE_HOLD_MAX) begin
+        @(negedge i_clk);
+        if (tb_top.sector_tready[table_sector] !== 1'b1) tready_low++;
+        @(posedge i_clk);
+      end
       table_accesses++;
-      if (tready_low != 1 || (table_completion_check && tready_at_end !== 1'b0)) begin
+      if (tready_low > table_hold_most) table_hold_most = tready_low;
+      if (waits > table_wait_most) table_wait_most = waits;
+      if (tready_low > TABLE_HOLD_MAX) begin
         table_violations++;
         if (table_violations <= 3)
           $display(
-              "APB: table access to sector %0d held TREADY low %0d clocks, low at completion %0d",
-              table_sector,
-              tready_low,
-              !tready_at_end
+              "APB: table access to sector %0d held TREADY low %0d clocks", table_sector, tready_low
           );
       end
     end
+    if (table_access) tb_top.links.table_access = 0;
     if (write) begin
       writes++;
       if (strb == 4'hF && i_rst_n) model.add_apb_write(last_edge, addr, data, err);

@@ -41,6 +41,7 @@ module tb_axi_mem (
   // controls set by the test
   int mode = AXI_ALWAYS;
   int ready_percent = 70;
+  int response_delay_min = 0;
   int response_delay_max = 4;
   longint error_burst = -1;
   logic [63:0] ring_base = 0;
@@ -169,7 +170,7 @@ module tb_axi_mem (
           beats++;
           if (beat_in_burst == int'(burst.len)) begin
             response_t response;
-            response.due  = cycle + $urandom_range(response_delay_max);
+            response.due  = cycle + $urandom_range(response_delay_max, response_delay_min);
             response.resp = (longint'(burst.index) == error_burst) ? 2'd2 : 2'd0;
             response_queue.push_back(response);
             void'(address_queue.pop_front());

@@ -176,20 +176,20 @@ module tb_top #(
   );
 
   // reset levels and idle ECG outputs
-  // outputs quiet while reset is low; X before the first reset edge is not active
+  // every cycle with reset low is checked, the first one included, and X is not low
   bit reset_sampled = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       string when;
       when = reset_sampled ? "in reset" : "in the first cycle of reset";
-      if ((|sector_tready) === 1'b1) check(0, $sformatf("TREADY high %s", when));
-      if (awvalid === 1'b1) check(0, $sformatf("AWVALID high %s", when));
-      if (wvalid === 1'b1) check(0, $sformatf("WVALID high %s", when));
-      if (bready === 1'b1) check(0, $sformatf("BREADY high %s", when));
-      if (pready === 1'b1 || pslverr === 1'b1)
-        check(0, $sformatf("PREADY or PSLVERR high %s", when));
-      if (irq === 1'b1) check(0, $sformatf("o_irq high %s", when));
+      if (sector_tready !== '0) check(0, $sformatf("TREADY %b %s", sector_tready, when));
+      if (awvalid !== 1'b0) check(0, $sformatf("AWVALID %b %s", awvalid, when));
+      if (wvalid !== 1'b0) check(0, $sformatf("WVALID %b %s", wvalid, when));
+      if (bready !== 1'b0) check(0, $sformatf("BREADY %b %s", bready, when));
+      if (pready !== 1'b0 || pslverr !== 1'b0)
+        check(0, $sformatf("PREADY %b, PSLVERR %b %s", pready, pslverr, when));
+      if (irq !== 1'b0) check(0, $sformatf("o_irq %b %s", irq, when));
     end
     reset_sampled = !rst_n;
     if (ecg_sclk === 1'b1 || ecg_cs_n === 1'b0 || ecg_mosi === 1'b1)
@@ -207,6 +207,7 @@ module tb_top #(
   bit compare_done;
   bit counters_done;
   int drop_mode;
+  int dma_gaps;
   int flush_timeout = 64;
   logic [31:0] ring_watermark = 0;
 
@@ -303,7 +304,8 @@ module tb_top #(
       host_rd = (host_rd + 8) % ring_size;
     end
     apb.write(REG_RD_PTR, host_rd, err);
-    check(!err, "RD_PTR write refused");
+    // a reset that lands inside the transfer ends it unanswered
+    check(!err || rst_n !== 1'b1, "RD_PTR write refused");
   endtask
 
   initial begin : host
@@ -398,9 +400,27 @@ module tb_top #(
       $display("  %s %s%0d: %s", label, i == at ? ">" : " ", i, word_text(words[i]));
   endtask
 
+  // the expected word where the output resumes after a gap: the next 16 words, or all
+  // words up to the next loss marker, match from there
+  function automatic int find_resume(logic [63:0] actual[$], bit gap_before[$],
+                                     logic [63:0] expected[$], int from_actual, int from_expected);
+    for (int k = from_expected; k < expected.size(); k++) begin
+      int run;
+      run = 0;
+      while (run < 16 && from_actual + run < actual.size() && k + run < expected.size() &&
+             (run == 0 || !gap_before[from_actual+run]) &&
+             actual[from_actual+run] == expected[k+run])
+      run++;
+      if (run == 16) return k;
+      if (run > 0 && (from_actual + run == actual.size() || gap_before[from_actual+run])) return k;
+    end
+    return -1;
+  endfunction
+
   task automatic compare_words(output longint dropped_p, output longint dropped_d,
                                output longint dropped_other);
     logic [63:0] actual[$];
+    bit gap_before[$];
     logic [63:0] expected[$];
     int mismatches;
     int i;
@@ -408,33 +428,69 @@ module tb_top #(
     dropped_p = 0;
     dropped_d = 0;
     dropped_other = 0;
-    foreach (ring_words[k])
-      if (pcp_model::compared_word(ring_words[k])) actual.push_back(ring_words[k]);
+    // after a write error the words are lost up to the DMA loss marker that restarts the ring
+    begin
+      bit marker_seen;
+      marker_seen = 0;
+      foreach (ring_words[k]) begin
+        if (ring_words[k][63:56] == {WORD_LOSS, LOSS_DMA_PROMPT}) marker_seen = 1;
+        if (pcp_model::compared_word(ring_words[k])) begin
+          actual.push_back(ring_words[k]);
+          gap_before.push_back(marker_seen);
+          marker_seen = 0;
+        end
+      end
+    end
     foreach (model.expected[k]) expected.push_back(model.expected[k]);
     mismatches = 0;
     if (drop_mode == DROP_GAP) begin
-      int prefix;
-      int suffix;
-      prefix = 0;
-      while (prefix < actual.size() && prefix < expected.size() && actual[prefix] == expected[prefix])
-      prefix++;
-      suffix = 0;
-      while (suffix < actual.size() - prefix && suffix < expected.size() - prefix &&
-             actual[actual.size()-1-suffix] == expected[expected.size()-1-suffix])
-      suffix++;
-      if (prefix + suffix != actual.size()) begin
+      int gaps;
+      gaps = 0;
+      i = 0;
+      j = 0;
+      while (i < actual.size() && j < expected.size()) begin
+        if (gap_before[i] && actual[i] != expected[j]) begin
+          int resume;
+          resume = find_resume(actual, gap_before, expected, i, j);
+          if (resume < 0) begin
+            mismatches++;
+            $display("list-mode: no gap before the loss marker at word %0d explains the output", i);
+            show_context("actual  ", actual, i);
+            show_context("expected", expected, j);
+            break;
+          end
+          for (int k = j; k < resume; k++) begin
+            if (expected[k][63:60] == WORD_PROMPT) dropped_p++;
+            else if (expected[k][63:60] == WORD_DELAYED) dropped_d++;
+            else dropped_other++;
+          end
+          $display("list-mode gap of %0d words before word %0d", resume - j, i);
+          gaps++;
+          j = resume;
+        end
+        if (actual[i] == expected[j]) begin
+          i++;
+          j++;
+        end else begin
+          mismatches++;
+          if (mismatches <= 3) begin
+            $display("list-mode mismatch at word %0d (expected word %0d)", i, j);
+            show_context("actual  ", actual, i);
+            show_context("expected", expected, j);
+          end
+          i++;
+          j++;
+        end
+      end
+      if (i != actual.size() || j != expected.size()) begin
         mismatches++;
-        $display("list-mode: no single gap explains the output (%0d words, prefix %0d, suffix %0d)",
-                 actual.size(), prefix, suffix);
-        show_context("actual  ", actual, prefix);
-        show_context("expected", expected, prefix);
+        $display("list-mode length: %0d words written, %0d expected (stopped at %0d and %0d)",
+                 actual.size(), expected.size(), i, j);
+        if (i < actual.size()) show_context("actual  ", actual, i);
+        if (j < expected.size()) show_context("expected", expected, j);
       end
-      for (int k = prefix; k < expected.size() - suffix; k++) begin
-        if (expected[k][63:60] == WORD_PROMPT) dropped_p++;
-        else if (expected[k][63:60] == WORD_DELAYED) dropped_d++;
-        else dropped_other++;
-      end
-      words_compared = actual.size();
+      check(gaps == dma_gaps, $sformatf("%0d list-mode gaps, %0d write errors", gaps, dma_gaps));
+      words_compared = i;
     end else begin
       i = 0;
       j = 0;
@@ -780,10 +836,17 @@ module tb_top #(
           ));
     check(apb.violations == 0, "APB timing kept");
     check(apb.table_violations == 0, $sformatf(
-          "%0d of %0d table accesses held the datapath other than one clock at completion",
+          "%0d of %0d table accesses held the link more than two clocks",
           apb.table_violations,
           apb.table_accesses
           ));
+    if (apb.table_accesses > 0)
+      $display(
+          "table accesses %0d: link held at most %0d clocks, at most %0d wait states",
+          apb.table_accesses,
+          apb.table_hold_most,
+          apb.table_wait_most
+      );
     counters_done = 1;
   endtask
 
@@ -828,6 +891,7 @@ module tb_top #(
     compare_done = 0;
     counters_done = 0;
     drop_mode = DROP_NONE;
+    dma_gaps = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_smoke";
     $display("test %s, %0d sectors, %0d crystals", test_name, N_SECTORS, N_CRYSTALS);
     test_started = 1;

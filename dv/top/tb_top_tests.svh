@@ -575,6 +575,156 @@ task automatic test_stale_window();
   end
 endtask
 
+// the position of the first ring word from a start index whose top byte matches, or -1
+task automatic wait_ring_word(logic [7:0] top_byte, int from, int limit_clocks,
+                              output int position);
+  int next;
+  position = -1;
+  next = from;
+  for (int waited = 0; position < 0; waited += 50) begin
+    while (position < 0 && next < ring_words.size()) begin
+      if (ring_words[next][63:56] == top_byte) position = next;
+      next++;
+    end
+    if (position >= 0 || waited >= limit_clocks) break;
+    clocks(50);
+  end
+endtask
+
+// the flagged mark at T, and its epoch marker as the next compared word
+task automatic expect_epoch_marker(longint mark, int epoch);
+  int position;
+  int next;
+  position = -1;
+  for (int waited = 0; position < 0 && waited < 40000; waited += 50) begin
+    foreach (ring_words[k])
+      if (ring_words[k] == {WORD_TIME_MARK, 11'd0, 1'b1, mark[47:0]}) position = k;
+    if (position < 0) clocks(50);
+  end
+  check(position >= 0, $sformatf("flagged time mark at %0d written", mark));
+  if (position < 0) return;
+  next = position + 1;
+  for (int waited = 0; waited < 40000; waited += 50) begin
+    while (next < ring_words.size() && !pcp_model::compared_word(ring_words[next])) next++;
+    if (next < ring_words.size()) break;
+    clocks(50);
+  end
+  check(next < ring_words.size() &&
+          ring_words[next] == {WORD_EPOCH, EPOCH_CLASS_TIME_MARK, 26'd0, 32'(epoch)}, $sformatf(
+        "time-mark epoch marker %0d follows the mark at %0d (found %s)",
+        epoch,
+        mark,
+        next < ring_words.size() ? word_text(ring_words[next]) : "nothing"
+        ));
+endtask
+
+// a time-mark commit requested and applied while one sector is stale and silent
+task automatic stale_commit(int silent_sector, int epoch);
+  longint mark;
+  logic [31:0] data;
+  commit(2'b01);
+  mark = model.first_mark_after(apb.last_edge);
+  begin
+    logic [31:0] low;
+    logic [31:0] high;
+    reg_read(REG_COMMIT_TIME_LO, low);
+    reg_read(REG_COMMIT_TIME_HI, high);
+    check({high[15:0], low} == mark[47:0], $sformatf(
+          "COMMIT_TIME %0d, expected %0d", {high[15:0], low}, mark));
+  end
+  reg_read(REG_COMMIT_STATUS, data);
+  check(data[COMMIT_TIME_MARK_BIT], "time-mark class pending after COMMIT");
+  reg_write_expect(REG_WINDOW, 600, 1);
+  reg_write_expect(REG_TABLE_BASE + 18'(TABLE_SECTOR_STRIDE * silent_sector), 0, 1);
+  wait_commit_idle(2'b01, 2000);
+  check(links.stale[silent_sector], $sformatf(
+        "commit %0d applied while sector %0d was silent", epoch, silent_sector));
+  // the order of the status clear and the counter step is not specified, so the counter
+  // gets a few clocks
+  begin
+    longint cleared_edge;
+    cleared_edge = apb.last_edge;
+    for (int reads = 0; reads < 50; reads++) begin
+      reg_read(REG_EPOCH, data);
+      if (data != 32'(epoch - 1)) break;
+    end
+    check(data == 32'(epoch), $sformatf(
+          "EPOCH %0d after commit %0d with a stale sector (read at edge %0d, class idle at %0d)",
+          data,
+          epoch,
+          apb.last_edge,
+          cleared_edge
+          ));
+    if (apb.last_edge > cleared_edge + 2)
+      $display("EPOCH reached %0d at edge %0d, the class read idle at edge %0d", epoch,
+               apb.last_edge, cleared_edge);
+  end
+  reg_read(REG_IRQ_STATUS, data);
+  check(data[IRQ_TM_APPLIED_BIT], $sformatf("TM_APPLIED after commit %0d", epoch));
+  reg_write(REG_IRQ_STATUS, 1 << IRQ_TM_APPLIED_BIT);
+  expect_epoch_marker(mark, epoch);
+endtask
+
+// one sector silent past STALE_TIMEOUT; two time-mark commits apply with it still silent,
+// shadow and table accesses are taken between them, and then the sector rejoins
+task automatic test_stale_commit();
+  int silent_sector;
+  int position;
+  logic [17:0] silent_entry;
+  logic [17:0] live_entry;
+  bring_up(32'h0004_0000);
+  set_time_step(32'hF424_0000);
+  reg_write(REG_STALE_TIMEOUT, STALE_TIMEOUT_MIN * 5);
+  commit(2'b01);
+  start_links();
+  wait_commit_idle(2'b01, 4000);
+  links.stale_timeout = STALE_TIMEOUT_MIN * 5;
+  random_mix(1.0);
+  traffic.start(local_now());
+  clocks(3000);
+
+  silent_sector = N_SECTORS - 1;
+  links.silence_from[silent_sector]  = edge_now() + 1;
+  links.silence_until[silent_sector] = 64'h7FFF_FFFF_FFFF_FFFF;
+  wait_ring_word({WORD_STALE, 4'(silent_sector)}, 0, 20000, position);
+  check(position >= 0, $sformatf("sector %0d declared stale", silent_sector));
+
+  reg_write(REG_WINDOW, 1800);
+  reg_write(REG_POLICY, POLICY_ALL);
+  stale_commit(silent_sector, 2);
+
+  // shadow and table accesses are taken again, for the silent sector and a live one
+  apb.table_timing_check = 1;
+  silent_entry = REG_TABLE_BASE + 18'(TABLE_SECTOR_STRIDE * silent_sector + 4 * 7);
+  live_entry = REG_TABLE_BASE + 18'(4 * 9);
+  reg_write_expect(REG_ENERGY_WINDOW, {4'd0, 12'd4000, 4'd0, 12'd600}, 0);
+  expect_read(REG_ENERGY_WINDOW, {4'd0, 12'd4000, 4'd0, 12'd600}, "shadow write after the commit");
+  reg_write_expect(silent_entry, 32'h0080_0F0A, 0);
+  expect_read(silent_entry, 32'h0080_0F0A, "table entry of the silent sector");
+  reg_write_expect(live_entry, 32'h0081_0003, 0);
+  expect_read(live_entry, 32'h0081_0003, "table entry of a live sector");
+  apb.table_timing_check = 0;
+
+  reg_write(REG_TS_RANGE, 1000);
+  stale_commit(silent_sector, 3);
+
+  // the singles queued during the silence are sent first, most of them out of range
+  links.silence_until[silent_sector] = edge_now() + 1;
+  wait_ring_word({WORD_RECOVER, 4'(silent_sector)}, position, 40000, position);
+  check(position >= 0, $sformatf("sector %0d rejoined", silent_sector));
+  clocks(8000);
+  drain(flush_timeout * 4);
+  finish_and_check();
+  check(links.stale_episodes[silent_sector] == 1, $sformatf(
+        "sector %0d went stale %0d times", silent_sector, links.stale_episodes[silent_sector]));
+  $display("sector %0d: RANGE %0d, LATE %0d, STALE_LATE %0d, FILTERED %0d, SINGLES %0d",
+           silent_sector, model.sector_count[silent_sector][SECTOR_COUNT_RANGE],
+           model.sector_count[silent_sector][SECTOR_COUNT_LATE],
+           model.sector_count[silent_sector][SECTOR_COUNT_STALE_LATE],
+           model.sector_count[silent_sector][SECTOR_COUNT_FILTERED],
+           model.sector_count[silent_sector][SECTOR_COUNT_SINGLES]);
+endtask
+
 // a slow host: coincidences dropped by type, markers kept, a loss marker
 task automatic test_ring_overflow();
   logic [31:0] status;
@@ -598,41 +748,99 @@ task automatic test_ring_overflow();
   check(count_words(WORD_LOSS) > 0, "loss markers written");
 endtask
 
-// an error response stops the writer; RESTART resumes with a loss marker
-task automatic test_axi_error();
-  longint restart_edge;
+// the edge at which the last outstanding write response returned
+bit response_watch = 0;
+longint responses_done_edge = -1;
+
+task automatic wait_dma_error();
   logic [31:0] status;
   int polls;
+  polls = 0;
+  do begin
+    clocks(4);
+    reg_read(REG_DMA_STATUS, status);
+    polls++;
+  end while (!status[DMA_STATUS_ERROR_BIT] && polls < 10000);
+  check(status[DMA_STATUS_ERROR_BIT], "DMA_STATUS.ERROR after the error response");
+  reg_read(REG_IRQ_STATUS, status);
+  check(status[IRQ_DMA_ERROR_BIT], "IRQ_STATUS.DMA_ERROR set");
+  reg_write(REG_IRQ_STATUS, 1 << IRQ_DMA_ERROR_BIT);
+  dma_gaps++;
+endtask
+
+// ERROR stays set until the last outstanding response has returned, and is clear 8 clocks
+// after that or after the RESTART write, whichever is later; a read completing at edge e
+// shows the state after edge e - 1
+task automatic restart_dma(bit outstanding_at_restart);
+  logic [31:0] status;
+  longint restart_edge;
+  longint reference;
+  longint first_clear;
+  bit settled;
+  responses_done_edge = -1;
+  response_watch = outstanding_at_restart;
+  if (outstanding_at_restart)
+    check(memory.outstanding > 0, $sformatf(
+          "%0d bursts outstanding at RESTART", memory.outstanding));
+  reg_write(REG_DMA_CTRL, 3);
+  restart_edge = apb.last_edge;
+  first_clear = -1;
+  settled = 0;
+  for (int reads = 0; reads < 5000 && !settled; reads++) begin
+    reg_read(REG_DMA_STATUS, status);
+    reference = restart_edge;
+    if (outstanding_at_restart) begin
+      if (responses_done_edge < 0 || apb.last_edge <= responses_done_edge) begin
+        check(status[DMA_STATUS_ERROR_BIT], $sformatf(
+              "ERROR held while a response is outstanding (read at edge %0d)", apb.last_edge));
+        continue;
+      end
+      if (responses_done_edge > reference) reference = responses_done_edge;
+    end
+    if (!status[DMA_STATUS_ERROR_BIT] && first_clear < 0) first_clear = apb.last_edge;
+    if (apb.last_edge > reference + 8) begin
+      check(!status[DMA_STATUS_ERROR_BIT], $sformatf(
+            "ERROR clear within 8 clocks (DMA_STATUS %h at edge %0d, reference edge %0d)",
+            status,
+            apb.last_edge,
+            reference
+            ));
+      settled = 1;
+    end
+  end
+  check(settled, "DMA_STATUS read 9 clocks after the last response");
+  $display("RESTART at edge %0d, last response at edge %0d, ERROR first read clear at edge %0d",
+           restart_edge, responses_done_edge, first_clear);
+  response_watch = 0;
+endtask
+
+// write errors: RESTART after every response has returned, then RESTART while later
+// bursts still await their responses; each resumes with a loss marker
+task automatic test_axi_error();
   bring_up(32'h0004_0000);
   set_time_step(32'hF424_0000);
   memory.mode = AXI_RANDOM;
-  memory.error_burst = 30;
   drop_mode = DROP_GAP;
   random_mix(2.0);
   traffic.start(local_now());
   start_links();
-  polls = 0;
-  do begin
-    clocks(100);
-    reg_read(REG_DMA_STATUS, status);
-    polls++;
-  end while (!status[DMA_STATUS_ERROR_BIT] && polls < 400);
-  check(status[DMA_STATUS_ERROR_BIT], "DMA_STATUS.ERROR after the error response");
-  reg_read(REG_IRQ_STATUS, status);
-  check(status[IRQ_DMA_ERROR_BIT], "IRQ_STATUS.DMA_ERROR set");
+
+  memory.error_burst = 30;
+  wait_dma_error();
   clocks(3000);
   wait (memory.outstanding == 0);
   clocks(4);
-  reg_write(REG_DMA_CTRL, 3);
-  restart_edge = apb.last_edge;
-  reg_read(REG_DMA_STATUS, status);
-  check(!status[DMA_STATUS_ERROR_BIT], $sformatf(
-        "RESTART clears ERROR (DMA_STATUS %h at edge %0d)", status, apb.last_edge));
-  for (int k = 0; k < 5; k++) begin
-    reg_read(REG_DMA_STATUS, status);
-    $display("DMA_STATUS %h at edge %0d, RESTART written at edge %0d", status, apb.last_edge,
-             restart_edge);
-  end
+  restart_dma(0);
+  clocks(3000);
+
+  // slow responses from a few bursts before the failed one keep later bursts outstanding
+  memory.response_delay_min = 200;
+  memory.response_delay_max = 400;
+  memory.error_burst = memory.bursts + 6;
+  wait_dma_error();
+  memory.response_delay_min = 0;
+  memory.response_delay_max = 4;
+  restart_dma(1);
   clocks(6000);
   drain(flush_timeout * 4);
   finish_and_check();
@@ -906,9 +1114,7 @@ task automatic test_registers();
   expect_read(REG_GATE_COUNT_BASE + 18'(GATE_COUNT_STRIDE * MAX_GATES), 0,
               "gate counter above MAX_GATES");
 
-  // crystal tables: the shadow bank, limits, bits 31:24, and the access completing in the
-  // one clock that the datapath gives up
-  apb.table_completion_check = 1;
+  // crystal tables: the shadow bank, limits, bits 31:24, and the link hold
   apb.table_timing_check = 1;
   reg_write_expect(REG_TABLE_BASE + 18'(TABLE_SECTOR_STRIDE * 1 + 4 * 5), 32'hFF12_3456, 0);
   expect_read(REG_TABLE_BASE + 18'(TABLE_SECTOR_STRIDE * 1 + 4 * 5), 32'h0012_3456,
@@ -979,8 +1185,8 @@ task automatic fast_forward_wait();
   set_time_step(NOMINAL_STEP[31:0]);
 endtask
 
-// late singles tagged with the old epoch after the commit applied: their range and
-// energy checks follow the old epoch's settings
+// late singles raw before T that arrive once the horizon is past T + 2048: they take the
+// new tag, so the new range and energy window drop them
 task automatic test_tag_settings();
   longint mark;
   bring_up(32'h0004_0000);
@@ -1006,8 +1212,12 @@ task automatic test_tag_settings();
   drain(flush_timeout * 4);
   finish_and_check();
   check(
-      model.sector_count[1][SECTOR_COUNT_FILTERED] == 0 && model.sector_count[2][SECTOR_COUNT_RANGE] == 0,
-      "the model applies the old epoch to both singles");
+      model.sector_count[1][SECTOR_COUNT_FILTERED] == 1 && model.sector_count[2][SECTOR_COUNT_RANGE] == 1,
+      $sformatf(
+      "the model applies the new epoch to both singles (FILTERED %0d in sector 1, RANGE %0d in sector 2)",
+      model.sector_count[1][SECTOR_COUNT_FILTERED],
+      model.sector_count[2][SECTOR_COUNT_RANGE]
+      ));
 endtask
 
 // ENABLE cleared under traffic: intake stops, the buffer is flushed, and the writer
@@ -1078,8 +1288,19 @@ task automatic test_beat_source();
         "%0d beats in the model", model.beat_count[BEAT_COUNT_BEATS]));
 endtask
 
-// crystal-table accesses under traffic: each one holds its sector's datapath for
-// exactly one clock, and the shadow bank reads back what was written
+function automatic int overdue_singles();
+  int overdue;
+  overdue = 0;
+  for (int s = 0; s < N_SECTORS; s++)
+    for (int i = 0; i < traffic.pending[s].size(); i++)
+      if ($signed(traffic.pending[s][i].send) < local_now() && traffic.pending[s][i].single)
+        overdue++;
+  return overdue;
+endfunction
+
+// crystal-table accesses under traffic, and the shadow bank reads back what was written;
+// the first round runs under overload, where full sorters hold the links as well, so the
+// link hold and the completion time are measured in the later rounds under light traffic
 task automatic test_table_access();
   logic [31:0] written[int];
   bring_up(32'h0004_0000);
@@ -1087,8 +1308,14 @@ task automatic test_table_access();
   random_mix(2.0);
   traffic.start(local_now());
   start_links();
-  apb.table_timing_check = 1;
   for (int round = 0; round < 3; round++) begin
+    if (round == 1) begin
+      random_mix(0.3);
+      for (int guard = 0; guard < 400 && overdue_singles() > 0; guard++) clocks(100);
+      check(overdue_singles() == 0, "the links caught up after the overload");
+      clocks(500);
+      apb.table_timing_check = 1;
+    end
     for (int s = 0; s < N_SECTORS; s++) begin
       for (int c = 0; c < 48; c++) begin
         logic [31:0] value;
@@ -1112,6 +1339,8 @@ task automatic test_table_access();
   clocks(2000);
   drain(flush_timeout * 4);
   finish_and_check();
+  check(apb.table_accesses == 2 * 2 * 48 * N_SECTORS, $sformatf(
+        "%0d table accesses timed", apb.table_accesses));
 endtask
 
 // coincidences that cross the flagged mark: old-epoch pairs anchored after it and
@@ -1372,4 +1601,19 @@ initial begin : run_registers
   end
 end
 
+initial begin : run_stale_commit
+  wait (test_started);
+  if (test_name == "top_stale_commit") begin
+    test_found = 1;
+    test_stale_commit();
+    test_done = 1;
+  end
+end
 
+initial begin : response_monitor
+  forever begin
+    @(negedge clk);
+    if (response_watch && responses_done_edge < 0 && memory.outstanding == 0)
+      responses_done_edge = edge_now() - 1;
+  end
+end

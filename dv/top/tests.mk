@@ -184,3 +184,9 @@ top_epoch_order_FILES := $(TOP_DV)/tb_top.f
 top_epoch_order_TOP := tb_top
 top_epoch_order_SEED := 1
 top_epoch_order_ARGS := +test=top_epoch_order $(TOP_SMALL) +max_cycles=200000
+
+TESTS += top_stale_commit
+top_stale_commit_FILES := $(TOP_DV)/tb_top.f
+top_stale_commit_TOP := tb_top
+top_stale_commit_SEED := 1
+top_stale_commit_ARGS := +test=top_stale_commit $(TOP_SMALL) +max_cycles=400000
