@@ -20,8 +20,9 @@ Register access
 ---------------
 
 Register transfers complete in their first access clock. A crystal-table
-transfer keeps PREADY low until the sector's table pulses ``o_host_done`` and
-completes in that clock. PREADY, PSLVERR and the table requests are low while
+transfer keeps PREADY low until the sector's table pulses ``o_host_done``. A
+write completes in that clock, and a read one clock later, because the table
+data is registered before it reaches PRDATA. PREADY, PSLVERR and the table requests are low while
 ``i_rst_n`` is low and in the clock that ends at edge 0, so the first transfer
 can complete at edge 1.
 
