@@ -1,5 +1,6 @@
 beat/pcp_beat_pkg.sv
 beat/pcp_trigger.sv
 beat/pcp_beat_classifier.sv
+beat/pcp_gate_counts.sv
 beat/pcp_gate_tagger.sv
 output/pcp_listmode_fmt.sv

@@ -16,16 +16,21 @@ module pcp_beat_classifier
     output logic               o_event_valid
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     STATE_IDLE,
+    STATE_SPAN,
     STATE_CLASSIFY,
     STATE_START,
     STATE_FINISH,
     STATE_SECOND,
-    STATE_SEARCH
+    STATE_SEARCH,
+    STATE_SEARCH_HIGH,
+    STATE_SEARCH_CHECK
   } state_e;
 
   localparam int MISS_SPAN_W = COARSE_W + 1;
+  localparam half_t MARK_PERIOD_LOW = TIME_MARK_PERIOD[HALF_W-1:0];
+  localparam half_t MARK_PERIOD_HIGH = TIME_MARK_PERIOD[TIME_W-1:HALF_W];
 
   function automatic time_t coarse_span(logic [MISS_SPAN_W-1:0] value);
     return time_t'(value) << COARSE_SHIFT;
@@ -49,6 +54,10 @@ module pcp_beat_classifier
 
   // r-wave in progress
   time_t work_time_r, work_time_nxt;
+  half_t work_span_low_r, work_span_low_nxt;
+  logic work_span_borrow_r, work_span_borrow_nxt;
+  coarse_t work_gate_delay_r, work_gate_delay_nxt;
+  coarse_t work_detect_latency_r, work_detect_latency_nxt;
   time_t work_span_r, work_span_nxt;
   time_t work_sum_r, work_sum_nxt;
   time_t work_base_r, work_base_nxt;
@@ -70,7 +79,19 @@ module pcp_beat_classifier
   time_t commit_time_r, commit_time_nxt;
   time_t request_time_r, request_time_nxt;
   time_t mark_r, mark_nxt;
+  logic [1:0] mark_moved_r;
+  logic mark_move;
+  logic [HALF_W:0] mark_step_low_r;
+  time_t mark_step_r;
   time_t local_prev_r;
+
+  // search for the first mark past the guard, a half of each sum per clock
+  half_t gap_low_r, gap_low_nxt;
+  logic gap_borrow_r, gap_borrow_nxt;
+  half_t gap_high_r, gap_high_nxt;
+  half_t step_low_r, step_low_nxt;
+  logic step_carry_r, step_carry_nxt;
+  half_t step_high_r, step_high_nxt;
 
   // reciprocals
   logic [GATE_RECIP_W-1:0] recip_active_r, recip_active_nxt;
@@ -115,11 +136,18 @@ module pcp_beat_classifier
   assign rr_coarse = (|rr_span[TIME_W-1:COARSE_SHIFT+COARSE_W]) ? '1 :
       rr_span[COARSE_SHIFT+COARSE_W-1:COARSE_SHIFT];
   assign rr_in_band = (rr_coarse >= i_r_active.rr_low) && (rr_coarse <= i_r_active.rr_high);
-  assign rr_beyond_limit = rr_span > coarse_span({1'b0, beat_miss_limit_r});
+  assign rr_beyond_limit = !at_least(
+      TREE_W'(coarse_span({1'b0, beat_miss_limit_r})), TREE_W'(rr_span)
+  );
 
   // time-mark search
-  assign guard_gap = commit_time_r - request_time_r;
-  assign search_done = guard_gap >= time_t'(i_commit_guard);
+  assign guard_gap = {gap_high_r, gap_low_r};
+  assign search_done = at_least(TREE_W'(guard_gap), TREE_W'(i_commit_guard));
+
+  // next time mark
+  // The sum takes two clocks, a half in each, so the mark moves at most every
+  // third clock. Local time moves far less than a mark period in that time.
+  assign mark_move = (mark_moved_r == '0) && earlier(mark_r, i_local_time);
 
   // reciprocal divider
   always_comb begin
@@ -182,6 +210,10 @@ module pcp_beat_classifier
     last_valid_nxt = last_valid_r;
     last_event_nxt = last_event_r;
     work_time_nxt = work_time_r;
+    work_span_low_nxt = work_span_low_r;
+    work_span_borrow_nxt = work_span_borrow_r;
+    work_gate_delay_nxt = work_gate_delay_r;
+    work_detect_latency_nxt = work_detect_latency_r;
     work_span_nxt = work_span_r;
     work_sum_nxt = work_sum_r;
     work_base_nxt = work_base_r;
@@ -200,7 +232,13 @@ module pcp_beat_classifier
     commit_wait_nxt = commit_wait_r;
     commit_time_nxt = commit_time_r;
     request_time_nxt = request_time_r;
-    mark_nxt = time_before(mark_r, i_local_time) ? mark_r + TIME_MARK_PERIOD : mark_r;
+    mark_nxt = mark_move ? mark_step_r : mark_r;
+    gap_low_nxt = gap_low_r;
+    gap_borrow_nxt = gap_borrow_r;
+    gap_high_nxt = gap_high_r;
+    step_low_nxt = step_low_r;
+    step_carry_nxt = step_carry_r;
+    step_high_nxt = step_high_r;
     recip_active_nxt = recip_active_r;
     recip_pending_nxt = recip_pending_r;
     recip_active_valid_nxt = recip_active_valid_r;
@@ -232,17 +270,17 @@ module pcp_beat_classifier
             hold_valid_nxt = 1'b0;
           end
           work_time_nxt = hold_time_r;
-          work_span_nxt = hold_time_r - beat_time_r;
-          work_sum_nxt = hold_time_r + coarse_span({1'b0, next_settings.gate_delay});
+          {work_span_borrow_nxt, work_span_low_nxt} = {1'b0, hold_time_r[HALF_W-1:0]} -
+              {1'b0, beat_time_r[HALF_W-1:0]};
+          work_gate_delay_nxt = next_settings.gate_delay;
+          work_detect_latency_nxt = next_settings.detect_latency;
           work_apply_nxt = pending_live;
           work_miss_limit_nxt = next_settings.missed_limit;
-          work_decide_span_nxt = {1'b0, next_settings.missed_limit} +
-              {1'b0, next_settings.detect_latency};
           work_gate_count_nxt = next_settings.gate_count;
           work_recip_nxt = pending_live ? recip_pending_r : recip_active_r;
           commit_wait_nxt = 1'b0;
-          state_nxt = STATE_CLASSIFY;
-        end else if (beat_open_r && recip_ready && time_at_or_before(
+          state_nxt = STATE_SPAN;
+        end else if (beat_open_r && recip_ready && earlier_or_equal(
                 miss_decide_r, i_local_time
             )) begin
           event_nxt = '0;
@@ -257,7 +295,7 @@ module pcp_beat_classifier
           r_applied_nxt = pending_live;
           beat_open_nxt = 1'b0;
           last_event_nxt = miss_event_r;
-        end else if (commit_wait_r && recip_ready && time_at_or_before(
+        end else if (commit_wait_r && recip_ready && earlier_or_equal(
                 commit_time_r, i_local_time
             )) begin
           event_nxt = '0;
@@ -277,12 +315,38 @@ module pcp_beat_classifier
       end
 
       STATE_SEARCH: begin
+        {gap_borrow_nxt, gap_low_nxt} = {1'b0, commit_time_r[HALF_W-1:0]} -
+            {1'b0, request_time_r[HALF_W-1:0]};
+        {step_carry_nxt, step_low_nxt} = {1'b0, commit_time_r[HALF_W-1:0]} +
+            {1'b0, MARK_PERIOD_LOW};
+        state_nxt = STATE_SEARCH_HIGH;
+      end
+
+      STATE_SEARCH_HIGH: begin
+        gap_high_nxt = commit_time_r[TIME_W-1:HALF_W] - request_time_r[TIME_W-1:HALF_W] -
+            half_t'(gap_borrow_r);
+        step_high_nxt = commit_time_r[TIME_W-1:HALF_W] + MARK_PERIOD_HIGH + half_t'(step_carry_r);
+        state_nxt = STATE_SEARCH_CHECK;
+      end
+
+      STATE_SEARCH_CHECK: begin
         if (search_done) begin
           commit_wait_nxt = 1'b1;
           state_nxt = STATE_IDLE;
         end else begin
-          commit_time_nxt = commit_time_r + TIME_MARK_PERIOD;
+          commit_time_nxt = {step_high_r, step_low_r};
+          state_nxt = STATE_SEARCH;
         end
+      end
+
+      STATE_SPAN: begin
+        work_span_nxt = {
+          work_time_r[TIME_W-1:HALF_W] - beat_time_r[TIME_W-1:HALF_W] - half_t'(work_span_borrow_r),
+          work_span_low_r
+        };
+        work_sum_nxt = work_time_r + coarse_span({1'b0, work_gate_delay_r});
+        work_decide_span_nxt = {1'b0, work_miss_limit_r} + {1'b0, work_detect_latency_r};
+        state_nxt = STATE_CLASSIFY;
       end
 
       STATE_CLASSIFY: begin
@@ -296,7 +360,7 @@ module pcp_beat_classifier
 
       STATE_START: begin
         // a beat never starts before the previous record
-        work_start_nxt = (last_valid_r && time_before(work_sum_r, work_base_r)) ? work_base_r :
+        work_start_nxt = (last_valid_r && earlier(work_sum_r, work_base_r)) ? work_base_r :
             work_sum_r;
         state_nxt = STATE_FINISH;
       end
@@ -379,6 +443,10 @@ module pcp_beat_classifier
       last_valid_r <= 1'b0;
       last_event_r <= '0;
       work_time_r <= '0;
+      work_span_low_r <= '0;
+      work_span_borrow_r <= 1'b0;
+      work_gate_delay_r <= '0;
+      work_detect_latency_r <= '0;
       work_span_r <= '0;
       work_sum_r <= '0;
       work_base_r <= '0;
@@ -398,6 +466,15 @@ module pcp_beat_classifier
       commit_time_r <= '0;
       request_time_r <= '0;
       mark_r <= TIME_MARK_PERIOD;
+      mark_moved_r <= '1;
+      mark_step_low_r <= '0;
+      mark_step_r <= '0;
+      gap_low_r <= '0;
+      gap_borrow_r <= 1'b0;
+      gap_high_r <= '0;
+      step_low_r <= '0;
+      step_carry_r <= 1'b0;
+      step_high_r <= '0;
       local_prev_r <= '0;
       recip_active_r <= '0;
       recip_pending_r <= '0;
@@ -421,6 +498,10 @@ module pcp_beat_classifier
       last_valid_r <= last_valid_nxt;
       last_event_r <= last_event_nxt;
       work_time_r <= work_time_nxt;
+      work_span_low_r <= work_span_low_nxt;
+      work_span_borrow_r <= work_span_borrow_nxt;
+      work_gate_delay_r <= work_gate_delay_nxt;
+      work_detect_latency_r <= work_detect_latency_nxt;
       work_span_r <= work_span_nxt;
       work_sum_r <= work_sum_nxt;
       work_base_r <= work_base_nxt;
@@ -440,6 +521,18 @@ module pcp_beat_classifier
       commit_time_r <= commit_time_nxt;
       request_time_r <= request_time_nxt;
       mark_r <= mark_nxt;
+      mark_moved_r <= {mark_moved_r[0], mark_move};
+      mark_step_low_r <= {1'b0, mark_r[HALF_W-1:0]} + {1'b0, MARK_PERIOD_LOW};
+      mark_step_r <= {
+        mark_r[TIME_W-1:HALF_W] + MARK_PERIOD_HIGH + half_t'(mark_step_low_r[HALF_W]),
+        mark_step_low_r[HALF_W-1:0]
+      };
+      gap_low_r <= gap_low_nxt;
+      gap_borrow_r <= gap_borrow_nxt;
+      gap_high_r <= gap_high_nxt;
+      step_low_r <= step_low_nxt;
+      step_carry_r <= step_carry_nxt;
+      step_high_r <= step_high_nxt;
       local_prev_r <= i_local_time;
       recip_active_r <= recip_active_nxt;
       recip_pending_r <= recip_pending_nxt;

@@ -28,7 +28,7 @@ module pcp_gate_tagger
   localparam int EVENT_W = $bits(beat_event_t);
   localparam int INSERT_DEPTH = 3;
   localparam int INSERT_CW = 2;
-  localparam int STAGES = 5;
+  localparam int STAGES = 6;
 
   typedef logic [31:0] count_t;
 
@@ -86,7 +86,8 @@ module pcp_gate_tagger
   gate_lane_t s1_r[LANES], s1_nxt[LANES];
   gate_lane_t s2_r[LANES], s2_nxt[LANES];
   gate_lane_t s3_r[LANES], s3_nxt[LANES];
-  item_t s4_r[LANES], s4_nxt[LANES];
+  gate_lane_t s4_r[LANES], s4_nxt[LANES];
+  item_t s5_r[LANES], s5_nxt[LANES];
   logic [STAGES-1:1][LANES-1:0] valid_r;
   region_t cur_r, cur_nxt;
   region_t prev_r, prev_nxt;
@@ -94,10 +95,18 @@ module pcp_gate_tagger
   region_t lane1_prev;
 
   // counters
-  count_t counts_r[BEAT_COUNTS], counts_nxt[BEAT_COUNTS];
-  count_t counts_order[BEAT_COUNTS];
-  count_t open_r[MAX_GATES][2], open_nxt[MAX_GATES][2];
-  count_t total_r[MAX_GATES][GATE_COUNTS], total_nxt[MAX_GATES][GATE_COUNTS];
+  // Every counter takes its increments from registered events, one clock
+  // after the step that causes them, so no sum waits for a decision.
+  typedef logic [1:0] increment_t;
+  count_t counts_r[BEAT_COUNTS];
+  increment_t order_increments[BEAT_COUNTS];
+  increment_t gate_increments[BEAT_COUNTS];
+  increment_t increments_r[BEAT_COUNTS];
+  logic event_drop_r;
+  gate_event_t gate_events[LANES];
+  gate_event_t gate_events_r[LANES];
+  gate_flush_t gate_flush;
+  gate_flush_t gate_flush_r;
 
   // the helpers below take whole structs and use a few fields of each
   /* verilator lint_off UNUSEDSIGNAL */
@@ -109,26 +118,25 @@ module pcp_gate_tagger
     return result;
   endfunction
 
-  function automatic gate_lane_t classify(order_lane_t lane, region_t cur, region_t prev);
+  // region of an item and the low half of its distance from the region start
+  function automatic gate_lane_t locate(order_lane_t lane, region_t cur, region_t prev);
     gate_lane_t result;
-    time_t diff_cur;
-    time_t diff_prev;
-    time_t diff;
     logic in_cur;
     region_t region;
+    logic [HALF_W:0] low_cur;
+    logic [HALF_W:0] low_prev;
     result = '0;
     result.item = lane.item;
-    diff_cur = lane.item.stamp - cur.start;
-    diff_prev = lane.item.stamp - prev.start;
-    in_cur = !cur.has_start || !diff_cur[TIME_W-1];
+    in_cur = !cur.has_start || earlier_or_equal(cur.start, lane.item.stamp);
     region = in_cur ? cur : prev;
-    diff = in_cur ? diff_cur : diff_prev;
+    low_cur = {1'b0, lane.item.stamp[HALF_W-1:0]} - {1'b0, cur.start[HALF_W-1:0]};
+    low_prev = {1'b0, lane.item.stamp[HALF_W-1:0]} - {1'b0, prev.start[HALF_W-1:0]};
+    {result.diff_borrow, result.diff_low} = in_cur ? low_cur : low_prev;
+    result.start_high = region.start[TIME_W-1:HALF_W];
     result.is_coinc = kind_is_coinc(lane.item.kind);
     result.in_beat = region.has_start && region.is_beat;
     result.closed = region.closed;
     result.accepted = (region.verdict == VERDICT_ACCEPTED);
-    result.saturated = |diff[TIME_W-1:COARSE_SHIFT+COARSE_W];
-    result.distance = diff[COARSE_SHIFT+COARSE_W-1:COARSE_SHIFT];
     result.recip = region.recip;
     result.gate_count = region.gate_count;
     if (result.is_coinc) begin
@@ -156,9 +164,9 @@ module pcp_gate_tagger
 
   function automatic logic record_due(beat_event_t record, item_t item);
     if (kind_is_coinc(item.kind)) begin
-      return (record.kind != BEAT_EVENT_COMMIT) && time_at_or_before(record.start, item.stamp);
+      return (record.kind != BEAT_EVENT_COMMIT) && earlier_or_equal(record.start, item.stamp);
     end
-    return kind_is_token(item.kind) && time_before(record.start, item.stamp);
+    return kind_is_token(item.kind) && earlier(record.start, item.stamp);
   endfunction
 
   // running maximum of the keys seen, over two new items at once
@@ -167,9 +175,9 @@ module pcp_gate_tagger
     logic a_over_old;
     logic b_over_old;
     logic b_over_a;
-    a_over_old = !old_seen || time_before(old_max, a_key);
-    b_over_old = !old_seen || time_before(old_max, b_key);
-    b_over_a   = time_before(a_key, b_key);
+    a_over_old = !old_seen || earlier(old_max, a_key);
+    b_over_old = !old_seen || earlier(old_max, b_key);
+    b_over_a   = earlier(a_key, b_key);
     if (b_use && b_over_old && (!a_use || b_over_a)) begin
       return b_key;
     end
@@ -233,11 +241,11 @@ module pcp_gate_tagger
   assign a_avail = !pair_empty;
   assign b_avail = !pair_empty && !lane_ptr_r && pair_valid1;
   assign head_commit = (head.kind == BEAT_EVENT_COMMIT);
-  assign head_late = !event_empty && (head_commit ? (token_seen_r && time_at_or_before(
+  assign head_late = !event_empty && (head_commit ? (token_seen_r && earlier_or_equal(
       head.start, token_max_r
-  )) : ((coinc_seen_r && time_at_or_before(
+  )) : ((coinc_seen_r && earlier_or_equal(
       head.start, coinc_max_r
-  )) || (token_seen_r && time_before(
+  )) || (token_seen_r && earlier(
       head.start, token_max_r
   ))));
   assign a_due = !event_empty && record_due(head, a_item);
@@ -258,10 +266,9 @@ module pcp_gate_tagger
     build_count = '0;
     insert_nxt = insert_r;
     insert_count_nxt = insert_count_r;
-    drop_pending_nxt = drop_pending_r + (event_drop ? 32'd1 : 32'd0);
-    counts_order = counts_r;
-    if (event_drop) begin
-      counts_order[BEAT_COUNT_RWAVE_DROPPED] = counts_r[BEAT_COUNT_RWAVE_DROPPED] + 1'b1;
+    drop_pending_nxt = drop_pending_r + count_t'(event_drop_r);
+    for (int c = 0; c < BEAT_COUNTS; c++) begin
+      order_increments[c] = '0;
     end
 
     if (insert_count_r != '0) begin
@@ -301,16 +308,12 @@ module pcp_gate_tagger
             build[1].item.value = {8'd0, head.rr};
             build_count = INSERT_CW'(2);
           end
-          counts_order[BEAT_COUNT_BEATS] = counts_r[BEAT_COUNT_BEATS] + 1'b1;
-          if (head_late) begin
-            counts_order[BEAT_COUNT_LATE_RWAVE] = counts_r[BEAT_COUNT_LATE_RWAVE] + 1'b1;
-          end
-          if (head.close_valid && (head.verdict == VERDICT_ACCEPTED)) begin
-            counts_order[BEAT_COUNT_ACCEPTED] = counts_r[BEAT_COUNT_ACCEPTED] + 1'b1;
-          end
-          if (head.close_valid && (head.verdict != VERDICT_ACCEPTED)) begin
-            counts_order[BEAT_COUNT_REJECTED] = counts_r[BEAT_COUNT_REJECTED] + 1'b1;
-          end
+          order_increments[BEAT_COUNT_BEATS] = 2'd1;
+          order_increments[BEAT_COUNT_LATE_RWAVE] = increment_t'(head_late);
+          order_increments[BEAT_COUNT_ACCEPTED] =
+              increment_t'(head.close_valid && (head.verdict == VERDICT_ACCEPTED));
+          order_increments[BEAT_COUNT_REJECTED] =
+              increment_t'(head.close_valid && (head.verdict != VERDICT_ACCEPTED));
         end
         BEAT_EVENT_MISSED: begin
           build[0].item.kind = ITEM_VERDICT;
@@ -321,7 +324,7 @@ module pcp_gate_tagger
           build[0].next.start = head.start;
           build[0].close_verdict = VERDICT_MISSED;
           build_count = INSERT_CW'(1);
-          counts_order[BEAT_COUNT_MISSED] = counts_r[BEAT_COUNT_MISSED] + 1'b1;
+          order_increments[BEAT_COUNT_MISSED] = 2'd1;
         end
         default: begin
           build_count = '0;
@@ -354,7 +357,7 @@ module pcp_gate_tagger
           build[build_count].item.code = LOSS_RWAVE_QUEUE;
           build[build_count].item.value = drop_pending_r;
           build_count = build_count + 1'b1;
-          drop_pending_nxt = event_drop ? 32'd1 : 32'd0;
+          drop_pending_nxt = count_t'(event_drop_r);
         end
         insert_nxt = build;
         insert_count_nxt = build_count;
@@ -372,12 +375,12 @@ module pcp_gate_tagger
       pop_record = 1'b0;
       insert_nxt = insert_r;
       insert_count_nxt = insert_count_r;
-      drop_pending_nxt = drop_pending_r + (event_drop ? 32'd1 : 32'd0);
-      counts_order = counts_r;
-      if (event_drop) begin
-        counts_order[BEAT_COUNT_RWAVE_DROPPED] = counts_r[BEAT_COUNT_RWAVE_DROPPED] + 1'b1;
+      drop_pending_nxt = drop_pending_r + count_t'(event_drop_r);
+      for (int c = 0; c < BEAT_COUNTS; c++) begin
+        order_increments[c] = '0;
       end
     end
+    order_increments[BEAT_COUNT_RWAVE_DROPPED] = increment_t'(event_drop_r);
   end
 
   assign event_pop = pop_record;
@@ -416,8 +419,8 @@ module pcp_gate_tagger
 
   always_comb begin
     s0_nxt = order_lane;
-    s1_nxt[0] = classify(s0_r[0], cur_r, prev_r);
-    s1_nxt[1] = classify(s0_r[1], lane1_cur, lane1_prev);
+    s1_nxt[0] = locate(s0_r[0], cur_r, prev_r);
+    s1_nxt[1] = locate(s0_r[1], lane1_cur, lane1_prev);
     if (!s0_valid_r[1]) begin
       s1_nxt[1].flush = 1'b0;
     end
@@ -432,109 +435,98 @@ module pcp_gate_tagger
     end
   end
 
-  // gate multiply, split in two halves of the reciprocal
+  // distance in coarse units, product rows, gate
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
+      half_t diff_high;
+      logic [GATE_RECIP_SHIFT-1:0] low_inverse;
+      logic carry;
+      diff_high = s1_r[lane].item.stamp[TIME_W-1:HALF_W] - s1_r[lane].start_high -
+          half_t'(s1_r[lane].diff_borrow);
       s2_nxt[lane] = s1_r[lane];
-      s2_nxt[lane].product_low = PRODUCT_W'(s1_r[lane].distance *
-                                            s1_r[lane].recip[RECIP_LOW_W-1:0]);
-      s2_nxt[lane].product_high = PRODUCT_W'(s1_r[lane].distance *
-                                             s1_r[lane].recip[GATE_RECIP_W-1:RECIP_LOW_W]);
+      s2_nxt[lane].saturated = |diff_high[HALF_W-1:GATE_RECIP_SHIFT-HALF_W];
+      s2_nxt[lane].distance = {
+        diff_high[GATE_RECIP_SHIFT-HALF_W-1:0], s1_r[lane].diff_low[HALF_W-1:COARSE_SHIFT]
+      };
+
       s3_nxt[lane] = s2_r[lane];
-      s3_nxt[lane].gate_full = GATE_FULL_W'((s2_r[lane].product_low +
-                                             (s2_r[lane].product_high << RECIP_LOW_W)) >>
-                                            GATE_RECIP_SHIFT);
+      {s3_nxt[lane].product_carry, s3_nxt[lane].product_sum} =
+          product_rows(s2_r[lane].distance, s2_r[lane].recip);
+
+      // the low part of the product only carries into the gate: x + y
+      // overflows when x > ~y
+      low_inverse = ~s3_r[lane].product_carry[GATE_RECIP_SHIFT-1:0];
+      carry =
+          !at_least(TREE_W'(low_inverse), TREE_W'(s3_r[lane].product_sum[GATE_RECIP_SHIFT-1:0]));
+      s4_nxt[lane] = s3_r[lane];
+      s4_nxt[lane].gate_full = s3_r[lane].product_sum[PRODUCT_W-1:GATE_RECIP_SHIFT] +
+          s3_r[lane].product_carry[PRODUCT_W-1:GATE_RECIP_SHIFT] + GATE_FULL_W'(carry);
     end
   end
 
-  // gate code and counters
+  // gate code and counter events
   always_comb begin
-    logic [LANES-1:0] normal;
-    logic [LANES-1:0] delayed;
-    logic [LANES-1:0] flush;
-    count_t open_add;
-    count_t flushed;
-    count_t direct;
-    logic [GATE_W-1:0] gate[LANES];
-    open_nxt  = open_r;
-    total_nxt = total_r;
-    for (int lane = 0; lane < LANES; lane++) begin
-      s4_nxt[lane] = s3_r[lane].item;
-      delayed[lane] = (s3_r[lane].item.kind == ITEM_DELAYED);
-      normal[lane] = s3_r[lane].in_beat && !s3_r[lane].saturated &&
-          (s3_r[lane].gate_full < GATE_FULL_W'(s3_r[lane].gate_count)) &&
-          (s3_r[lane].gate_full < GATE_FULL_W'(MAX_GATES));
-      gate[lane] = !s3_r[lane].in_beat ? GATE_NONE : normal[lane] ?
-          s3_r[lane].gate_full[GATE_W-1:0] : GATE_OVERTIME;
-      if (s3_r[lane].is_coinc) begin
-        s4_nxt[lane].gate = gate[lane];
-      end
-      flush[lane] = advance && valid_r[3][lane] && s3_r[lane].flush;
+    for (int c = 0; c < BEAT_COUNTS; c++) begin
+      gate_increments[c] = '0;
     end
-    for (int g = 0; g < MAX_GATES; g++) begin
-      for (int t = 0; t < 2; t++) begin
-        logic [LANES-1:0] open_hit;
-        logic [LANES-1:0] closed_hit;
-        logic flush_accepted;
-        for (int lane = 0; lane < LANES; lane++) begin
-          open_hit[lane] = advance && valid_r[3][lane] && s3_r[lane].is_coinc && normal[lane] &&
-              !s3_r[lane].closed && (gate[lane] == GATE_W'(g)) && (delayed[lane] == t[0]);
-          closed_hit[lane] = advance && valid_r[3][lane] && s3_r[lane].is_coinc &&
-              normal[lane] && s3_r[lane].closed && (gate[lane] == GATE_W'(g)) &&
-              (delayed[lane] == t[0]);
-        end
-        flush_accepted = flush[0] ? s3_r[0].flush_accepted : s3_r[1].flush_accepted;
-        // the record in lane 0 comes before the item in lane 1, and vice versa
-        open_add = count_t'(open_hit[0]) + count_t'(open_hit[1]);
-        flushed = '0;
-        if (flush[0]) begin
-          flushed = open_r[g][t];
-          open_nxt[g][t] = count_t'(open_hit[1]);
-        end else if (flush[1]) begin
-          flushed = open_r[g][t] + count_t'(open_hit[0]);
-          open_nxt[g][t] = '0;
+    gate_flush = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic normal;
+      logic delayed;
+      logic counted;
+      logic [GATE_W-1:0] gate;
+      logic [pcp_pkg::MAX_GATES-1:0] gate_hit;
+      s5_nxt[lane] = s4_r[lane].item;
+      delayed = (s4_r[lane].item.kind == ITEM_DELAYED);
+      normal = s4_r[lane].in_beat && !s4_r[lane].saturated &&
+          (s4_r[lane].gate_full < GATE_FULL_W'(s4_r[lane].gate_count)) &&
+          (s4_r[lane].gate_full < GATE_FULL_W'(MAX_GATES));
+      gate = !s4_r[lane].in_beat ? GATE_NONE : normal ? s4_r[lane].gate_full[GATE_W-1:0] :
+          GATE_OVERTIME;
+      if (s4_r[lane].is_coinc) begin
+        s5_nxt[lane].gate = gate;
+      end
+      counted  = advance && valid_r[4][lane] && s4_r[lane].is_coinc;
+      gate_hit = '0;
+      if (normal) begin
+        gate_hit[gate[$clog2(pcp_pkg::MAX_GATES)-1:0]] = 1'b1;
+      end
+
+      gate_events[lane].open_hit = (counted && !s4_r[lane].closed) ? gate_hit : '0;
+      gate_events[lane].closed_hit = (counted && s4_r[lane].closed) ? gate_hit : '0;
+      gate_events[lane].delayed = delayed;
+      gate_events[lane].accepted = s4_r[lane].accepted;
+      if (advance && valid_r[4][lane] && s4_r[lane].flush) begin
+        gate_flush.lane[lane] = 1'b1;
+        gate_flush.verdict = s4_r[lane].flush_accepted ? 2'b01 : 2'b10;
+      end
+
+      // overtime and no-beat coincidences
+      if (counted && !s4_r[lane].in_beat) begin
+        if (delayed) begin
+          gate_increments[BEAT_COUNT_NOBEAT_DELAYEDS] += 2'd1;
         end else begin
-          open_nxt[g][t] = open_r[g][t] + open_add;
+          gate_increments[BEAT_COUNT_NOBEAT_PROMPTS] += 2'd1;
         end
-        for (int v = 0; v < 2; v++) begin
-          direct = '0;
-          for (int lane = 0; lane < LANES; lane++) begin
-            if (closed_hit[lane] && (s3_r[lane].accepted == (v == 0))) begin
-              direct = direct + 1'b1;
-            end
-          end
-          if ((flush[0] || flush[1]) && (flush_accepted == (v == 0))) begin
-            direct = direct + flushed;
-          end
-          total_nxt[g][2*v+t] = total_r[g][2*v+t] + direct;
+      end else if (counted && !normal) begin
+        if (delayed) begin
+          gate_increments[BEAT_COUNT_OVERTIME_DELAYEDS] += 2'd1;
+        end else begin
+          gate_increments[BEAT_COUNT_OVERTIME_PROMPTS] += 2'd1;
         end
       end
     end
   end
 
-  // overtime and no-beat counters
-  always_comb begin
-    counts_nxt = counts_order;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (advance && valid_r[3][lane] && s3_r[lane].is_coinc) begin
-        if (!s3_r[lane].in_beat) begin
-          if (s3_r[lane].item.kind == ITEM_DELAYED) begin
-            counts_nxt[BEAT_COUNT_NOBEAT_DELAYEDS] = counts_nxt[BEAT_COUNT_NOBEAT_DELAYEDS] + 1'b1;
-          end else begin
-            counts_nxt[BEAT_COUNT_NOBEAT_PROMPTS] = counts_nxt[BEAT_COUNT_NOBEAT_PROMPTS] + 1'b1;
-          end
-        end else if (s4_nxt[lane].gate == GATE_OVERTIME) begin
-          if (s3_r[lane].item.kind == ITEM_DELAYED) begin
-            counts_nxt[BEAT_COUNT_OVERTIME_DELAYEDS] =
-                counts_nxt[BEAT_COUNT_OVERTIME_DELAYEDS] + 1'b1;
-          end else begin
-            counts_nxt[BEAT_COUNT_OVERTIME_PROMPTS] =
-                counts_nxt[BEAT_COUNT_OVERTIME_PROMPTS] + 1'b1;
-          end
-        end
-      end
-    end
-  end
+  pcp_gate_counts #(
+      .MAX_GATES(MAX_GATES)
+  ) u_gate_counts (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_events(gate_events_r),
+      .i_flush (gate_flush_r),
+      .o_counts(o_gate_counts)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -548,6 +540,7 @@ module pcp_gate_tagger
       token_seen_r <= 1'b0;
       token_max_r <= '0;
       drop_pending_r <= '0;
+      event_drop_r <= 1'b0;
       s0_valid_r <= '0;
       valid_r <= '0;
       cur_r <= '0;
@@ -558,16 +551,13 @@ module pcp_gate_tagger
         s2_r[lane] <= '0;
         s3_r[lane] <= '0;
         s4_r[lane] <= '0;
+        s5_r[lane] <= '0;
+        gate_events_r[lane] <= '0;
       end
+      gate_flush_r <= '0;
       for (int c = 0; c < BEAT_COUNTS; c++) begin
         counts_r[c] <= '0;
-      end
-      for (int g = 0; g < MAX_GATES; g++) begin
-        open_r[g][0] <= '0;
-        open_r[g][1] <= '0;
-        for (int c = 0; c < GATE_COUNTS; c++) begin
-          total_r[g][c] <= '0;
-        end
+        increments_r[c] <= '0;
       end
     end else begin
       lane_ptr_r <= lane_ptr_nxt;
@@ -578,9 +568,13 @@ module pcp_gate_tagger
       token_seen_r <= token_seen_nxt;
       token_max_r <= token_max_nxt;
       drop_pending_r <= drop_pending_nxt;
-      counts_r <= counts_nxt;
-      open_r <= open_nxt;
-      total_r <= total_nxt;
+      event_drop_r <= event_drop;
+      gate_events_r <= gate_events;
+      gate_flush_r <= gate_flush;
+      for (int c = 0; c < BEAT_COUNTS; c++) begin
+        increments_r[c] <= order_increments[c] + gate_increments[c];
+        counts_r[c] <= counts_r[c] + count_t'(increments_r[c]);
+      end
       if (advance) begin
         s0_r <= s0_nxt;
         s0_valid_r <= order_valid;
@@ -588,6 +582,7 @@ module pcp_gate_tagger
         s2_r <= s2_nxt;
         s3_r <= s3_nxt;
         s4_r <= s4_nxt;
+        s5_r <= s5_nxt;
         valid_r <= {valid_r[STAGES-2:1], s0_valid_r};
         cur_r <= cur_nxt;
         prev_r <= prev_nxt;
@@ -595,17 +590,12 @@ module pcp_gate_tagger
     end
   end
 
-  assign o_items = s4_r;
+  assign o_items = s5_r;
   assign o_valid = valid_r[STAGES-1];
 
   always_comb begin
     for (int c = 0; c < BEAT_COUNTS; c++) begin
       o_counts[c] = counts_r[c];
-    end
-    for (int g = 0; g < MAX_GATES; g++) begin
-      for (int c = 0; c < GATE_COUNTS; c++) begin
-        o_gate_counts[g][c] = total_r[g][c];
-      end
     end
   end
 
@@ -616,8 +606,8 @@ module pcp_gate_tagger
 
   item_t held_lane0;
   item_t held_lane1;
-  assign held_lane0 = s4_r[0];
-  assign held_lane1 = s4_r[1];
+  assign held_lane0 = s5_r[0];
+  assign held_lane1 = s5_r[1];
 
   a_output_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid[0] && !i_ready |=> $stable(

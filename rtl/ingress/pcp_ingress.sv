@@ -46,6 +46,7 @@ module pcp_ingress
   logic s1_valid_r, s2_valid_r, s3_valid_r, s4_valid_r, s5_valid_r;
   logic s1_move, s2_move, s3_move, s4_move;
   logic    s5_free;
+  logic    s5_free_early;
 
   // stage registers
   // reserved beat fields are ignored
@@ -53,48 +54,55 @@ module pcp_ingress
   beat_t   s1_beat_r;
   /* verilator lint_on UNUSEDSIGNAL */
   time_t   s1_local_r;
-  logic    s1_fresh_r;
-  cal_t    cal_hold_r [2];
   stage2_t s2_r;
   stage3_t s3_r;
   stage4_t s4_r;
   single_t s5_r;
 
+  // calibration words on their way to stage 2
+  cal_t    table_r       [2];
+  cal_t    s1_cal_r      [2];
+  cal_t    s2_cal_r;
+  logic    read_r;
+  logic    s1_table_r;
+  logic    s2_table_r;
+
   // horizon state
   time_t horizon_r, horizon_nxt;
-  logic                                            rejoined_r;
-  time_t                                           rejoin_time_r;
-  logic                                            rejoin_pulse_r;
+  logic           rejoined_r;
+  time_t          rejoin_time_r;
+  logic           rejoin_pulse_r;
 
   // stale detection
-  logic            [                   31:0]       silence_r;
-  logic                                            stale_r;
-  logic                                            stale_timeout_reached;
-  logic                                            pipe_empty;
-  logic                                            go_stale;
-  logic                                            rejoin;
+  logic    [32:0] elapsed_r;
+  logic    [31:0] stale_timeout;
+  logic           stale_r;
+  logic           stale_timeout_reached;
+  logic           pipe_empty;
+  logic           go_stale;
+  logic           rejoin;
 
   // latest accepted raw time, for late commits
-  logic                                            seen_valid_r;
-  time_t                                           seen_r;
-  logic                                            pending_r;
-  logic                                            late_commit_r;
+  logic           seen_valid_r;
+  time_t          seen_r;
+  logic           pending_r;
+  logic           late_commit_r;
 
   // sorter
-  single_t                                         sorter_head;
-  logic                                            sorter_head_valid;
-  logic                                            sorter_full;
-  logic                                            head_releasable;
-  logic                                            force_release;
-  logic                                            pop;
-  logic                                            s5_insert;
-  logic                                            s5_drop;
+  single_t        sorter_head;
+  logic           sorter_head_valid;
+  logic           sorter_full;
+  logic           head_releasable;
+  logic           force_release;
+  logic           pop;
+  logic           s5_insert;
+  logic           s5_drop;
 
   // counters
-  ingress_events_t                                 events;
-  logic            [             COUNTS-1:0][31:0] counts_r;
-  logic            [INGRESS_LOSS_CAUSES-1:0][31:0] loss_delta_r;
-  logic            [INGRESS_LOSS_CAUSES-1:0][31:0] loss_report_r;
+  ingress_events_t events, events_r;
+  logic [             COUNTS-1:0][31:0] counts_r;
+  logic [INGRESS_LOSS_CAUSES-1:0][31:0] loss_delta_r;
+  logic [INGRESS_LOSS_CAUSES-1:0][31:0] loss_report_r;
 
   // link acceptance
   always_ff @(posedge i_clk) begin
@@ -111,7 +119,27 @@ module pcp_ingress
   assign o_table_read = accept && (i_tdata.kind == BEAT_SINGLE);
   assign o_table_addr = i_tdata.crystal[LOCAL_ID_W-1:0];
 
-  // stage 1: kind, crystal and tag
+  // calibration words
+  // The macro output feeds table_r alone, because its read takes most of the
+  // clock. A word is in table_r for one clock only, two edges after its read,
+  // so it is kept for the beat in stage 1 or 2 that owns it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_r     <= 1'b0;
+      s1_table_r <= 1'b0;
+      s2_table_r <= 1'b0;
+    end else begin
+      read_r     <= o_table_read;
+      s1_table_r <= read_r && !s1_move;
+      s2_table_r <= read_r && s1_move;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    table_r <= i_table_data;
+  end
+
+  // stage 1: kind, crystal, tag and the low halves of the range check
   logic         s1_idle;
   logic         s1_single_ok;
   logic         s1_invalid;
@@ -120,10 +148,17 @@ module pcp_ingress
   /* verilator lint_off UNUSEDSIGNAL */
   tm_settings_t s1_settings;
   /* verilator lint_on UNUSEDSIGNAL */
+  range_limit_t limits       [2];
   cal_t         s1_cal       [2];
-  time_t        s1_ahead;
-  time_t        s1_behind;
   stage2_t      s2_nxt;
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      limits[bank].high = half_t'(i_tm_settings[bank].ts_range[31:HALF_W-RANGE_SHIFT]);
+      limits[bank].high_next = limits[bank].high + half_t'(1);
+      limits[bank].low = {i_tm_settings[bank].ts_range[HALF_W-RANGE_SHIFT-1:0], RANGE_SHIFT'(0)};
+    end
+  end
 
   always_comb begin
     s1_idle      = (s1_beat_r.kind == BEAT_IDLE);
@@ -132,59 +167,82 @@ module pcp_ingress
 
     // the raw time decides the tag
     s1_tag       = i_tm_cur_tag;
-    if (i_tm_pending && time_at_or_before(i_tm_commit_time, s1_beat_r.stamp)) begin
+    if (i_tm_pending && earlier_or_equal(i_tm_commit_time, s1_beat_r.stamp)) begin
       s1_tag = !i_tm_cur_tag;
     end
-    s1_settings        = i_tm_settings[s1_tag];
+    s1_settings = i_tm_settings[s1_tag];
 
-    // the ram output holds only until the next read, so a waiting beat keeps its own copy
-    s1_cal[0]          = s1_fresh_r ? i_table_data[0] : cal_hold_r[0];
-    s1_cal[1]          = s1_fresh_r ? i_table_data[1] : cal_hold_r[1];
-
-    s1_ahead           = s1_beat_r.stamp - s1_local_r;
-    s1_behind          = s1_local_r - s1_beat_r.stamp;
-
-    s2_nxt.idle        = s1_idle;
-    s2_nxt.crystal     = s1_beat_r.crystal[LOCAL_ID_W-1:0];
-    s2_nxt.energy      = s1_beat_r.energy;
-    s2_nxt.stamp       = s1_beat_r.stamp;
-    s2_nxt.tag         = s1_tag;
-    s2_nxt.distance    = s1_ahead[TIME_W-1] ? s1_behind : s1_ahead;
-    s2_nxt.cal         = s1_cal[s1_settings.bank_select];
-    s2_nxt.cal_enable  = s1_settings.cal_enable;
-    s2_nxt.ts_range    = s1_settings.ts_range;
-    s2_nxt.energy_low  = s1_settings.energy_low;
+    s2_nxt.idle = s1_idle;
+    s2_nxt.crystal = s1_beat_r.crystal[LOCAL_ID_W-1:0];
+    s2_nxt.energy = s1_beat_r.energy;
+    s2_nxt.stamp = s1_beat_r.stamp;
+    s2_nxt.tag = s1_tag;
+    {s2_nxt.ahead.borrow, s2_nxt.ahead.low} = {1'b0, s1_beat_r.stamp[HALF_W-1:0]} -
+        {1'b0, s1_local_r[HALF_W-1:0]};
+    s2_nxt.ahead.high = s1_beat_r.stamp[TIME_W-1:HALF_W] - s1_local_r[TIME_W-1:HALF_W];
+    {s2_nxt.behind.borrow, s2_nxt.behind.low} = {1'b0, s1_local_r[HALF_W-1:0]} -
+        {1'b0, s1_beat_r.stamp[HALF_W-1:0]};
+    s2_nxt.behind.high = s1_local_r[TIME_W-1:HALF_W] - s1_beat_r.stamp[TIME_W-1:HALF_W];
+    s2_nxt.limit = limits[s1_tag];
+    s2_nxt.cal_enable = s1_settings.cal_enable;
+    s2_nxt.bank_select = s1_settings.bank_select;
+    s2_nxt.energy_low = s1_settings.energy_low;
     s2_nxt.energy_high = s1_settings.energy_high;
+
+    for (int bank = 0; bank < 2; bank++) begin
+      s1_cal[bank] = s1_table_r ? table_r[bank] : s1_cal_r[bank];
+    end
   end
 
-  // stage 2: range check, gain multiply, time offset
-  time_t   s2_range_limit;
-  logic    s2_range_fail;
-  logic    s2_accepted;
-  stage3_t s3_nxt;
+  always_ff @(posedge i_clk) begin
+    if (s1_table_r) begin
+      s1_cal_r <= table_r;
+    end
+    if (s1_move) begin
+      s2_cal_r <= s1_cal[s1_settings.bank_select];
+    end else if (s2_table_r) begin
+      s2_cal_r <= table_r[s2_r.bank_select];
+    end
+  end
+
+  // stage 2: range check, gain multiply, low halves of the offset and term
+  cal_t                       s2_cal;
+  logic                       s2_range_fail;
+  logic                       s2_accepted;
+  logic signed [OFFSET_W-1:0] s2_offset;
+  half_t                      s2_offset_wide;
+  half_t                      s2_margin;
+  stage3_t                    s3_nxt;
 
   always_comb begin
-    s2_range_limit    = time_t'({s2_r.ts_range, RANGE_SHIFT'(0)});
-    s2_range_fail     = !s2_r.idle && (s2_r.distance > s2_range_limit);
-    s2_accepted       = !s2_r.idle && !s2_range_fail;
+    s2_cal = s2_table_r ? table_r[s2_r.bank_select] : s2_cal_r;
+    s2_range_fail = !s2_r.idle && above_limit(s2_r.ahead, s2_r.limit) &&
+        above_limit(s2_r.behind, s2_r.limit);
+    s2_accepted = !s2_r.idle && !s2_range_fail;
 
-    s3_nxt.idle       = s2_r.idle;
-    s3_nxt.crystal    = s2_r.crystal;
-    s3_nxt.energy     = s2_r.energy;
-    s3_nxt.scaled     = s2_r.energy * s2_r.cal.gain;
+    s2_offset = s2_r.cal_enable ? s2_cal.offset : '0;
+    s2_offset_wide = half_t'(s2_offset);
+    s2_margin = s2_r.idle ? WATERMARK_MARGIN[HALF_W-1:0] : DISORDER_MARGIN[HALF_W-1:0];
+
+    s3_nxt.idle = s2_r.idle;
+    s3_nxt.crystal = s2_r.crystal;
+    s3_nxt.energy = s2_r.energy;
+    s3_nxt.scaled = s2_r.energy * s2_cal.gain;
     s3_nxt.cal_enable = s2_r.cal_enable;
-    s3_nxt.stamp      = s2_r.stamp;
-    s3_nxt.corrected  = s2_r.stamp;
-    if (s2_r.cal_enable) begin
-      s3_nxt.corrected = s2_r.stamp + time_t'(s2_r.cal.offset);
-    end
-    s3_nxt.tag         = s2_r.tag;
-    s3_nxt.energy_low  = s2_r.energy_low;
+    s3_nxt.stamp_high = s2_r.stamp[TIME_W-1:HALF_W];
+    {s3_nxt.corrected_carry, s3_nxt.corrected_low} = {1'b0, s2_r.stamp[HALF_W-1:0]} +
+        {1'b0, s2_offset_wide};
+    s3_nxt.offset_negative = s2_offset[OFFSET_W-1];
+    {s3_nxt.term_borrow, s3_nxt.term_low} = {1'b0, s2_r.stamp[HALF_W-1:0]} - {1'b0, s2_margin};
+    s3_nxt.tag = s2_r.tag;
+    s3_nxt.energy_low = s2_r.energy_low;
     s3_nxt.energy_high = s2_r.energy_high;
   end
 
-  // stage 3: energy clamp and window, horizon term
+  // stage 3: energy clamp and window, high halves of the corrected time and term
   energy_t s3_energy;
+  half_t   s3_corrected_high;
+  half_t   s3_term_high;
   stage4_t s4_nxt;
 
   always_comb begin
@@ -195,14 +253,19 @@ module pcp_ingress
       s3_energy = s3_r.scaled[GAIN_FRAC_W+:ENERGY_W];
     end
 
+    // the offset is sign-extended into the high half
+    s3_corrected_high = s3_r.stamp_high + {HALF_W{s3_r.offset_negative}} +
+        half_t'(s3_r.corrected_carry);
+    s3_term_high = s3_r.stamp_high - half_t'(s3_r.term_borrow);
+
     s4_nxt.idle = s3_r.idle;
     s4_nxt.filtered = !s3_r.idle &&
         ((s3_energy < s3_r.energy_low) || (s3_energy > s3_r.energy_high));
     s4_nxt.crystal = s3_r.crystal;
     s4_nxt.energy = s3_energy;
-    s4_nxt.corrected = s3_r.corrected;
+    s4_nxt.corrected = {s3_corrected_high, s3_r.corrected_low};
     s4_nxt.tag = s3_r.tag;
-    s4_nxt.term = s3_r.idle ? s3_r.stamp - WATERMARK_MARGIN : s3_r.stamp - DISORDER_MARGIN;
+    s4_nxt.term = {s3_term_high, s3_r.term_low};
   end
 
   // stage 4: late check against the horizon, including a release forced this clock
@@ -215,9 +278,9 @@ module pcp_ingress
   single_t s5_nxt;
 
   always_comb begin
-    s4_late = time_at_or_before(s4_r.corrected, horizon_r) ||
-        (force_release && time_at_or_before(s4_r.corrected, sorter_head.stamp));
-    s4_stale_late = rejoined_r && time_at_or_before(s4_r.corrected, rejoin_time_r);
+    s4_late = earlier_or_equal(s4_r.corrected, horizon_r) ||
+        (force_release && earlier_or_equal(s4_r.corrected, sorter_head.stamp));
+    s4_stale_late = rejoined_r && earlier_or_equal(s4_r.corrected, rejoin_time_r);
     s4_keep = !s4_r.idle && !s4_r.filtered && !s4_late;
 
     s5_nxt.stamp = s4_r.corrected;
@@ -225,13 +288,13 @@ module pcp_ingress
     s5_nxt.crystal = {SECTOR_ID, s4_r.crystal};
     s5_nxt.tag = s4_r.tag;
 
-    term_after_horizon = time_before(horizon_r, s4_r.term);
-    term_after_head = time_before(sorter_head.stamp, s4_r.term);
+    term_after_horizon = earlier(horizon_r, s4_r.term);
+    term_after_head = earlier(sorter_head.stamp, s4_r.term);
     apply_term = s4_move && (force_release ? term_after_head : term_after_horizon);
   end
 
   // stage 5: sorter insert, or a drop when a forced release passes the waiting single
-  assign head_releasable = sorter_head_valid && (stale_r || time_at_or_before(
+  assign head_releasable = sorter_head_valid && (stale_r || earlier_or_equal(
       sorter_head.stamp, horizon_r
   ));
   assign force_release = s5_valid_r && sorter_full && !head_releasable;
@@ -240,9 +303,15 @@ module pcp_ingress
   assign o_single_valid = head_releasable || force_release;
   assign pop = o_single_valid && i_single_ready;
 
-  assign s5_drop = force_release && time_at_or_before(s5_r.stamp, sorter_head.stamp);
+  assign s5_drop = force_release && earlier_or_equal(s5_r.stamp, sorter_head.stamp);
   assign s5_insert = s5_valid_r && !s5_drop && (!sorter_full || pop);
   assign s5_free = !s5_valid_r || s5_insert || s5_drop;
+
+  // A full sorter offers its head whenever stage 5 holds a single, so the
+  // merge's ready alone frees the stage. The moves behind it, TREADY and the
+  // table read use this and leave out the time compares of a drop, which
+  // then frees stage 5 a clock later.
+  assign s5_free_early = !s5_valid_r || !sorter_full || i_single_ready;
 
   pcp_ingress_sorter #(
       .DEPTH(SORTER_DEPTH)
@@ -258,7 +327,7 @@ module pcp_ingress
   );
 
   // pipeline moves
-  assign s4_move = s4_valid_r && s5_free;
+  assign s4_move = s4_valid_r && s5_free_early;
   assign s3_move = s3_valid_r && (!s4_valid_r || s4_move);
   assign s2_move = s2_valid_r && (!s3_valid_r || s3_move);
   assign s1_move = s1_valid_r && (!s2_valid_r || s2_move);
@@ -270,9 +339,7 @@ module pcp_ingress
       s3_valid_r <= 1'b0;
       s4_valid_r <= 1'b0;
       s5_valid_r <= 1'b0;
-      s1_fresh_r <= 1'b0;
     end else begin
-      s1_fresh_r <= accept;
       if (accept) begin
         s1_valid_r <= 1'b1;
       end else if (s1_move) begin
@@ -306,9 +373,6 @@ module pcp_ingress
       s1_beat_r  <= i_tdata;
       s1_local_r <= i_local_time;
     end
-    if (s1_fresh_r) begin
-      cal_hold_r <= i_table_data;
-    end
     if (s1_move) begin
       s2_r <= s2_nxt;
     end
@@ -324,8 +388,11 @@ module pcp_ingress
   end
 
   // stale and rejoin
+  // elapsed_r is the count of silent clocks plus one, saturating at 2^32, and a
+  // timeout of zero waits for saturation
   assign pipe_empty = !s1_valid_r && !s2_valid_r && !s3_valid_r && !s4_valid_r && !s5_valid_r;
-  assign stale_timeout_reached = (silence_r >= (i_tm_settings[i_tm_cur_tag].stale_timeout - 32'd1));
+  assign stale_timeout = i_tm_settings[i_tm_cur_tag].stale_timeout;
+  assign stale_timeout_reached = elapsed_r >= {(stale_timeout == '0), stale_timeout};
 
   // stale waits for an empty pipeline, so no beat is in flight at a rejoin
   assign go_stale = !stale_r && !i_tvalid && stale_timeout_reached && pipe_empty;
@@ -333,14 +400,14 @@ module pcp_ingress
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      silence_r <= '0;
+      elapsed_r <= 33'd1;
       stale_r <= 1'b0;
       rejoin_pulse_r <= 1'b0;
     end else begin
       if (i_tvalid) begin
-        silence_r <= '0;
-      end else if (silence_r != '1) begin
-        silence_r <= silence_r + 32'd1;
+        elapsed_r <= 33'd1;
+      end else if (!elapsed_r[32]) begin
+        elapsed_r <= elapsed_r + 33'd1;
       end
       if (go_stale) begin
         stale_r <= 1'b1;
@@ -390,9 +457,9 @@ module pcp_ingress
   // late commit: singles past stage 1 before the request took the old tag
   logic late_commit;
 
-  assign late_commit = i_tm_pending && !pending_r && ((seen_valid_r && time_at_or_before(
+  assign late_commit = i_tm_pending && !pending_r && ((seen_valid_r && earlier_or_equal(
       i_tm_commit_time, seen_r
-  )) || (s2_valid_r && s2_accepted && time_at_or_before(
+  )) || (s2_valid_r && s2_accepted && earlier_or_equal(
       i_tm_commit_time, s2_r.stamp
   )));
 
@@ -413,7 +480,7 @@ module pcp_ingress
   end
 
   always_ff @(posedge i_clk) begin
-    if (s2_move && s2_accepted && (!seen_valid_r || time_before(seen_r, s2_r.stamp))) begin
+    if (s2_move && s2_accepted && (!seen_valid_r || earlier(seen_r, s2_r.stamp))) begin
       seen_r <= s2_r.stamp;
     end
   end
@@ -433,31 +500,35 @@ module pcp_ingress
     events.forced = force_release;
   end
 
+  // the events are registered before they are counted, so every counter and
+  // loss delta takes an increment one clock after its event
   logic [COUNTS-1:0][31:0] increments;
   logic [INGRESS_LOSS_CAUSES-1:0][31:0] loss_increments;
 
   always_comb begin
     increments = '0;
-    increments[pcp_reg_pkg::SECTOR_COUNT_INVALID] = 32'(events.invalid);
-    increments[pcp_reg_pkg::SECTOR_COUNT_RANGE] = 32'(events.range);
-    increments[pcp_reg_pkg::SECTOR_COUNT_LATE] = 32'(events.late);
-    increments[pcp_reg_pkg::SECTOR_COUNT_STALE_LATE] = 32'(events.stale_late);
-    increments[pcp_reg_pkg::SECTOR_COUNT_FILTERED] = 32'(events.filtered);
-    increments[pcp_reg_pkg::SECTOR_COUNT_SINGLES] = 32'(events.singles);
-    increments[pcp_reg_pkg::SECTOR_COUNT_FORCED] = 32'(events.forced);
+    increments[pcp_reg_pkg::SECTOR_COUNT_INVALID] = 32'(events_r.invalid);
+    increments[pcp_reg_pkg::SECTOR_COUNT_RANGE] = 32'(events_r.range);
+    increments[pcp_reg_pkg::SECTOR_COUNT_LATE] = 32'(events_r.late);
+    increments[pcp_reg_pkg::SECTOR_COUNT_STALE_LATE] = 32'(events_r.stale_late);
+    increments[pcp_reg_pkg::SECTOR_COUNT_FILTERED] = 32'(events_r.filtered);
+    increments[pcp_reg_pkg::SECTOR_COUNT_SINGLES] = 32'(events_r.singles);
+    increments[pcp_reg_pkg::SECTOR_COUNT_FORCED] = 32'(events_r.forced);
     loss_increments = '0;
-    loss_increments[LOSS_INVALID_ID] = 32'(events.invalid);
-    loss_increments[LOSS_RANGE] = 32'(events.range);
-    loss_increments[LOSS_LATE] = 32'(events.late);
-    loss_increments[LOSS_STALE_LATE] = 32'(events.stale_late);
+    loss_increments[LOSS_INVALID_ID] = 32'(events_r.invalid);
+    loss_increments[LOSS_RANGE] = 32'(events_r.range);
+    loss_increments[LOSS_LATE] = 32'(events_r.late);
+    loss_increments[LOSS_STALE_LATE] = 32'(events_r.stale_late);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      events_r <= '0;
       counts_r <= '0;
       loss_delta_r <= '0;
       loss_report_r <= '0;
     end else begin
+      events_r <= events;
       for (int c = 0; c < COUNTS; c++) begin
         counts_r[c] <= counts_r[c] + increments[c];
       end

@@ -1,5 +1,6 @@
 module pcp_ingress_sorter
   import pcp_pkg::*;
+  import pcp_ingress_pkg::*;
 #(
     parameter int unsigned DEPTH = 32
 ) (
@@ -13,60 +14,60 @@ module pcp_ingress_sorter
     output logic    o_full
 );
 
-  single_t             entry_r    [DEPTH];
-  single_t             entry_nxt  [DEPTH];
+  single_t             entry_r   [DEPTH];
+  single_t             entry_nxt [DEPTH];
   logic    [DEPTH-1:0] valid_r;
   logic    [DEPTH-1:0] valid_nxt;
 
   // entries that stay ahead of the new one, equal times included
   logic    [DEPTH-1:0] ahead;
 
-  // state after the pop, before the insert
-  single_t             base       [DEPTH];
-  logic    [DEPTH-1:0] base_valid;
-  logic    [DEPTH-1:0] base_ahead;
+  // source of each entry's next value, one of four
+  logic    [DEPTH-1:0] pick_new;
+  logic    [DEPTH-1:0] pick_prev;
+  logic    [DEPTH-1:0] pick_same;
+  logic    [DEPTH-1:0] pick_next;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      ahead[i] = valid_r[i] && time_at_or_before(entry_r[i].stamp, i_entry.stamp);
+      ahead[i] = valid_r[i] && earlier_or_equal(entry_r[i].stamp, i_entry.stamp);
+    end
+  end
+
+  // insert behind every entry at or before the new one, after the pop
+  // Each entry takes its own choice of source, so the pop and the insert do not
+  // steer the whole array through two levels of selection.
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      logic landing_ahead;
+      logic front_ahead;
+      logic move_in;
+      landing_ahead = i_pop ? ((i < DEPTH - 1) ? ahead[(i+1)%DEPTH] : 1'b0) : ahead[i];
+      front_ahead = (i == 0) ? 1'b1 : (i_pop ? ahead[i] : ahead[(i+DEPTH-1)%DEPTH]);
+      move_in = i_insert && !landing_ahead;
+      pick_new[i] = move_in && front_ahead;
+      pick_prev[i] = move_in && !front_ahead && !i_pop;
+      pick_same[i] = i_pop ? (move_in && !front_ahead) : !move_in;
+      pick_next[i] = i_pop && !move_in;
     end
   end
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      if (!i_pop) begin
-        base[i]       = entry_r[i];
-        base_valid[i] = valid_r[i];
-        base_ahead[i] = ahead[i];
-      end else if (i < DEPTH - 1) begin
-        base[i]       = entry_r[i+1];
-        base_valid[i] = valid_r[i+1];
-        base_ahead[i] = ahead[i+1];
-      end else begin
-        base[i]       = entry_r[i];
-        base_valid[i] = 1'b0;
-        base_ahead[i] = 1'b0;
-      end
-    end
-  end
-
-  // insert behind every entry at or before the new one
-  always_comb begin
-    for (int i = 0; i < DEPTH; i++) begin
-      entry_nxt[i] = base[i];
-      valid_nxt[i] = base_valid[i];
-      if (i_insert && !base_ahead[i]) begin
-        if (i == 0) begin
-          entry_nxt[i] = i_entry;
-          valid_nxt[i] = 1'b1;
-        end else if (base_ahead[i-1]) begin
-          entry_nxt[i] = i_entry;
-          valid_nxt[i] = 1'b1;
-        end else begin
-          entry_nxt[i] = base[i-1];
-          valid_nxt[i] = base_valid[i-1];
-        end
-      end
+      single_t prev_entry;
+      single_t next_entry;
+      logic prev_valid;
+      logic next_valid;
+      prev_entry = entry_r[(i+DEPTH-1)%DEPTH];
+      prev_valid = (i > 0) && valid_r[(i+DEPTH-1)%DEPTH];
+      next_entry = entry_r[(i+1)%DEPTH];
+      next_valid = (i < DEPTH - 1) && valid_r[(i+1)%DEPTH];
+      entry_nxt[i] = ({$bits(single_t) {pick_new[i]}} & i_entry) |
+          ({$bits(single_t) {pick_prev[i]}} & prev_entry) |
+          ({$bits(single_t) {pick_same[i]}} & entry_r[i]) |
+          ({$bits(single_t) {pick_next[i]}} & next_entry);
+      valid_nxt[i] = pick_new[i] || (pick_prev[i] && prev_valid) || (pick_same[i] && valid_r[i]) ||
+          (pick_next[i] && next_valid);
     end
   end
 
