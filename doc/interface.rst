@@ -591,9 +591,10 @@ Time-mark class. T is the first mark M_k for which ``M_k - L(n)`` is at least
 COMMIT_GUARD, and it can be read from COMMIT_TIME. Each single carries a
 one-bit epoch tag. A single whose raw timestamp is at or after T gets the new
 tag, and every other single the old one. A sector gives the old tag only until
-its horizon, after every earlier beat, is after ``T + 2048``: from then on no
-old-tag single can enter its sorter, so every single gets the new tag, and a
-late single raw before T is checked with the new range and energy window. The raw timestamp decides because the
+its horizon is after ``T + 2048``, counting every beat accepted at least five
+clocks earlier. From then on no old-tag single can enter its sorter, so every
+single gets the new tag, and a late single raw before T is checked with the
+new range and energy window. The raw timestamp decides because the
 calibration offset comes from the table bank that the tag selects. A single's
 calibration, energy window and timestamp range follow its tag. The pairing
 settings of a coincidence follow its opener's tag. The mark at T carries the

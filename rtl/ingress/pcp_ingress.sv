@@ -86,6 +86,8 @@ module pcp_ingress
   logic           seen_valid_r;
   time_t          seen_r;
   logic           pending_r;
+  time_t          commit_limit_r;
+  logic           commit_passed_r;
   logic           late_commit_r;
 
   // sorter
@@ -165,9 +167,11 @@ module pcp_ingress
     s1_single_ok = (s1_beat_r.kind == BEAT_SINGLE) && (s1_beat_r.crystal < CRYSTAL_LIMIT);
     s1_invalid   = !s1_idle && !s1_single_ok;
 
-    // the raw time decides the tag
+    // the raw time decides the tag until the horizon has passed the commit
     s1_tag       = i_tm_cur_tag;
-    if (i_tm_pending && earlier_or_equal(i_tm_commit_time, s1_beat_r.stamp)) begin
+    if (i_tm_pending && (commit_passed_r || earlier_or_equal(
+            i_tm_commit_time, s1_beat_r.stamp
+        ))) begin
       s1_tag = !i_tm_cur_tag;
     end
     s1_settings = i_tm_settings[s1_tag];
@@ -468,8 +472,18 @@ module pcp_ingress
       seen_valid_r <= 1'b0;
       pending_r <= 1'b0;
       late_commit_r <= 1'b0;
+      commit_limit_r <= '0;
+      commit_passed_r <= 1'b0;
     end else begin
       pending_r <= i_tm_pending;
+      commit_limit_r <= i_tm_commit_time + time_t'(OFFSET_SPAN);
+
+      // no old-tag single can enter the sorter once the horizon is past T + 2048
+      if (!i_tm_pending || !pending_r) begin
+        commit_passed_r <= 1'b0;
+      end else if (earlier(commit_limit_r, horizon_r)) begin
+        commit_passed_r <= 1'b1;
+      end
       late_commit_r <= late_commit;
       if (go_stale) begin
         seen_valid_r <= 1'b0;
