@@ -132,7 +132,7 @@ test or run that covers it. A row whose test is not yet written says so.
        of each wrap.
      - medium
      - Unused leaves are excluded like a stale sector.
-     - merge_unused_leaves
+     - merge_unused_leaves_4, merge_unused_leaves_5
    * - DR-16
      - A commit that shortened GATE_DELAY by more than one RR put a beat start
        before the previous one.
@@ -163,7 +163,7 @@ test or run that covers it. A row whose test is not yet written says so.
      - The class retires when the coincidence unit releases the flagged mark.
        A stale sector is excluded from the frontier and its late singles are
        dropped on rejoin, so it holds nothing pending.
-     - not yet written at top level (top_stale_window covers the rejoin)
+     - top_stale_commit
    * - R2-4
      - A sector silent for more than half the 48-bit range (563 s) kept its
        old horizon, which then compared as later than its new singles, and

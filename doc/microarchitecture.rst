@@ -226,7 +226,9 @@ active ones at reset.
 
 The tagger emits the EPOCH item of the time-mark class after every flagged
 time mark, and the EPOCH item of the R-wave class where the classifier's event
-carries the commit.
+carries the commit. Its per-gate counts are kept in ``pcp_gate_counts``, fed by
+registered events, so every count reaches its register one clock after the
+coincidence passes.
 
 Output
 ------
@@ -288,4 +290,10 @@ raises ``o_r_pending_valid`` until ``i_r_applied``, which copies the pending
 bank into the active one.
 
 ``pcp_timebase`` keeps local time with a 16-bit fraction and drives
-``i_local_time`` of every unit.
+``i_local_time`` of every unit. The low 32 bits add the step and a registered
+carry selects between two copies of the high half, so local time is exact in
+every clock.
+
+The DMA writer keeps its ring distances in ``pcp_dma_distance`` and its drop and
+word counters in ``pcp_dma_counter``, both split into registered halves for the
+clock.
