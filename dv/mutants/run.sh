@@ -71,6 +71,18 @@ run_one() {
     esac
     break
   done
+  # a survivor marked equivalent needs its proof to pass
+  if [[ $result == survived && $waiver == equivalent:* ]]; then
+    mkdir -p "$dir/equiv"
+    cp -a rtl "$dir/equiv/gold"
+    cp -a "$dir/rtl" "$dir/equiv/gate"
+    cp "${waiver#equivalent: }" "$dir/equiv/proof.eqy"
+    if (cd "$dir/equiv" && timeout 900 eqy -f proof.eqy -j 4 >eqy.log 2>&1); then
+      result="equivalent (proved)"
+    else
+      result="survived (equivalence not proved)"
+    fi
+  fi
   echo "$result" >"$dir/result"
 }
 export -f run_one
@@ -79,17 +91,18 @@ export out
 printf '%s\n' "${rows[@]}" | tr '\n' '\0' |
   xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 
-killed=0 survived=0 notbuilt=0 gone=0 waived=0 unwaived=0 n_waivers=0
-printf '%-6s %-40s %-28s %s\n' id "file:line" test result
+killed=0 survived=0 notbuilt=0 gone=0 waived=0 unwaived=0 n_waivers=0 equivalent=0
+printf '%-6s %-44s %s\n' id "file:line" result
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r id file line old new kind test waiver <<<"$row"
   res=$(cat "$out/$id/result" 2>/dev/null || echo "not built")
-  [[ -n $waiver ]] && n_waivers=$((n_waivers + 1))
+  [[ -n $waiver && $waiver != equivalent:* ]] && n_waivers=$((n_waivers + 1))
   case $res in
     killed*) killed=$((killed + 1)) ;;
+    equivalent*) equivalent=$((equivalent + 1)) ;;
     survived*)
       survived=$((survived + 1))
-      if [[ -n $waiver ]]; then
+      if [[ -n $waiver && $waiver != equivalent:* ]]; then
         waived=$((waived + 1))
         res="$res, waived: $waiver"
       else
@@ -102,10 +115,10 @@ for row in "${rows[@]}"; do
       ;;
     *) notbuilt=$((notbuilt + 1)) ;;
   esac
-  printf '%-6s %-40s %-28s %s\n' "$id" "$file:$line" "$test" "$res"
+  printf '%-6s %-44s %s\n' "$id" "$file:$line" "$res"
 done
 [[ $gone -gt 0 ]] && echo "$gone rows gone (their line changed; draw new ones)"
-echo "$killed killed, $survived survived, $notbuilt not built"
+echo "$killed killed, $equivalent proved equivalent, $survived survived, $notbuilt not built"
 status=0
 if [[ $unwaived -gt 0 ]]; then
   echo "mutants: FAILED: $unwaived survived without a waiver"

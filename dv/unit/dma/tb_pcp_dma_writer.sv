@@ -527,6 +527,27 @@ module tb_pcp_dma_writer;
     check(n_null != 0, "flushes with NULL fill happened");
   endtask
 
+  // fill levels that cross 64 KB boundaries exercise the high halves of the ring distances
+  task automatic test_ring_large();
+    ring_base = 64'h0000_0040_0000_0000;
+    ring_size = 32'h30000;
+    flush_timeout = 32'd24;
+    set_ready(70, 80, 60, 1'b0);
+    mem.b_delay_min = 0;
+    mem.b_delay_max = 30;
+    set_host(40, 400);
+    start_writer();
+    for (int phase = 0; phase < 20; phase++) begin
+      src_pct   = $urandom_range(50, 100);
+      lane1_pct = $urandom_range(50, 100);
+      queue_words(2600);
+      wait_sent();
+    end
+    stop_writer(20000);
+    final_stream_checks();
+    check(abs_wr > ring_size, $sformatf("ring wrapped %0d times", abs_wr / ring_size));
+  endtask
+
   task automatic test_flush_realign();
     ring_base = 64'h0000_0001_0000_0F00;
     ring_size = 32'h800;
@@ -831,6 +852,7 @@ module tb_pcp_dma_writer;
     wait_cycles(2);
     case (test_name)
       "ring_contents": test_ring_contents(1'b0, 8000);
+      "ring_large": test_ring_large();
       "ring_contents_alternate": test_ring_contents(1'b1, 6000);
       "flush_realign": test_flush_realign();
       "ring_full": test_ring_full();

@@ -78,3 +78,10 @@ dma_reset_midtraffic_TOP := tb_pcp_dma_writer
 dma_reset_midtraffic_SEED := 1
 dma_reset_midtraffic_ARGS := +test=reset
 dma_reset_midtraffic_RANDINIT :=
+
+TESTS += dma_ring_large
+dma_ring_large_FILES := $(UD)/dma.f
+dma_ring_large_TOP := tb_pcp_dma_writer
+dma_ring_large_SEED := 3
+dma_ring_large_ARGS := +test=ring_large
+dma_ring_large_RANDINIT :=
