@@ -26,8 +26,8 @@ mkdir -p "$out"
 # the test column may name several tests, tried in order
 tests=$(printf '%s\n' "${rows[@]}" | cut -f7 | tr ' ' '\n' | sort -u)
 bad_base=0
+printf '%s\n' $tests | xargs -P "$jobs" -I{} make test-one T={} TEST_OUT="$out/baseline" >/dev/null 2>&1
 for t in $tests; do
-  make test-one T="$t" TEST_OUT="$out/baseline" >/dev/null 2>&1
   if [[ $(cat "$out/baseline/$t.rc" 2>/dev/null) != 0 ]]; then
     echo "mutants: baseline $t does not pass on rtl/ ($out/baseline/$t.log)"
     bad_base=1
