@@ -1,0 +1,94 @@
+# Pisolite-CP
+
+Pisolite-CP is the coincidence processor of a cardiac PET/CT: a 16-sector,
+32,768-crystal time-of-flight scanner with cardiac gating, written in
+SystemVerilog for one 64 MHz clock. It takes singles from every detector
+sector, forms prompt and delayed coincidences, tags each with its heartbeat
+and cardiac gate, and writes list-mode into a ring buffer in host memory.
+Every acquisition setting can be changed during a scan and takes effect at a
+time mark or a beat boundary that the list-mode records.
+
+```
+ sector links (AXI4-Stream x N)
+   │
+   ▼
+ pcp_ingress x N ── crystal table x N      R-trigger ─► pcp_trigger
+   │  (checks, tag, calibration,                            │
+   │   energy window, sorter)                               ▼
+   ▼                                               pcp_beat_classifier
+ pcp_merge  (tournament tree, watermarks,                   │ beat events
+   │         stale sectors, time marks)                     │
+   ▼                                                        │
+ pcp_coinc  (sliding prompt and delayed windows,            │
+   │         mask, policies, epoch order)                   │
+   ▼                                                        │
+ pcp_gate_tagger ◄──────────────────────────────────────────┘
+   │  (beat records, gates, per-gate counts)
+   ▼
+ pcp_listmode_fmt (64-bit words, epoch counts)
+   │
+   ▼
+ pcp_dma_writer ──► AXI4 write master ──► host ring buffer
+
+ APB4 ──► pcp_config (shadow, pending and active settings, commits, counters)
+          pcp_timebase (local scanner time)
+```
+
+## Features
+
+- 4 to 16 sector links (AXI4-Stream, 128 bits), 512 to 2,048 crystals per
+  sector, one single per clock per link.
+- Per-crystal energy gain and time offset from double-banked tables, energy
+  window, timestamp range check, and a 32-entry bounded-disorder sorter per
+  sector with counted late and forced releases.
+- Time merge of two singles per clock with watermarks, stale-sector exclusion
+  and rejoin, 1 ms time marks and loss reports.
+- Sliding prompt and delayed windows of 1 to 8 ns (delay 32 to 256 ns),
+  sector-pair field-of-view mask, multiples policies DISCARD, ALL and BEST,
+  and TOF difference.
+- Beats from the external R-trigger with programmable latency, fixed RR band,
+  missed-beat detection, 1 to 32 gates, and per-gate counts for accepted and
+  rejected beats.
+- 64-bit list-mode words with epoch markers and per-epoch counts, written by a
+  128-bit AXI4 master into a ring in host memory (16-beat bursts, 8
+  outstanding, watermark interrupt, counted drops).
+- Shadow and active settings with commits at the next time mark or beat
+  boundary, and an epoch tag per single so that no event belongs to two
+  epochs.
+
+The specification is [doc/interface.rst](doc/interface.rst), the division
+into units is [doc/microarchitecture.rst](doc/microarchitecture.rst), and the
+design review is [doc/design_review.rst](doc/design_review.rst). The C
+register header is [sw/include/pcp_regs.h](sw/include/pcp_regs.h).
+
+## Building and testing
+
+The test command, which CI runs through `.ci/run`, is:
+
+```
+make ci
+```
+
+It runs `make lint` (Verilator `-Wall` and slang on the 4-sector 512-crystal
+build and the default build), `make elab` (synthesis front end, refusing
+latches, combinational loops, undriven and multiply driven nets),
+`make mutants` and `make test`. The tools that run each step, and their
+versions, are listed in [tools/README.rst](tools/README.rst).
+
+## Measured results
+
+| Figure | Result | Measured by |
+|---|---|---|
+| Tests | 135 passed, 0 failed, 1 known failure | `make test` |
+| Throughput, 16 sectors, 4 ns, ALL, mask passing 40 of 136 sector pairs, sink ready on half the clocks | 96.5 Mcps offered, 95.7 Mcps accepted, 13.7 Mcps prompts and 5.5 Mcps delayeds, nothing lost, list-mode equal to the model | `make test` (top_throughput) |
+| Overload, 8 ns, every pair passing | 69.8 Mcps sustained, 67.9 Mcps prompts and 65.8 Mcps delayeds, backpressure only, no loss counter moved | `make test` (top_stress_8ns) |
+| Merge output, 16 sectors loaded | 2.000 singles per clock | `make test` (merge_rate_16) |
+| Coincidence input, 8 ns, every pair passing | 1.346 singles per clock in, 1.66 pairs per clock out | `make test` (coinc_rate) |
+| Coincidence input, 1 ns | 1.638 singles per clock in | `make test` (coinc_rate_input) |
+| DMA writer | 2.000 words per clock, 1.000 with WREADY on half the clocks | `make test` (dma_full_rate, dma_half_ready_rate) |
+| Sorter, 1 us disorder | no forced release up to 16 Mcps in one sector, first at 20 Mcps | `make test` (ingress_sorter_rate) |
+| Mutants | 22 killed, 1 proved equivalent, 2 waived of 25 | `make mutants` |
+
+## Known issues
+
+See [doc/known_issues.rst](doc/known_issues.rst).
