@@ -36,6 +36,18 @@ Failing tests and unmet targets
 
    * - Test or target
      - Reason
+   * - Synthesis of the whole design (``make synth``)
+     - Stops at the register arrays of the coincidence unit, which are above
+       the 4,096-bit limit for flops. The coincidence unit's match, update
+       and emit stages are also deeper than one 15.6 ns stage at the slow
+       corner. A rework that splits the arrays and pipelines the stages was
+       started but is not part of this release, so no timing of the whole
+       design is recorded.
+   * - Coincidence input rate
+     - 1.346 singles per clock at W = 8 ns with every pair passing, where the
+       output of two pairs per clock is the limit, and 1.638 at 1 ns
+       (coinc_rate, coinc_rate_input). The throughput target at 96 Mcps with
+       a 4 ns window is met (top_throughput).
    * - merge_marker_flood
      - The merge keeps one pending stale and one pending recovery marker per
        sector. A sector that flaps between stale and live faster than the
@@ -59,6 +71,16 @@ Weaknesses
    * - Timing-dependent losses
      - HOLD_CLOSED, late R-waves and dropped beat records are not predicted by
        the model. The tests check that their counters equal their loss words.
+   * - top_stress_8ns
+     - Its no-loss check assumes that no window ever holds 8 singles. At that
+       density another random stream can produce a WINDOW_FULL drop, which
+       the design and the model agree on, so the test is fragile to a change
+       of its random stream.
+   * - Beat classifier
+     - A second R-wave within the 48 clocks of a reciprocal divide is lost
+       (an assertion flags it). A beat record that carries an R-wave class
+       commit and is dropped from a full queue also loses its epoch marker,
+       so the formatter's epoch number then lags the commits.
    * - Time marks
      - A time mark and the loss reports after it take at least three clocks,
        and marks are never skipped. A jump of local time by more than half the
