@@ -87,7 +87,7 @@ versions, are listed in [tools/README.rst](tools/README.rst).
 | Coincidence input, 1 ns | 1.638 singles per clock in | `make test` (coinc_rate_input) |
 | DMA writer | 2.000 words per clock, 1.000 with WREADY on half the clocks | `make test` (dma_full_rate, dma_half_ready_rate) |
 | Sorter, 1 us disorder | no forced release up to 16 Mcps in one sector, first at 20 Mcps | `make test` (ingress_sorter_rate) |
-| Mutants | 22 killed, 1 proved equivalent, 2 waived of 25 | `make mutants` |
+| Mutants | 22 killed, 1 proved equivalent, 2 waived, of 25 rows | `make mutants` |
 
 ## Known issues
 
