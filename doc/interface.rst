@@ -145,8 +145,7 @@ is never presented before its address.
    i_rtrig        in    1     Patient-monitor R-trigger, asynchronous, rising edge
    ============== ===== ===== ==================================================
 
-The ECG front end is not part of this release. Its outputs are held at their
-idle levels and its inputs are ignored.
+The SPI master and the data-ready line are specified under ECG acquisition.
 
 Sector links
 ------------
@@ -373,6 +372,105 @@ hold. These cases depend on clock timing and are checked by conservation.
 The coincidence unit adds a loss report after each time mark for each of its
 causes WINDOW_FULL, DELAY_FULL and HOLD_CLOSED whose count changed.
 
+ECG acquisition
+---------------
+
+The ECG path reads a 24-bit biopotential ADC at a nominal 2 kSPS through an
+SPI master, times every sample on scanner time, and feeds the R-wave
+detector. Its settings are ECG_CTRL and SPI_DIV (host interface) and the
+lead-off and detector settings of the R-wave class.
+
+SPI frames
+~~~~~~~~~~
+
+The master uses SPI mode 0. SCLK idles low, each half period lasts SPI_DIV
+clocks (1 to 255), MOSI and MISO change after a falling edge of SCLK (the
+first bit is driven when CS_N falls), and both sides sample on the rising
+edge. CS_N falls SPI_DIV clocks before the first rising edge of SCLK and rises
+SPI_DIV clocks after the last falling edge, and stays high for at least
+SPI_DIV clocks between frames. Bits are sent most significant first.
+
+.. table:: Frames
+
+   ========= ===== ============================================================
+   Frame     Bits  Content
+   ========= ===== ============================================================
+   START     8     MOSI 0x08, sent when ENABLE is set
+   STOP      8     MOSI 0x0A, sent when ENABLE is cleared, after a frame in
+                   progress ends
+   DATA      24    MOSI low, MISO the sample in two's complement
+   ========= ===== ============================================================
+
+After START the ADC converts continuously and pulls ``i_ecg_drdy_n`` low when
+a sample is ready. The master starts a DATA frame for each falling edge of
+``i_ecg_drdy_n``. The ADC may raise ``i_ecg_drdy_n`` at any time after the
+first falling edge of SCLK in the frame.
+
+Sample timing
+~~~~~~~~~~~~~
+
+Samples are indexed from 0 at each enable. The arrival edge of a sample is
+the first edge at which ``i_ecg_drdy_n`` is sampled low after having been
+sampled high, and its arrival time is the local time L at that edge. The
+synchronizer's delay is removed, so the arrival time is exact to the clock.
+
+A falling edge of ``i_ecg_drdy_n`` while a DATA frame is in progress is an
+overrun. That sample is not read and is counted as OVERRUN. A sample that is
+not announced within 1.5 fitted periods of the previous expected arrival is
+missing, and is counted as MISSING. An overrun or missing sample still takes
+its index, so the indices follow the ADC's own sample clock. Such a sample
+reaches the detector with the previous value and a missing flag, and its
+arrival is not used by the clock fit. Missing samples are detected only while
+the fit is valid.
+
+The clock fit is the linear-regression estimate of the offset between two
+free-running clocks (DSL synchronization thesis, section 3.2.6.3), applied to
+the ADC's sample clock and scanner time. Over the last FIT_WINDOW = 4,096
+samples that have an arrival time, it fits arrival time against sample index
+by least squares, with exact integer sums that are updated by adding the
+newest sample and removing the oldest. Each sample leaves with its fitted
+time, the fit line evaluated at its index, in scanner LSBs. The fit is valid
+from the second timed sample on, and the first sample leaves with its own
+arrival time. The fitted period is the slope in scanner LSBs per sample with
+16 fraction bits. The fixed-point widths, the error bound against a
+floating-point fit and the behaviour while the window fills are given below.
+
+Lead-off
+~~~~~~~~
+
+A sample is at a rail when its value is at least ``2^23 - 1 - LEADOFF_LEVEL``
+or at most ``-2^23 + LEADOFF_LEVEL``. LEADOFF_TIME consecutive samples at a
+rail put the lead off, and t_L is the fitted time of the last of them.
+LEADOFF_RECOVER consecutive samples off the rails then bring it back. Missing
+samples neither count nor break a run. Each lead-off sets the LEAD_OFF
+interrupt status and is counted as LEADOFF, and ECG_STATUS.LEAD_OFF shows the
+state. While the lead is off the detector reports no R-wave.
+
+Rates and reset
+~~~~~~~~~~~~~~~
+
+The path accepts a sample every 128 clocks or slower, from the SPI pins to the
+beat classifier, which lets tests compress ECG time. Clearing ENABLE stops the
+path after the STOP frame, and setting it again restarts the indices, the
+fit, the lead-off state and the detector. Reset does the same and leaves the
+SPI outputs idle.
+
+R-wave detection
+----------------
+
+The detector filters the samples, correlates them with a template of the QRS
+complex, and reports each R peak on scanner time. The metric is the
+normalized cross-correlation detector (DSL synchronization thesis, section
+3.2.5.2), ``(sum x t)^2 / (sum x^2 * sum t^2)`` over 64 taps at 500 Hz, which
+lies between zero and one under any attenuation. It is compared with the
+threshold by cross-multiplication. The template is learned from the first
+eight beats accepted by a bootstrap amplitude detector. The R time is the
+fitted scanner time of the peak after parabolic refinement on the full-rate
+signal and removal of the filters' constant group delay. The latency from the
+true peak to the R-wave reaching the beat classifier is at most 160 ms, so
+the default DETECT_LATENCY and a GATE_DELAY above it are legal.
+
+
 Beats and gates
 ---------------
 
@@ -383,8 +481,18 @@ With BEAT_SOURCE = 0 (active setting) the R-waves come from ``i_rtrig``.
 An input that is high when reset ends gives no R-wave until it has been low. If the input is first
 sampled high at edge k after having been sampled low at edge k-1, the R-wave
 time is ``t_R = L(k + 2) - TRIGGER_LATENCY * 2^16``. The input must stay high
-and low for at least 4 clocks each. BEAT_SOURCE = 1 selects the ECG detector,
-which is not part of this release and produces no R-waves.
+and low for at least 4 clocks each.
+
+With BEAT_SOURCE = 1 the R-waves come from the R-wave detector (see ECG
+acquisition and R-wave detection), whose R time estimates the true R peak on
+scanner time. Each R-wave reaches the beat classifier at most DETECT_LATENCY
+after its time, and GATE_DELAY must be larger than DETECT_LATENCY.
+
+Both sources pass the same refractory rule. An R-wave whose time is less than
+``REFRACTORY * 2^16`` after the last R-wave that the classifier took, or that
+reaches the classifier fewer than RR_SETTLE = 512 clocks after it, is ignored
+and counted as REFRACTORY. The active source is read when an R-wave arrives,
+and an R-wave of the other source is ignored without a count.
 
 Beat classification
 ~~~~~~~~~~~~~~~~~~~
@@ -394,10 +502,26 @@ n at ``X_n = t_Rn + GATE_DELAY * 2^16``, or at X_{n-1} if that is later, so a
 beat start never moves before the previous one.
 
 R-wave n closes the open beat n-1, if any, with a verdict. Its RR interval is
-``(t_Rn - t_R(n-1)) >> 16``, saturated to 24 bits. In fixed band mode
-(BAND_MODE = 0) the beat is accepted when ``RR_LOW <= RR <= RR_HIGH`` and
-rejected otherwise. Adaptive band mode is not part of this release and
-behaves as the fixed band.
+``(t_Rn - t_R(n-1)) >> 16``, saturated to 24 bits. The beat is accepted when
+``B_LOW <= RR <= B_HIGH`` and rejected otherwise. In fixed band mode
+(BAND_MODE = 0), and in adaptive mode while the RR history holds fewer than
+RR_ADAPT_MIN = 16 intervals, the band is ``[RR_LOW, RR_HIGH]``.
+
+Adaptive band. The classifier keeps a history of the last RR_HISTORY = 128
+intervals and their histogram of RR_BINS = 256 bins. An interval of RR
+coarse units falls in bin ``min(255, floor(RR / 30518))`` (30,518 coarse
+units are 8.000 ms). The interval of a verdict enters the history when both
+of its R-waves came from the same source. An interval that spans a missed
+beat, a lead-off or a change of source never enters, because no verdict with
+an RR is given across them. When the history is full the oldest interval
+leaves it. With n intervals held, the median bin is the smallest b for which
+the intervals in bins 0 to b number at least ``floor((n + 1) / 2)``, and the
+median is ``M = b * 30518 + 15259`` coarse units. With BELOW and ABOVE the two
+fields of BAND_PERCENT (ABOVE = 0 stands for BELOW), the adaptive band is
+``B_LOW = floor(M * (100 - BELOW) / 100)`` and
+``B_HIGH = floor(M * (100 + ABOVE) / 100)``. R-wave n is classified with the
+band of the history as it stood before its own interval entered, and its
+interval then enters. Reset empties the history. A commit does not change it.
 
 Each beat keeps the MISSED_LIMIT and DETECT_LATENCY in force when it starts.
 If no R-wave follows R-wave n within ``MISSED_LIMIT * 2^16`` of t_Rn, beat n
@@ -409,11 +533,21 @@ as missed first, and then starts its own beat without a verdict. After a miss,
 and before the first R-wave, no beat is open. A beat start is never placed
 before the previous beat start or miss close.
 
+Lead-off. With BEAT_SOURCE = 1, a lead-off reported by the ECG front end at
+time t_L (see ECG acquisition) closes the open beat n with the LEAD_OFF
+verdict at event time ``max(t_L + GATE_DELAY * 2^16, X_n)``, with the
+GATE_DELAY of beat n. Its VERDICT word carries RR 0, no RWAVE word is written,
+and it counts as LEADOFF. No beat is open until the first R-wave after the
+lead recovers, which starts a beat without a verdict. A lead-off while no beat
+is open writes nothing. A lead-off is ignored while BEAT_SOURCE = 0.
+
 Gates
 ~~~~~
 
 The gate count G and the gate reciprocal of beat n are fixed when it starts:
-``R_n = floor(G * 2^40 / RR_NOMINAL)``. A coincidence with key k belongs to the
+``R_n = floor(G * 2^40 / E)``, where the expected RR E is RR_NOMINAL in fixed
+band mode and while the adaptive band is not yet in force, and otherwise the
+median M used to classify R-wave n. A coincidence with key k belongs to the
 beat n whose interval contains k, where beat n runs from X_n up to the next
 beat start or miss close. Its gate is computed from ``d = (k - X_n) >> 16``
 (saturated to 24 bits) as ``g = (d * R_n) >> 40``. When g is G or more, or d
@@ -422,7 +556,7 @@ gets the no-beat code 63 and beat number 0.
 
 The gate tagger counts prompts and delayeds per gate for the current beat, and
 adds them to the accepted or rejected totals of each gate when the beat's
-verdict is known. Missed beats count as rejected. Overtime and no-beat
+verdict is known. Missed and lead-off beats count as rejected. Overtime and no-beat
 coincidences are counted separately.
 
 Stream placement of beat records
@@ -607,7 +741,7 @@ pending. Because a stale sector's singles at or before the frontier are
 dropped on rejoin, a stale sector never holds the class pending.
 
 R-wave class. The commit applies at the next beat boundary: the next R-wave,
-or a missed-beat close, or, when no beat is open at the request, the first time
+or a missed-beat or lead-off close, or, when no beat is open at the request, the first time
 mark T at least COMMIT_GUARD after L(n), unless an R-wave comes first. An R-wave
 that applies the commit is itself timed and classified with the old settings,
 and closes the previous beat under the old band. The beat that it starts takes
@@ -651,7 +785,7 @@ and wrap.
    0x02C   COMMIT_TIME_HI    RO   0                   T [47:32]
    0x030   EPOCH             RO   0                   Epoch markers written so far; steps a few clocks after the commit stops pending
    0x034   COMMIT_GUARD      RW   2500000             Guard between local time and T, scanner LSBs
-   0x040   IRQ_STATUS        W1C  0                   Bit 0 WATERMARK, 1 DMA_ERROR, 2 LATE_COMMIT, 3 COMMIT_REFUSED, 4 TM_APPLIED, 5 R_APPLIED
+   0x040   IRQ_STATUS        W1C  0                   Bit 0 WATERMARK, 1 DMA_ERROR, 2 LATE_COMMIT, 3 COMMIT_REFUSED, 4 TM_APPLIED, 5 R_APPLIED, 6 LEAD_OFF
    0x044   IRQ_ENABLE        RW   0                   Same bits
    0x048   LATE_COMMIT       W1C  0                   Bit s: sector s saw a raw time at or after T before the request
    ======= ================= ==== =================== ===================================================
@@ -686,7 +820,14 @@ and wrap.
    0x31C   RR_NOMINAL        3814697     Expected RR for gate width, coarse units (1 s), at least 4096
    0x320   MISSED_LIMIT      7629395     Coarse units (2 s)
    0x324   DETECT_LATENCY    610352      Coarse units (160 ms)
-   0x328   BAND_PERCENT      20          Adaptive band, percent each side, 1 to 100
+   0x328   BAND_PERCENT      20          Adaptive band, [7:0] BELOW 1 to 100, [15:8] ABOVE 0 to 100 (0 takes BELOW)
+   0x32C   REFRACTORY        762939      Coarse units (200 ms), at least 1
+   0x330   DETECT_THRESHOLD  0x8000      Lowest correlation metric, [15:0] unsigned fraction of 2^16
+   0x334   DETECT_ADAPT      160         Adaptive threshold, [7:0] fraction of 256 of the recent peak metric
+   0x338   LEARN_THRESHOLD   128         Bootstrap detector, [7:0] fraction of 256 of the recent peak amplitude, not 0
+   0x33C   LEADOFF_LEVEL     65536       [23:0] distance from a rail, ADC codes
+   0x340   LEADOFF_TIME      200         [15:0] samples at a rail, not 0
+   0x344   LEADOFF_RECOVER   1000        [15:0] samples off the rails, not 0
    ======= ================= =========== ==============================================================
 
 The 24-bit coarse fields ignore bits [31:24] on a write and read them as zero.
@@ -707,12 +848,20 @@ GATE_DELAY must be larger than the detection latency of the beat source.
    0x51C   WATERMARK         RW   0       Fill level in bytes for the WATERMARK interrupt
    0x520   FLUSH_TIMEOUT     RW   1024    Idle clocks before a partial burst is written
    0x524   FILL              RO   0       Fill level in bytes
-   0x540   SPI_DIV           RW   16      ECG SPI clock divider
+   0x540   SPI_DIV           RW   16      SCLK half period in clocks, 1 to 255
+   0x544   ECG_CTRL          RW   0       Bit 0 ENABLE; writable any time
+   0x548   ECG_STATUS        RO   0x8     Bit 0 LEAD_OFF, 1 FIT_VALID, 2 TEMPLATE, 3 IDLE
+   0x550   FIT_PERIOD_LO     RO   0       Fitted period [31:0], scanner LSBs with 16 fraction bits; a read latches [47:32]
+   0x554   FIT_PERIOD_HI     RO   0       Latched fitted period [47:32]
+   0x558   FIT_TIME_LO       RO   0       Fitted time of the latest sample [31:0]; a read latches [47:32] and the index
+   0x55C   FIT_TIME_HI       RO   0       Latched fitted time [47:32]
+   0x560   FIT_INDEX         RO   0       Latched index of that sample
    ======= ================= ==== ======= =====================================================
 
 Writes to RING_BASE_LO, RING_BASE_HI, RING_SIZE, FLUSH_TIMEOUT or WATERMARK
-while ENABLE is set are refused with PSLVERR, as is a value that breaks the
-alignment rules.
+while DMA_CTRL.ENABLE is set are refused with PSLVERR, as is a value that breaks the
+alignment rules. A write to SPI_DIV while ECG_CTRL.ENABLE is set, or of a value
+outside 1 to 255, is refused the same way.
 
 .. table:: Counters (RO)
 
@@ -725,10 +874,12 @@ alignment rules.
                            4 DELAYEDS
    0x840 + 4 c             Beats: 0 LATE_RWAVE, 1 RWAVE_DROPPED, 2 NOBEAT_PROMPTS,
                            3 NOBEAT_DELAYEDS, 4 OVERTIME_PROMPTS, 5 OVERTIME_DELAYEDS, 6 BEATS,
-                           7 ACCEPTED, 8 REJECTED, 9 MISSED
+                           7 ACCEPTED, 8 REJECTED, 9 MISSED, 10 LEADOFF
    0x880 + 4 c             Output: 0 PROMPTS and 1 DELAYEDS formatted, 2 DROP_PROMPTS,
                            3 DROP_DELAYEDS, 4 DROP_OTHER, 5 WORDS acknowledged (every
                            word but NULL fill, loss markers included)
+   0x8C0 + 4 c             ECG: 0 SAMPLES read, 1 MISSING, 2 OVERRUN, 3 LEADOFF entries,
+                           4 RWAVES detected, 5 REFRACTORY (either source), 6 RELEARN
    0xA00 + 0x10 g + 4 c    Gate g: 0 accepted prompts, 1 accepted delayeds, 2 rejected prompts,
                            3 rejected delayeds
    ======================= ========================================================================

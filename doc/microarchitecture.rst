@@ -230,6 +230,40 @@ carries the commit. Its per-gate counts are kept in ``pcp_gate_counts``, fed by
 registered events, so every count reaches its register one clock after the
 coincidence passes.
 
+ECG path
+--------
+
+The ECG path is a chain of four units beside the item stream. Samples pass
+between them as single-clock pulses without backpressure, at most one every
+128 clocks, so every unit must take a sample in any clock.
+
+.. code-block:: text
+
+   SPI pins ─► pcp_ecg_frontend ─► pcp_ecg_clockfit ─► pcp_rwave_filter ─► pcp_rwave_detector ─► pcp_beat_classifier
+               (ecg_raw_t)          (ecg_sample_t)                             (R-waves, lead-off)
+
+``ecg_raw_t`` carries the value, the index, the arrival time and the missing
+and lead-off flags of one sample. ``ecg_sample_t`` adds the fitted time (stamp) and
+the fitted period, and replaces the arrival time. The lead-off flag is the
+state after the sample, so the detector sees lead-off entry and recovery on
+the timed stream, and reports each entry to the classifier with its time.
+
+.. table:: R-wave source ports of pcp_beat_classifier
+
+   ===================== ===== =============================== ==================================
+   Port                  Dir   Type                            Description
+   ===================== ===== =============================== ==================================
+   i_trigger_valid       in    logic                           Pulse from pcp_trigger
+   i_trigger_time        in    time_t
+   i_ecg_rwave_valid     in    logic                           Pulse from pcp_rwave_detector
+   i_ecg_rwave_time      in    time_t
+   i_leadoff_valid       in    logic                           Pulse at a lead-off entry
+   i_leadoff_time        in    time_t                          t_L
+   ===================== ===== =============================== ==================================
+
+The units that divide (the clock fit, the peak refinement and the classifier)
+each use an instance of the common sequential divider ``pcp_divider``.
+
 Output
 ------
 

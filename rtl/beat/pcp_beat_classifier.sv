@@ -555,7 +555,11 @@ module pcp_beat_classifier
   assign unused_bits = ^{divide_remainder, next_settings.beat_source,
                          next_settings.trigger_latency, next_settings.band_mode,
                          next_settings.rr_low, next_settings.rr_high,
-                         next_settings.rr_nominal, next_settings.band_percent};
+                         next_settings.rr_nominal, next_settings.band_below,
+                         next_settings.band_above, next_settings.refractory,
+                         next_settings.detect_threshold, next_settings.detect_adapt,
+                         next_settings.learn_threshold, next_settings.leadoff_level,
+                         next_settings.leadoff_time, next_settings.leadoff_recover};
 
 `ifndef SYNTHESIS
 

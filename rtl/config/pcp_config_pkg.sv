@@ -29,8 +29,13 @@ package pcp_config_pkg;
   localparam page_offset_t R_MISSED_LIMIT = REG_MISSED_LIMIT[PAGE_W-1:0];
   localparam page_offset_t R_DETECT_LATENCY = REG_DETECT_LATENCY[PAGE_W-1:0];
   localparam page_offset_t R_BAND_PERCENT = REG_BAND_PERCENT[PAGE_W-1:0];
-
-  localparam int BAND_PERCENT_MAX = 100;
+  localparam page_offset_t R_REFRACTORY = REG_REFRACTORY[PAGE_W-1:0];
+  localparam page_offset_t R_DETECT_THRESHOLD = REG_DETECT_THRESHOLD[PAGE_W-1:0];
+  localparam page_offset_t R_DETECT_ADAPT = REG_DETECT_ADAPT[PAGE_W-1:0];
+  localparam page_offset_t R_LEARN_THRESHOLD = REG_LEARN_THRESHOLD[PAGE_W-1:0];
+  localparam page_offset_t R_LEADOFF_LEVEL = REG_LEADOFF_LEVEL[PAGE_W-1:0];
+  localparam page_offset_t R_LEADOFF_TIME = REG_LEADOFF_TIME[PAGE_W-1:0];
+  localparam page_offset_t R_LEADOFF_RECOVER = REG_LEADOFF_RECOVER[PAGE_W-1:0];
 
   // low bits of local time that tell whether a mark has passed
   localparam int MARK_LEAD_W = 29;
@@ -66,17 +71,25 @@ package pcp_config_pkg;
 
   function automatic r_settings_t r_reset_value();
     r_settings_t value;
-    value.beat_source     = BEAT_SOURCE_RESET[0];
-    value.trigger_latency = TRIGGER_LATENCY_RESET[COARSE_W-1:0];
-    value.gate_delay      = GATE_DELAY_RESET[COARSE_W-1:0];
-    value.gate_count      = GATE_COUNT_RESET[GATE_COUNT_W-1:0];
-    value.band_mode       = BAND_MODE_RESET[0];
-    value.rr_low          = RR_LOW_RESET[COARSE_W-1:0];
-    value.rr_high         = RR_HIGH_RESET[COARSE_W-1:0];
-    value.rr_nominal      = RR_NOMINAL_RESET[COARSE_W-1:0];
-    value.missed_limit    = MISSED_LIMIT_RESET[COARSE_W-1:0];
-    value.detect_latency  = DETECT_LATENCY_RESET[COARSE_W-1:0];
-    value.band_percent    = BAND_PERCENT_RESET[6:0];
+    value.beat_source      = BEAT_SOURCE_RESET[0];
+    value.trigger_latency  = TRIGGER_LATENCY_RESET[COARSE_W-1:0];
+    value.gate_delay       = GATE_DELAY_RESET[COARSE_W-1:0];
+    value.gate_count       = GATE_COUNT_RESET[GATE_COUNT_W-1:0];
+    value.band_mode        = BAND_MODE_RESET[0];
+    value.rr_low           = RR_LOW_RESET[COARSE_W-1:0];
+    value.rr_high          = RR_HIGH_RESET[COARSE_W-1:0];
+    value.rr_nominal       = RR_NOMINAL_RESET[COARSE_W-1:0];
+    value.missed_limit     = MISSED_LIMIT_RESET[COARSE_W-1:0];
+    value.detect_latency   = DETECT_LATENCY_RESET[COARSE_W-1:0];
+    value.band_below       = BAND_PERCENT_RESET[BAND_BELOW_LSB+:7];
+    value.band_above       = BAND_PERCENT_RESET[BAND_ABOVE_LSB+:7];
+    value.refractory       = REFRACTORY_RESET[COARSE_W-1:0];
+    value.detect_threshold = DETECT_THRESHOLD_RESET[15:0];
+    value.detect_adapt     = DETECT_ADAPT_RESET[7:0];
+    value.learn_threshold  = LEARN_THRESHOLD_RESET[7:0];
+    value.leadoff_level    = LEADOFF_LEVEL_RESET[ECG_SAMPLE_W-1:0];
+    value.leadoff_time     = LEADOFF_TIME_RESET[15:0];
+    value.leadoff_recover  = LEADOFF_RECOVER_RESET[15:0];
     return value;
   endfunction
 
@@ -157,18 +170,28 @@ package pcp_config_pkg;
     data   = '0;
     mapped = 1'b1;
     case (offset)
-      R_BEAT_SOURCE:     data[0] = settings.beat_source;
-      R_TRIGGER_LATENCY: data[COARSE_W-1:0] = settings.trigger_latency;
-      R_GATE_DELAY:      data[COARSE_W-1:0] = settings.gate_delay;
-      R_GATE_COUNT:      data[GATE_COUNT_W-1:0] = settings.gate_count;
-      R_BAND_MODE:       data[0] = settings.band_mode;
-      R_RR_LOW:          data[COARSE_W-1:0] = settings.rr_low;
-      R_RR_HIGH:         data[COARSE_W-1:0] = settings.rr_high;
-      R_RR_NOMINAL:      data[COARSE_W-1:0] = settings.rr_nominal;
-      R_MISSED_LIMIT:    data[COARSE_W-1:0] = settings.missed_limit;
-      R_DETECT_LATENCY:  data[COARSE_W-1:0] = settings.detect_latency;
-      R_BAND_PERCENT:    data[6:0] = settings.band_percent;
-      default:           mapped = 1'b0;
+      R_BEAT_SOURCE:      data[0] = settings.beat_source;
+      R_TRIGGER_LATENCY:  data[COARSE_W-1:0] = settings.trigger_latency;
+      R_GATE_DELAY:       data[COARSE_W-1:0] = settings.gate_delay;
+      R_GATE_COUNT:       data[GATE_COUNT_W-1:0] = settings.gate_count;
+      R_BAND_MODE:        data[0] = settings.band_mode;
+      R_RR_LOW:           data[COARSE_W-1:0] = settings.rr_low;
+      R_RR_HIGH:          data[COARSE_W-1:0] = settings.rr_high;
+      R_RR_NOMINAL:       data[COARSE_W-1:0] = settings.rr_nominal;
+      R_MISSED_LIMIT:     data[COARSE_W-1:0] = settings.missed_limit;
+      R_DETECT_LATENCY:   data[COARSE_W-1:0] = settings.detect_latency;
+      R_BAND_PERCENT: begin
+        data[BAND_BELOW_LSB+:7] = settings.band_below;
+        data[BAND_ABOVE_LSB+:7] = settings.band_above;
+      end
+      R_REFRACTORY:       data[COARSE_W-1:0] = settings.refractory;
+      R_DETECT_THRESHOLD: data[15:0] = settings.detect_threshold;
+      R_DETECT_ADAPT:     data[7:0] = settings.detect_adapt;
+      R_LEARN_THRESHOLD:  data[7:0] = settings.learn_threshold;
+      R_LEADOFF_LEVEL:    data[ECG_SAMPLE_W-1:0] = settings.leadoff_level;
+      R_LEADOFF_TIME:     data[15:0] = settings.leadoff_time;
+      R_LEADOFF_RECOVER:  data[15:0] = settings.leadoff_recover;
+      default:            mapped = 1'b0;
     endcase
     return data;
   endfunction
@@ -187,8 +210,8 @@ package pcp_config_pkg;
         legal             = (data <= 32'd1);
         value.beat_source = data[0];
       end
-      R_TRIGGER_LATENCY: value.trigger_latency = coarse;
-      R_GATE_DELAY:      value.gate_delay = coarse;
+      R_TRIGGER_LATENCY:  value.trigger_latency = coarse;
+      R_GATE_DELAY:       value.gate_delay = coarse;
       R_GATE_COUNT: begin
         legal            = (data >= 32'd1) && (data <= max_gates);
         value.gate_count = data[GATE_COUNT_W-1:0];
@@ -197,19 +220,41 @@ package pcp_config_pkg;
         legal           = (data <= 32'd1);
         value.band_mode = data[0];
       end
-      R_RR_LOW:          value.rr_low = coarse;
-      R_RR_HIGH:         value.rr_high = coarse;
+      R_RR_LOW:           value.rr_low = coarse;
+      R_RR_HIGH:          value.rr_high = coarse;
       R_RR_NOMINAL: begin
         legal            = (coarse >= COARSE_W'(RR_NOMINAL_MIN));
         value.rr_nominal = coarse;
       end
-      R_MISSED_LIMIT:    value.missed_limit = coarse;
-      R_DETECT_LATENCY:  value.detect_latency = coarse;
+      R_MISSED_LIMIT:     value.missed_limit = coarse;
+      R_DETECT_LATENCY:   value.detect_latency = coarse;
       R_BAND_PERCENT: begin
-        legal              = (data >= 32'd1) && (data <= BAND_PERCENT_MAX);
-        value.band_percent = data[6:0];
+        legal = (data[BAND_BELOW_LSB+:8] >= 8'd1) &&
+            (data[BAND_BELOW_LSB+:8] <= 8'(BAND_PERCENT_MAX)) &&
+            (data[BAND_ABOVE_LSB+:8] <= 8'(BAND_PERCENT_MAX));
+        value.band_below = data[BAND_BELOW_LSB+:7];
+        value.band_above = data[BAND_ABOVE_LSB+:7];
       end
-      default:           legal = 1'b0;
+      R_REFRACTORY: begin
+        legal            = (coarse >= COARSE_W'(REFRACTORY_MIN));
+        value.refractory = coarse;
+      end
+      R_DETECT_THRESHOLD: value.detect_threshold = data[15:0];
+      R_DETECT_ADAPT:     value.detect_adapt = data[7:0];
+      R_LEARN_THRESHOLD: begin
+        legal                 = (data[7:0] != 8'd0);
+        value.learn_threshold = data[7:0];
+      end
+      R_LEADOFF_LEVEL:    value.leadoff_level = data[ECG_SAMPLE_W-1:0];
+      R_LEADOFF_TIME: begin
+        legal              = (data[15:0] != 16'd0);
+        value.leadoff_time = data[15:0];
+      end
+      R_LEADOFF_RECOVER: begin
+        legal                 = (data[15:0] != 16'd0);
+        value.leadoff_recover = data[15:0];
+      end
+      default:            legal = 1'b0;
     endcase
     return value;
   endfunction

@@ -47,12 +47,12 @@ package pcp_pkg;
   } beat_kind_e;
 
   typedef struct packed {
-    beat_kind_e   kind;
-    logic [45:0]  reserved_high;
-    logic [15:0]  crystal;
-    logic [3:0]   reserved_low;
-    energy_t      energy;
-    time_t        stamp;
+    beat_kind_e  kind;
+    logic [45:0] reserved_high;
+    logic [15:0] crystal;
+    logic [3:0]  reserved_low;
+    energy_t     energy;
+    time_t       stamp;
   } beat_t;
 
   // coincidence settings
@@ -84,6 +84,18 @@ package pcp_pkg;
   localparam int RR_NOMINAL_MIN = 4096;
   localparam logic [GATE_W-1:0] GATE_OVERTIME = 6'd62;
   localparam logic [GATE_W-1:0] GATE_NONE = 6'd63;
+
+  // ecg samples and the adaptive band
+  localparam int ECG_SAMPLE_W = 24;
+  localparam int ECG_INDEX_W = 32;
+  localparam int ECG_PERIOD_W = 48;
+  localparam int ECG_PERIOD_FRAC_W = 16;
+  localparam int RR_BINS = 256;
+  localparam int RR_BIN_COARSE = 30518;
+  localparam int RR_HISTORY = 128;
+  localparam int RR_ADAPT_MIN = 16;
+  localparam int BAND_PERCENT_MAX = 100;
+  localparam int REFRACTORY_MIN = 1;
 
   typedef enum logic [1:0] {
     VERDICT_ACCEPTED = 2'd0,
@@ -135,19 +147,19 @@ package pcp_pkg;
 
   // field use by kind is listed in the interface document
   typedef struct packed {
-    item_kind_e                kind;
-    logic                      tag;
-    time_t                     stamp;
-    crystal_t                  crystal_a;
-    crystal_t                  crystal_b;
-    energy_t                   energy;
-    logic signed [TOF_W-1:0]   tof;
-    logic [GATE_W-1:0]         gate;
-    logic [BEAT_NUM_W-1:0]     beat;
-    logic                      flag;
-    sector_t                   sector;
-    logic [3:0]                code;
-    logic [31:0]               value;
+    item_kind_e              kind;
+    logic                    tag;
+    time_t                   stamp;
+    crystal_t                crystal_a;
+    crystal_t                crystal_b;
+    energy_t                 energy;
+    logic signed [TOF_W-1:0] tof;
+    logic [GATE_W-1:0]       gate;
+    logic [BEAT_NUM_W-1:0]   beat;
+    logic                    flag;
+    sector_t                 sector;
+    logic [3:0]              code;
+    logic [31:0]             value;
   } item_t;
 
   // singles from a sector ingress to the merge
@@ -160,32 +172,59 @@ package pcp_pkg;
 
   // settings of the time-mark commit class
   typedef struct packed {
-    logic [WINDOW_W-1:0]                      window;
-    logic [DELAY_W-1:0]                       delay;
-    policy_e                                  policy;
-    energy_t                                  energy_low;
-    energy_t                                  energy_high;
-    logic [31:0]                              stale_timeout;
-    logic [31:0]                              ts_range;
-    logic                                     cal_enable;
-    logic                                     bank_select;
-    logic [MAX_SECTORS-1:0][MAX_SECTORS-1:0]  fov_mask;
+    logic [WINDOW_W-1:0]                     window;
+    logic [DELAY_W-1:0]                      delay;
+    policy_e                                 policy;
+    energy_t                                 energy_low;
+    energy_t                                 energy_high;
+    logic [31:0]                             stale_timeout;
+    logic [31:0]                             ts_range;
+    logic                                    cal_enable;
+    logic                                    bank_select;
+    logic [MAX_SECTORS-1:0][MAX_SECTORS-1:0] fov_mask;
   } tm_settings_t;
 
   // settings of the r-wave commit class
   typedef struct packed {
-    logic                     beat_source;
-    coarse_t                  trigger_latency;
-    coarse_t                  gate_delay;
-    logic [GATE_COUNT_W-1:0]  gate_count;
-    logic                     band_mode;
-    coarse_t                  rr_low;
-    coarse_t                  rr_high;
-    coarse_t                  rr_nominal;
-    coarse_t                  missed_limit;
-    coarse_t                  detect_latency;
-    logic [6:0]               band_percent;
+    logic                    beat_source;
+    coarse_t                 trigger_latency;
+    coarse_t                 gate_delay;
+    logic [GATE_COUNT_W-1:0] gate_count;
+    logic                    band_mode;
+    coarse_t                 rr_low;
+    coarse_t                 rr_high;
+    coarse_t                 rr_nominal;
+    coarse_t                 missed_limit;
+    coarse_t                 detect_latency;
+    logic [6:0]              band_below;
+    logic [6:0]              band_above;
+    coarse_t                 refractory;
+    logic [15:0]             detect_threshold;
+    logic [7:0]              detect_adapt;
+    logic [7:0]              learn_threshold;
+    logic [ECG_SAMPLE_W-1:0] leadoff_level;
+    logic [15:0]             leadoff_time;
+    logic [15:0]             leadoff_recover;
   } r_settings_t;
+
+  // ecg sample from the front end to the clock fit
+  typedef struct packed {
+    logic signed [ECG_SAMPLE_W-1:0] value;
+    logic [ECG_INDEX_W-1:0]         index;
+    time_t                          arrival;
+    logic                           missing;
+    logic                           leadoff;
+  } ecg_raw_t;
+
+  // ecg sample on scanner time, from the clock fit to the r-wave detector
+  typedef struct packed {
+    logic signed [ECG_SAMPLE_W-1:0] value;
+    logic [ECG_INDEX_W-1:0]         index;
+    time_t                          stamp;
+    logic [ECG_PERIOD_W-1:0]        period;
+    logic                           missing;
+    logic                           leadoff;
+  } ecg_sample_t;
 
   // beat events from the classifier to the gate tagger
   typedef enum logic [1:0] {
@@ -196,17 +235,17 @@ package pcp_pkg;
   } beat_event_kind_e;
 
   typedef struct packed {
-    beat_event_kind_e           kind;
-    time_t                      r_time;
-    time_t                      start;
-    logic [BEAT_NUM_W-1:0]      beat;
-    logic                       close_valid;
-    verdict_e                   verdict;
-    logic [BEAT_NUM_W-1:0]      closed_beat;
-    coarse_t                    rr;
-    logic                       commit;
-    logic [GATE_COUNT_W-1:0]    gate_count;
-    logic [GATE_RECIP_W-1:0]    gate_recip;
+    beat_event_kind_e        kind;
+    time_t                   r_time;
+    time_t                   start;
+    logic [BEAT_NUM_W-1:0]   beat;
+    logic                    close_valid;
+    verdict_e                verdict;
+    logic [BEAT_NUM_W-1:0]   closed_beat;
+    coarse_t                 rr;
+    logic                    commit;
+    logic [GATE_COUNT_W-1:0] gate_count;
+    logic [GATE_RECIP_W-1:0] gate_recip;
   } beat_event_t;
 
   // list-mode words
@@ -227,12 +266,12 @@ package pcp_pkg;
   } word_type_e;
 
   typedef struct packed {
-    word_type_e               word_type;
-    crystal_t                 crystal_a;
-    crystal_t                 crystal_b;
-    logic signed [TOF_W-1:0]  tof;
-    logic [GATE_W-1:0]        gate;
-    logic [10:0]              beat_low;
+    word_type_e              word_type;
+    crystal_t                crystal_a;
+    crystal_t                crystal_b;
+    logic signed [TOF_W-1:0] tof;
+    logic [GATE_W-1:0]       gate;
+    logic [10:0]             beat_low;
   } coinc_word_t;
 
   typedef struct packed {
@@ -250,39 +289,39 @@ package pcp_pkg;
   } rwave_word_t;
 
   typedef struct packed {
-    word_type_e             word_type;
-    verdict_e               verdict;
-    coarse_t                rr;
-    logic [1:0]             reserved;
-    logic [BEAT_NUM_W-1:0]  beat;
+    word_type_e            word_type;
+    verdict_e              verdict;
+    coarse_t               rr;
+    logic [1:0]            reserved;
+    logic [BEAT_NUM_W-1:0] beat;
   } verdict_word_t;
 
   typedef struct packed {
-    word_type_e    word_type;
-    epoch_class_e  epoch_class;
-    logic [25:0]   reserved;
-    logic [31:0]   epoch;
+    word_type_e   word_type;
+    epoch_class_e epoch_class;
+    logic [25:0]  reserved;
+    logic [31:0]  epoch;
   } epoch_word_t;
 
   typedef struct packed {
-    word_type_e   word_type;
-    logic [29:0]  prompts;
-    logic [29:0]  delayeds;
+    word_type_e  word_type;
+    logic [29:0] prompts;
+    logic [29:0] delayeds;
   } epoch_counts_word_t;
 
   typedef struct packed {
-    word_type_e  word_type;
-    sector_t     sector;
-    logic [7:0]  reserved;
-    time_t       stamp;
+    word_type_e word_type;
+    sector_t    sector;
+    logic [7:0] reserved;
+    time_t      stamp;
   } sector_word_t;
 
   typedef struct packed {
-    word_type_e   word_type;
-    loss_cause_e  cause;
-    sector_t      sector;
-    logic [19:0]  reserved;
-    logic [31:0]  count;
+    word_type_e  word_type;
+    loss_cause_e cause;
+    sector_t     sector;
+    logic [19:0] reserved;
+    logic [31:0] count;
   } loss_word_t;
 
   // host memory port

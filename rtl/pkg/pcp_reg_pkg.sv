@@ -48,6 +48,13 @@ package pcp_reg_pkg;
   localparam reg_addr_t REG_MISSED_LIMIT = 18'h0_0320;
   localparam reg_addr_t REG_DETECT_LATENCY = 18'h0_0324;
   localparam reg_addr_t REG_BAND_PERCENT = 18'h0_0328;
+  localparam reg_addr_t REG_REFRACTORY = 18'h0_032C;
+  localparam reg_addr_t REG_DETECT_THRESHOLD = 18'h0_0330;
+  localparam reg_addr_t REG_DETECT_ADAPT = 18'h0_0334;
+  localparam reg_addr_t REG_LEARN_THRESHOLD = 18'h0_0338;
+  localparam reg_addr_t REG_LEADOFF_LEVEL = 18'h0_033C;
+  localparam reg_addr_t REG_LEADOFF_TIME = 18'h0_0340;
+  localparam reg_addr_t REG_LEADOFF_RECOVER = 18'h0_0344;
 
   localparam reg_addr_t ACTIVE_OFFSET = 18'h0_0100;
 
@@ -63,6 +70,13 @@ package pcp_reg_pkg;
   localparam reg_addr_t REG_FLUSH_TIMEOUT = 18'h0_0520;
   localparam reg_addr_t REG_FILL = 18'h0_0524;
   localparam reg_addr_t REG_SPI_DIV = 18'h0_0540;
+  localparam reg_addr_t REG_ECG_CTRL = 18'h0_0544;
+  localparam reg_addr_t REG_ECG_STATUS = 18'h0_0548;
+  localparam reg_addr_t REG_FIT_PERIOD_LO = 18'h0_0550;
+  localparam reg_addr_t REG_FIT_PERIOD_HI = 18'h0_0554;
+  localparam reg_addr_t REG_FIT_TIME_LO = 18'h0_0558;
+  localparam reg_addr_t REG_FIT_TIME_HI = 18'h0_055C;
+  localparam reg_addr_t REG_FIT_INDEX = 18'h0_0560;
 
   // counters
   localparam reg_addr_t REG_SECTOR_COUNT_BASE = 18'h0_0600;
@@ -106,6 +120,16 @@ package pcp_reg_pkg;
   localparam int OUTPUT_COUNT_DROP_OTHER = 4;
   localparam int OUTPUT_COUNT_WORDS = 5;
 
+  localparam reg_addr_t REG_ECG_COUNT_BASE = 18'h0_08C0;
+  localparam int ECG_COUNTS = 7;
+  localparam int ECG_COUNT_SAMPLES = 0;
+  localparam int ECG_COUNT_MISSING = 1;
+  localparam int ECG_COUNT_OVERRUN = 2;
+  localparam int ECG_COUNT_LEADOFF = 3;
+  localparam int ECG_COUNT_RWAVES = 4;
+  localparam int ECG_COUNT_REFRACTORY = 5;
+  localparam int ECG_COUNT_RELEARN = 6;
+
   localparam reg_addr_t REG_GATE_COUNT_BASE = 18'h0_0A00;
   localparam int GATE_COUNT_STRIDE = 16;
   localparam int GATE_COUNTS = 4;
@@ -128,7 +152,8 @@ package pcp_reg_pkg;
   localparam int IRQ_COMMIT_REFUSED_BIT = 3;
   localparam int IRQ_TM_APPLIED_BIT = 4;
   localparam int IRQ_R_APPLIED_BIT = 5;
-  localparam int IRQ_BITS = 6;
+  localparam int IRQ_LEAD_OFF_BIT = 6;
+  localparam int IRQ_BITS = 7;
 
   localparam int CAL_ENABLE_BIT = 0;
   localparam int CAL_BANK_BIT = 1;
@@ -137,6 +162,15 @@ package pcp_reg_pkg;
   localparam int DMA_RESTART_BIT = 1;
   localparam int DMA_STATUS_ERROR_BIT = 0;
   localparam int DMA_STATUS_IDLE_BIT = 1;
+
+  localparam int ECG_ENABLE_BIT = 0;
+  localparam int ECG_STATUS_LEAD_OFF_BIT = 0;
+  localparam int ECG_STATUS_FIT_VALID_BIT = 1;
+  localparam int ECG_STATUS_TEMPLATE_BIT = 2;
+  localparam int ECG_STATUS_IDLE_BIT = 3;
+
+  localparam int BAND_BELOW_LSB = 0;
+  localparam int BAND_ABOVE_LSB = 8;
 
   // reset values
   localparam logic [31:0] ID_VALUE = 32'h5043_5031;
@@ -161,8 +195,16 @@ package pcp_reg_pkg;
   localparam logic [31:0] MISSED_LIMIT_RESET = 32'd7_629_395;
   localparam logic [31:0] DETECT_LATENCY_RESET = 32'd610_352;
   localparam logic [31:0] BAND_PERCENT_RESET = 32'd20;
+  localparam logic [31:0] REFRACTORY_RESET = 32'd762_939;
+  localparam logic [31:0] DETECT_THRESHOLD_RESET = 32'h0000_8000;
+  localparam logic [31:0] DETECT_ADAPT_RESET = 32'd160;
+  localparam logic [31:0] LEARN_THRESHOLD_RESET = 32'd128;
+  localparam logic [31:0] LEADOFF_LEVEL_RESET = 32'd65_536;
+  localparam logic [31:0] LEADOFF_TIME_RESET = 32'd200;
+  localparam logic [31:0] LEADOFF_RECOVER_RESET = 32'd1000;
   localparam logic [31:0] FLUSH_TIMEOUT_RESET = 32'd1024;
   localparam logic [31:0] SPI_DIV_RESET = 32'd16;
+  localparam logic [31:0] SPI_DIV_MAX = 32'd255;
 
   // fov row i: bit j passes the pair (i, j) for j >= i
   function automatic logic [31:0] fov_row_reset(int row);

@@ -49,6 +49,13 @@
 #define PCP_REG_MISSED_LIMIT      0x00320u
 #define PCP_REG_DETECT_LATENCY    0x00324u
 #define PCP_REG_BAND_PERCENT      0x00328u
+#define PCP_REG_REFRACTORY        0x0032Cu
+#define PCP_REG_DETECT_THRESHOLD  0x00330u
+#define PCP_REG_DETECT_ADAPT      0x00334u
+#define PCP_REG_LEARN_THRESHOLD   0x00338u
+#define PCP_REG_LEADOFF_LEVEL     0x0033Cu
+#define PCP_REG_LEADOFF_TIME      0x00340u
+#define PCP_REG_LEADOFF_RECOVER   0x00344u
 
 /* the active copy of a class register, read only */
 #define PCP_ACTIVE_OFFSET         0x00100u
@@ -66,6 +73,13 @@
 #define PCP_REG_FLUSH_TIMEOUT     0x00520u
 #define PCP_REG_FILL              0x00524u
 #define PCP_REG_SPI_DIV           0x00540u
+#define PCP_REG_ECG_CTRL          0x00544u
+#define PCP_REG_ECG_STATUS        0x00548u
+#define PCP_REG_FIT_PERIOD_LO     0x00550u
+#define PCP_REG_FIT_PERIOD_HI     0x00554u
+#define PCP_REG_FIT_TIME_LO       0x00558u
+#define PCP_REG_FIT_TIME_HI       0x0055Cu
+#define PCP_REG_FIT_INDEX         0x00560u
 
 /* sector counters */
 #define PCP_REG_SECTOR_COUNT_BASE    0x00600u
@@ -118,6 +132,16 @@
 #define PCP_REG_OUTPUT_COUNT(counter)     (PCP_REG_OUTPUT_COUNT_BASE + 4u * (counter))
 
 /* gate counters */
+#define PCP_REG_ECG_COUNT_BASE            0x008C0u
+#define PCP_ECG_COUNTS                    7u
+#define PCP_ECG_COUNT_SAMPLES             0u
+#define PCP_ECG_COUNT_MISSING             1u
+#define PCP_ECG_COUNT_OVERRUN             2u
+#define PCP_ECG_COUNT_LEADOFF             3u
+#define PCP_ECG_COUNT_RWAVES              4u
+#define PCP_ECG_COUNT_REFRACTORY          5u
+#define PCP_ECG_COUNT_RELEARN             6u
+
 #define PCP_REG_GATE_COUNT_BASE           0x00A00u
 #define PCP_GATE_COUNT_STRIDE             16u
 #define PCP_GATE_COUNTS                   4u
@@ -151,13 +175,15 @@
 #define PCP_IRQ_COMMIT_REFUSED_BIT        3u
 #define PCP_IRQ_TM_APPLIED_BIT            4u
 #define PCP_IRQ_R_APPLIED_BIT             5u
-#define PCP_IRQ_BITS                      6u
+#define PCP_IRQ_LEAD_OFF_BIT              6u
+#define PCP_IRQ_BITS                      7u
 #define PCP_IRQ_WATERMARK                 (1u << PCP_IRQ_WATERMARK_BIT)
 #define PCP_IRQ_DMA_ERROR                 (1u << PCP_IRQ_DMA_ERROR_BIT)
 #define PCP_IRQ_LATE_COMMIT               (1u << PCP_IRQ_LATE_COMMIT_BIT)
 #define PCP_IRQ_COMMIT_REFUSED            (1u << PCP_IRQ_COMMIT_REFUSED_BIT)
 #define PCP_IRQ_TM_APPLIED                (1u << PCP_IRQ_TM_APPLIED_BIT)
 #define PCP_IRQ_R_APPLIED                 (1u << PCP_IRQ_R_APPLIED_BIT)
+#define PCP_IRQ_LEAD_OFF                  (1u << PCP_IRQ_LEAD_OFF_BIT)
 
 /* CAL_CTRL */
 #define PCP_CAL_ENABLE_BIT                0u
@@ -197,6 +223,24 @@
 #define PCP_DMA_STATUS_ERROR              (1u << PCP_DMA_STATUS_ERROR_BIT)
 #define PCP_DMA_STATUS_IDLE               (1u << PCP_DMA_STATUS_IDLE_BIT)
 
+/* ECG_CTRL and ECG_STATUS */
+#define PCP_ECG_ENABLE_BIT                0u
+#define PCP_ECG_ENABLE                    (1u << PCP_ECG_ENABLE_BIT)
+#define PCP_ECG_STATUS_LEAD_OFF_BIT       0u
+#define PCP_ECG_STATUS_FIT_VALID_BIT      1u
+#define PCP_ECG_STATUS_TEMPLATE_BIT       2u
+#define PCP_ECG_STATUS_IDLE_BIT           3u
+#define PCP_ECG_STATUS_LEAD_OFF           (1u << PCP_ECG_STATUS_LEAD_OFF_BIT)
+#define PCP_ECG_STATUS_FIT_VALID          (1u << PCP_ECG_STATUS_FIT_VALID_BIT)
+#define PCP_ECG_STATUS_TEMPLATE           (1u << PCP_ECG_STATUS_TEMPLATE_BIT)
+#define PCP_ECG_STATUS_IDLE               (1u << PCP_ECG_STATUS_IDLE_BIT)
+
+/* BAND_PERCENT */
+#define PCP_BAND_BELOW_LSB                0u
+#define PCP_BAND_ABOVE_LSB                8u
+#define PCP_BAND_BELOW_MASK               0x000000FFu
+#define PCP_BAND_ABOVE_MASK               0x0000FF00u
+
 /* reset values */
 #define PCP_ID_VALUE                      0x50435031u
 #define PCP_TIME_STEP_RESET               0x0F424000u
@@ -220,8 +264,17 @@
 #define PCP_MISSED_LIMIT_RESET            7629395u
 #define PCP_DETECT_LATENCY_RESET          610352u
 #define PCP_BAND_PERCENT_RESET            20u
+#define PCP_REFRACTORY_RESET              762939u
+#define PCP_DETECT_THRESHOLD_RESET        0x00008000u
+#define PCP_DETECT_ADAPT_RESET            160u
+#define PCP_LEARN_THRESHOLD_RESET         128u
+#define PCP_LEADOFF_LEVEL_RESET           65536u
+#define PCP_LEADOFF_TIME_RESET            200u
+#define PCP_LEADOFF_RECOVER_RESET         1000u
 #define PCP_FLUSH_TIMEOUT_RESET           1024u
 #define PCP_SPI_DIV_RESET                 16u
+#define PCP_SPI_DIV_MAX                   255u
+#define PCP_ECG_STATUS_RESET              0x00000008u
 #define PCP_DMA_STATUS_RESET              0x00000002u
 /* FOV_MASK row i resets to the bits j > i */
 #define PCP_FOV_ROW_RESET(row)            ((0xFFFEu << (row)) & 0xFFFFu)

@@ -311,7 +311,8 @@ module tb_pcp_beat_classifier #(
     base_settings.rr_nominal = 5000;
     base_settings.missed_limit = 2500;
     base_settings.detect_latency = 400;
-    base_settings.band_percent = 20;
+    base_settings.band_below = 20;
+    base_settings.refractory = 1;
     tb_rst_n = 1'b1;
     rwave_valid = 1'b0;
     rwave_time = '0;

@@ -118,7 +118,14 @@ package pcp_config_model_pkg;
         REG_RR_NOMINAL,
         REG_MISSED_LIMIT,
         REG_DETECT_LATENCY,
-        REG_BAND_PERCENT
+        REG_BAND_PERCENT,
+        REG_REFRACTORY,
+        REG_DETECT_THRESHOLD,
+        REG_DETECT_ADAPT,
+        REG_LEARN_THRESHOLD,
+        REG_LEADOFF_LEVEL,
+        REG_LEADOFF_TIME,
+        REG_LEADOFF_RECOVER
       };
       reset();
     endfunction
@@ -143,17 +150,24 @@ package pcp_config_model_pkg;
 
     function automatic word_t r_reset_of(addr_t addr);
       case (addr)
-        REG_BEAT_SOURCE:     return 0;
-        REG_TRIGGER_LATENCY: return 0;
-        REG_GATE_DELAY:      return 762939;
-        REG_GATE_COUNT:      return 8;
-        REG_BAND_MODE:       return 0;
-        REG_RR_LOW:          return 1525879;
-        REG_RR_HIGH:         return 5722046;
-        REG_RR_NOMINAL:      return 3814697;
-        REG_MISSED_LIMIT:    return 7629395;
-        REG_DETECT_LATENCY:  return 610352;
-        default:             return 20;
+        REG_BEAT_SOURCE:      return 0;
+        REG_TRIGGER_LATENCY:  return 0;
+        REG_GATE_DELAY:       return 762939;
+        REG_GATE_COUNT:       return 8;
+        REG_BAND_MODE:        return 0;
+        REG_RR_LOW:           return 1525879;
+        REG_RR_HIGH:          return 5722046;
+        REG_RR_NOMINAL:       return 3814697;
+        REG_MISSED_LIMIT:     return 7629395;
+        REG_DETECT_LATENCY:   return 610352;
+        REG_REFRACTORY:       return 762939;
+        REG_DETECT_THRESHOLD: return 32'h8000;
+        REG_DETECT_ADAPT:     return 160;
+        REG_LEARN_THRESHOLD:  return 128;
+        REG_LEADOFF_LEVEL:    return 65536;
+        REG_LEADOFF_TIME:     return 200;
+        REG_LEADOFF_RECOVER:  return 1000;
+        default:              return 20;
       endcase
     endfunction
 
@@ -240,11 +254,23 @@ package pcp_config_model_pkg;
         end
         REG_RR_NOMINAL: return stored >= 4096;
         REG_BAND_PERCENT: begin
-          stored = data;
-          return data >= 1 && data <= 100;
+          stored = data & 32'h0000_7F7F;
+          return data[7:0] >= 1 && data[7:0] <= 100 && data[15:8] <= 100;
+        end
+        REG_REFRACTORY: return stored >= 1;
+        REG_DETECT_THRESHOLD: stored = data & 32'hFFFF;
+        REG_DETECT_ADAPT: stored = data & 32'hFF;
+        REG_LEARN_THRESHOLD: begin
+          stored = data & 32'hFF;
+          return stored != 0;
+        end
+        REG_LEADOFF_TIME, REG_LEADOFF_RECOVER: begin
+          stored = data & 32'hFFFF;
+          return stored != 0;
         end
         default: return 1;
       endcase
+      return 1;
     endfunction
 
     function automatic bit is_table(addr_t addr);
@@ -535,7 +561,15 @@ package pcp_config_model_pkg;
       value.rr_nominal = image[REG_RR_NOMINAL][23:0];
       value.missed_limit = image[REG_MISSED_LIMIT][23:0];
       value.detect_latency = image[REG_DETECT_LATENCY][23:0];
-      value.band_percent = image[REG_BAND_PERCENT][6:0];
+      value.band_below = image[REG_BAND_PERCENT][6:0];
+      value.band_above = image[REG_BAND_PERCENT][14:8];
+      value.refractory = image[REG_REFRACTORY][23:0];
+      value.detect_threshold = image[REG_DETECT_THRESHOLD][15:0];
+      value.detect_adapt = image[REG_DETECT_ADAPT][7:0];
+      value.learn_threshold = image[REG_LEARN_THRESHOLD][7:0];
+      value.leadoff_level = image[REG_LEADOFF_LEVEL][23:0];
+      value.leadoff_time = image[REG_LEADOFF_TIME][15:0];
+      value.leadoff_recover = image[REG_LEADOFF_RECOVER][15:0];
       return value;
     endfunction
 
