@@ -261,6 +261,33 @@ the timed stream, and reports each entry to the classifier with its time.
    i_leadoff_time        in    time_t                          t_L
    ===================== ===== =============================== ==================================
 
+``ecg_filtered_t`` passes from the filter to the detector once per sample. It
+holds the anti-aliased full-rate value, the band-passed 500 Hz value with its
+valid flag (every fourth sample), and the timed sample that the values are
+aligned to. Its value fields may be redefined by the filter's designer.
+
+.. table:: pcp_rwave_filter and pcp_rwave_detector ports
+
+   ===================== ===== =============================== ==================================
+   Port                  Dir   Type                            Description
+   ===================== ===== =============================== ==================================
+   i_clk, i_rst_n        in                                    Both units
+   i_restart             in    logic                           Both; pulse when ECG_CTRL.ENABLE is set
+   i_sample              in    ecg_sample_t                    Filter, from the clock fit
+   i_sample_valid        in    logic                           Filter
+   o_filtered            out   ecg_filtered_t                  Filter
+   o_filtered_valid      out   logic                           Filter
+   i_filtered            in    ecg_filtered_t                  Detector
+   i_filtered_valid      in    logic                           Detector
+   i_settings            in    r_settings_t                    Detector, active R-wave class
+   o_rwave_valid         out   logic                           Detector, pulse
+   o_rwave_time          out   time_t                          Detector, R time
+   o_leadoff_valid       out   logic                           Detector, pulse at a lead-off entry
+   o_leadoff_time        out   time_t                          Detector, t_L
+   o_template_valid      out   logic                           Detector, ECG_STATUS.TEMPLATE
+   o_counts              out   logic [1:0][31:0]               Detector, RWAVES and RELEARN
+   ===================== ===== =============================== ==================================
+
 The units that divide (the clock fit, the peak refinement and the classifier)
 each use an instance of the common sequential divider ``pcp_divider``.
 

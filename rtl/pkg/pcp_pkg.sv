@@ -226,6 +226,14 @@ package pcp_pkg;
     logic                           leadoff;
   } ecg_sample_t;
 
+  // filtered ecg from the band-pass to the r-wave detector, one per sample
+  typedef struct packed {
+    logic signed [ECG_SAMPLE_W-1:0] full;
+    logic signed [ECG_SAMPLE_W-1:0] band;
+    logic                           band_valid;
+    ecg_sample_t sample;
+  } ecg_filtered_t;
+
   // beat events from the classifier to the gate tagger
   typedef enum logic [1:0] {
     BEAT_EVENT_RWAVE  = 2'd0,
