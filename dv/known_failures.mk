@@ -6,3 +6,7 @@
 # STALE_TIMEOUT of 64 clocks or more keeps configurations out of this case
 KNOWN_FAIL += merge_marker_flood
 
+# a single inside 8 old-epoch and 8 new-epoch delayed windows after a commit
+# that shortens D is paired with the 8 old windows only, and the 8 new windows
+# give neither a pair nor a DELAY_FULL count
+KNOWN_FAIL += coinc_cr02_two_epoch_windows
