@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and who read only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second review of the
-plan later added the cases R2-1 to R2-6. Each row gives the failing case, its
+plan later added the cases R2-1 to R2-6, and a review of the pipelined
+coincidence unit the cases CR-01 to CR-05. Each row gives the failing case, its
 severity, the fix now in the specification or the reason for none, and the
 test or run that covers it. A row whose test is not yet written says so.
 
@@ -188,3 +189,52 @@ test or run that covers it. A row whose test is not yet written says so.
        chooses by each coincidence's key, and the record goes before the
        first item that must follow it.
      - beat_epoch_boundary
+   * - CR-01
+     - Per-single state indexed by sequence number could be overwritten. With
+       DISCARD, W = 4 ns and the output ready on half the clocks, a pair
+       (a, b) waits behind the output while partnerless singles enter, and
+       the single 64 places after a overwrites the multiplicity of a before
+       the pair is decided.
+     - high
+     - Per-single state sits in a ring of slots that is freed only when every
+       record naming the single is decided, and the input waits only on that
+       ring. An opener's delayed state lives in its delay-line slot.
+     - coinc_cr01_slot_reuse
+   * - CR-02
+     - The candidate queue could stop the input for good. Eight singles in
+       8 ns anchor up to about 92 records (twice that around a commit), which
+       fill a 64-record queue before its head can be decided, so enumeration
+       and match stop.
+     - high
+     - A partner buffer for at least 2 x 8 + 1 arrivals lies between the
+       match and the enumeration, and multiplicity and best partner are
+       computed at the match.
+     - coinc_cr02_queue_deadlock, coinc_cr02_two_epoch_windows (fails, see
+       the known issues)
+   * - CR-03
+     - A decision could read state that was not yet final. When the merge
+       delivers c' (inside the delayed window of opener a) and a far single x
+       in one beat, x makes (a, c) decidable before c' reaches the delayed
+       match, and DISCARD emits (a, c) with m(a) read as 1.
+     - high
+     - The proven time is taken after the delayed match, and the state read
+       bypasses writes of the same clock.
+     - coinc_cr03_final_state
+   * - CR-04
+     - At 96 Mcps nearly every single opens a delayed window, which gives the
+       delay line and the queues 1.5 writes and 1.5 reads a clock. In
+       single-port macros the unit would fall to one single a clock.
+     - high
+     - The delay line and the queues stay in flops under 4,096 bits per
+       array, or pack two entries a word behind a write buffer and a
+       read-ahead.
+     - coinc_cr04_delay_rate, coinc_cr_rate_8ns
+   * - CR-05
+     - The delay-line limit differed from the specification. With D = 256 ns,
+       W = 8 ns and an opener every 4 ns, the 65th opener is DELAY_FULL in one
+       line of 64 but fits in per-tag lines, and 50 old and 20 new openers
+       around a commit differ the same way.
+     - high
+     - One credit counter of 64 is shared by both tags, and each credit
+       returns when its delayed window closes.
+     - coinc_cr05_shared_credits

@@ -56,6 +56,14 @@ Failing tests and unmet targets
        equivalence proof over the whole coincidence unit takes longer than CI
        allows and two waivers are already used, so these rows are kept out
        of ``make mutants`` and the table there holds 25 rows.
+   * - coinc_cr02_two_epoch_windows
+     - A commit shortens D from 11000 to 8000 LSBs, so each of four singles
+       (stamps 1,000,009,000 to 1,000,009,375, seed 1) lies in 8 old-epoch
+       and 8 new-epoch delayed windows. The unit pairs each single with the
+       8 old windows only and counts no DELAY_FULL, so 32 new-epoch delayeds
+       are lost without a count. The specification allows either 32 pairs
+       with 8 DELAY_FULL or 64 pairs with none (see the weakness on OPEN_MAX
+       across a commit), and the test accepts both.
    * - merge_marker_flood
      - The merge keeps one pending stale and one pending recovery marker per
        sector. A sector that flaps between stale and live faster than the
@@ -94,3 +102,18 @@ Weaknesses
        and marks are never skipped. A jump of local time by more than half the
        48-bit range after every sector went stale takes about 1.8 million
        clocks to catch up.
+   * - OPEN_MAX across a commit
+     - The specification matches the old and new epochs' delayed windows
+       independently around a commit that changes D, but does not say whether
+       OPEN_MAX then limits each epoch's windows or both together. The model
+       limits both together. coinc_cr02_two_epoch_windows therefore checks
+       that case by conservation, and coinc_cr02_queue_deadlock keeps every
+       single within 8 delayed windows.
+   * - Review tests of the coincidence unit
+     - No faulty variant of the unit was run against coinc_cr01_slot_reuse,
+       coinc_cr02_queue_deadlock, coinc_cr03_final_state and
+       coinc_cr05_shared_credits, so that they catch their faults is argued
+       from the stimulus only. In coinc_cr01_slot_reuse the unit took at most
+       48 singles after a pair under test before the pair left, so the
+       64-single overwrite was offered (100 to 400 singles follow each pair)
+       but not reached.

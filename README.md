@@ -85,6 +85,8 @@ versions, are listed in [tools/README.rst](tools/README.rst).
 | Merge output, 16 sectors loaded | 2.000 singles per clock | `make test` (merge_rate_16) |
 | Coincidence input, 8 ns, every pair passing | 1.346 singles per clock in, 1.66 pairs per clock out | `make test` (coinc_rate) |
 | Coincidence input, 1 ns | 1.638 singles per clock in | `make test` (coinc_rate_input) |
+| Coincidence input, 96 Mcps, 4 ns, D = 256 ns | 1.500 singles per clock, all that was offered | `make test` (coinc_cr04_delay_rate) |
+| Coincidence output, 8 ns, uniform randoms, every pair passing | 1.994 items per clock out, 1.301 singles per clock in | `make test` (coinc_cr_rate_8ns) |
 | DMA writer | 2.000 words per clock, 1.000 with WREADY on half the clocks | `make test` (dma_full_rate, dma_half_ready_rate) |
 | Sorter, 1 us disorder | no forced release up to 16 Mcps in one sector, first at 20 Mcps | `make test` (ingress_sorter_rate) |
 | Mutants | 22 killed, 1 proved equivalent, 2 waived, of 25 rows | `make mutants` |
