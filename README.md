@@ -79,7 +79,7 @@ versions, are listed in [tools/README.rst](tools/README.rst).
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Tests | 135 passed, 0 failed, 1 known failure | `make test` |
+| Tests | 141 passed, 0 failed, 2 known failures | `make test` |
 | Throughput, 16 sectors, 4 ns, ALL, mask passing 40 of 136 sector pairs, sink ready on half the clocks | 96.5 Mcps offered, 95.7 Mcps accepted, 13.7 Mcps prompts and 5.5 Mcps delayeds, nothing lost, list-mode equal to the model | `make test` (top_throughput) |
 | Overload, 8 ns, every pair passing | 69.8 Mcps sustained, 67.9 Mcps prompts and 65.8 Mcps delayeds, backpressure only, no loss counter moved | `make test` (top_stress_8ns) |
 | Merge output, 16 sectors loaded | 2.000 singles per clock | `make test` (merge_rate_16) |
