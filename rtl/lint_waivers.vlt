@@ -11,3 +11,7 @@
 // software, so each build leaves some of their constants unread
 lint_off -rule UNUSEDPARAM -file "*/pkg/pcp_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/pkg/pcp_reg_pkg.sv"
+
+// the r-wave packages hold constants of both r-wave units, so each unit leaves some unread
+lint_off -rule UNUSEDPARAM -file "*/rwave/pcp_rwave_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/rwave/pcp_rwave_coef_pkg.sv"

@@ -6,6 +6,7 @@ pkg/pcp_reg_pkg.sv
 -F merge.f
 -F coinc.f
 -F beat.f
+-F rwave.f
 -F dma.f
 -F config.f
 top/pcp_top.sv

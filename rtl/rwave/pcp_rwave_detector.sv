@@ -1,0 +1,409 @@
+module pcp_rwave_detector
+  import pcp_pkg::*;
+  import pcp_rwave_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_restart,
+    input  ecg_filtered_t             i_filtered,
+    input  logic                      i_filtered_valid,
+    input  r_settings_t               i_settings,
+    output logic                      o_rwave_valid,
+    output time_t                     o_rwave_time,
+    output logic                      o_leadoff_valid,
+    output time_t                     o_leadoff_time,
+    output logic                      o_template_valid,
+    output logic          [1:0][31:0] o_counts
+);
+
+  localparam int QUIET_W = $clog2(SETTLE + 1);
+  localparam int SPAN_W = $clog2(LEARN_SPAN + 1);
+  localparam int SILENT_W = $clog2(DECAY_SPAN + 1);
+  localparam int HOLD_W = $clog2(SEARCH_HOLD + 1);
+  localparam int BEATS_W = $clog2(LEARN_BEATS + 1);
+  localparam int METRIC_W = 16;
+  localparam int QUOTIENT_W = MANT_W + METRIC_W + 1;
+  localparam int REF_W = WINDOW_ENERGY_W;
+  localparam logic signed [VALUE_W:0] RAIL_HIGH = (VALUE_W + 1)'(2 ** (VALUE_W - 1) - 1);
+  localparam logic signed [VALUE_W:0] RAIL_LOW = -(VALUE_W + 1)'(2 ** (VALUE_W - 1));
+
+  typedef enum logic [1:0] {
+    MODE_LEARN,
+    MODE_BOOT,
+    MODE_NCC
+  } mode_t;
+
+  // record state
+  logic leadoff_r;
+  logic [QUIET_W-1:0] quiet_r;
+  time_t stamp_r;
+  logic [ECG_PERIOD_W-1:0] period_r;
+  logic band_pending_r;
+  logic rail;
+  logic signed [VALUE_W:0] sample_value;
+  logic signed [VALUE_W:0] level;
+  logic ready;
+
+  // learning
+  mode_t mode_r;
+  logic [SPAN_W-1:0] span_r;
+  value_t amplitude_r;
+  logic [BEATS_W-1:0] beats_r;
+  logic template_valid_r;
+  logic [TEMPLATE_ENERGY_W-1:0] template_energy_r;
+  logic learn_add_r, learn_close_r;
+
+  // peak search
+  logic cand_valid_r;
+  logic [HOLD_W-1:0] hold_r;
+  value_t cand_value_r;
+  mag_t cand_square_r, cand_energy_r, cand_product_r;
+  logic [WINDOW_ENERGY_W-1:0] cand_raw_energy_r;
+  logic [METRIC_W-1:0] peak_metric_r;
+  logic [REF_W-1:0] energy_ref_r;
+  logic energy_ref_valid_r;
+  logic last_valid_r;
+  time_t last_time_r;
+  logic decide_r;
+  logic [SILENT_W-1:0] silent_r;
+  logic declare_r;
+  logic suppress_r;
+
+  // submodules
+  logic ncc_done, ncc_template_done, ncc_busy;
+  logic signed [CROSS_W-1:0] ncc_cross;
+  logic [WINDOW_ENERGY_W-1:0] ncc_energy;
+  logic [TEMPLATE_ENERGY_W-1:0] ncc_template_energy;
+  value_t ncc_lead;
+  logic metric_start, metric_done, metric_above, metric_better;
+  mag_t metric_square, metric_energy, metric_product;
+  logic [15:0] threshold;
+  logic [15:0] adapted;
+  logic refine_start, refine_done, refine_busy;
+  time_t refine_time;
+  logic div_start, div_busy, div_done, div_zero;
+  logic [QUOTIENT_W-1:0] div_num, div_quotient;
+  logic [MANT_W-1:0] div_remainder;
+  logic signed [EXP_W+1:0] metric_shift;
+  logic [METRIC_W-1:0] peak_value;
+
+  // candidate state
+  time_t cand_time;
+  time_t refractory_end;
+  logic refractory_free;
+  logic boot_above, boot_better;
+  logic ncc_gate, ncc_above;
+  logic above, better;
+  logic cand_ncc_r;
+  logic [31:0] rwaves_r, relearn_r;
+  logic unused_bits;
+  logic rwave_valid_r, leadoff_valid_r;
+  time_t rwave_time_r, leadoff_time_r;
+  logic [ECG_PERIOD_W+8-1:0] cand_span;
+
+  // rails, as the front end judges lead-off
+  assign sample_value = (VALUE_W + 1)'(i_filtered.sample.value);
+  assign level = signed'((VALUE_W + 1)'(i_settings.leadoff_level));
+  assign rail = (sample_value >= RAIL_HIGH - level) || (sample_value <= RAIL_LOW + level) ||
+      i_filtered.sample.leadoff;
+  assign ready = (quiet_r == QUIET_W'(SETTLE)) && !leadoff_r;
+
+  pcp_rwave_ncc u_ncc (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_restart        (i_restart),
+      .i_band_valid     (i_filtered_valid && i_filtered.band_valid),
+      .i_band           (i_filtered.band),
+      .i_learn_clear    (leadoff_r && i_filtered_valid && !i_filtered.sample.leadoff),
+      .i_learn_add      (learn_add_r),
+      .i_learn_negate   (1'b0),
+      .i_learn_close    (learn_close_r),
+      .o_done           (ncc_done),
+      .o_cross          (ncc_cross),
+      .o_energy         (ncc_energy),
+      .o_lead           (ncc_lead),
+      .o_template_done  (ncc_template_done),
+      .o_template_energy(ncc_template_energy),
+      .o_busy           (ncc_busy)
+  );
+
+  assign adapted = 16'((24'(i_settings.detect_adapt) * 24'(peak_metric_r)) >> 8);
+  assign threshold = (adapted > i_settings.detect_threshold) ? adapted : i_settings.detect_threshold;
+  assign metric_start = ncc_done && (mode_r == MODE_NCC);
+
+  pcp_rwave_metric u_metric (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (metric_start),
+      .i_cross          (ncc_cross),
+      .i_energy         (ncc_energy),
+      .i_template_energy(template_energy_r),
+      .i_threshold      (threshold),
+      .i_cand_square    (cand_square_r),
+      .i_cand_energy    (cand_energy_r),
+      .o_done           (metric_done),
+      .o_above          (metric_above),
+      .o_better         (metric_better),
+      .o_square         (metric_square),
+      .o_energy         (metric_energy),
+      .o_product        (metric_product)
+  );
+
+  // refractory, judged at the candidate's R sample
+  assign cand_span = (ECG_PERIOD_W + 8)'(period_r) * (ECG_PERIOD_W + 8)'(CAND_LAG);
+  assign cand_time = stamp_r - time_t'(cand_span >> ECG_PERIOD_FRAC_W);
+  assign refractory_end = last_time_r + (time_t'(i_settings.refractory) << COARSE_SHIFT);
+  assign refractory_free = !last_valid_r || time_at_or_before(refractory_end, cand_time);
+
+  assign boot_above = !ncc_lead[VALUE_W-1] && (ncc_lead != '0) &&
+      ((32'(unsigned'(ncc_lead)) << 8) >= 32'(i_settings.learn_threshold) * 32'(amplitude_r));
+  assign boot_better = ncc_lead > cand_value_r;
+  assign ncc_gate = (ncc_energy << ENERGY_GATE_SHIFT) >= energy_ref_r;
+  assign ncc_above = metric_above && ncc_gate;
+  // past the bootstrap, a tall beat of another shape is still taken on its amplitude
+  assign above = boot_above || ((mode_r == MODE_NCC) && ncc_above);
+  always_comb begin
+    if (mode_r != MODE_NCC) better = boot_better;
+    else if (cand_ncc_r) better = ncc_above && metric_better;
+    else better = ncc_above || boot_better;
+  end
+
+  assign refine_start = declare_r;
+
+  pcp_rwave_refine u_refine (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_restart(i_restart),
+      .i_record (i_filtered_valid),
+      .i_full   (i_filtered.full),
+      .i_start  (refine_start),
+      .i_negate (1'b0),
+      .i_stamp  (stamp_r),
+      .i_period (period_r),
+      .o_done   (refine_done),
+      .o_time   (refine_time),
+      .o_busy   (refine_busy)
+  );
+
+  // metric of the declared peak, C^2 / (E T) as a fraction of 2^16
+  assign metric_shift = (EXP_W + 2)'(cand_square_r.expo) - (EXP_W + 2)'(cand_product_r.expo) +
+      (EXP_W + 2)'(METRIC_W);
+  assign div_num = (metric_shift < 0) ? '0 : (QUOTIENT_W'(cand_square_r.mant) << metric_shift);
+  assign div_start = declare_r && (mode_r == MODE_NCC) && cand_ncc_r;
+
+  pcp_divider #(
+      .NUM_W(QUOTIENT_W),
+      .DEN_W(MANT_W)
+  ) u_divider (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (div_start),
+      .i_num      (div_num),
+      .i_den      (cand_product_r.mant),
+      .o_busy     (div_busy),
+      .o_done     (div_done),
+      .o_quotient (div_quotient),
+      .o_remainder(div_remainder),
+      .o_div_zero (div_zero)
+  );
+
+  assign peak_value = (div_zero || div_quotient > QUOTIENT_W'(2 ** METRIC_W - 1)) ?
+      '1 : METRIC_W'(div_quotient);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      leadoff_r          <= 1'b0;
+      quiet_r            <= '0;
+      stamp_r            <= '0;
+      period_r           <= '0;
+      band_pending_r     <= 1'b0;
+      mode_r             <= MODE_LEARN;
+      span_r             <= '0;
+      amplitude_r        <= '0;
+      beats_r            <= '0;
+      template_valid_r   <= 1'b0;
+      template_energy_r  <= '0;
+      learn_add_r        <= 1'b0;
+      learn_close_r      <= 1'b0;
+      cand_valid_r       <= 1'b0;
+      cand_ncc_r         <= 1'b0;
+      hold_r             <= '0;
+      cand_value_r       <= '0;
+      cand_square_r      <= '0;
+      cand_energy_r      <= '0;
+      cand_product_r     <= '0;
+      cand_raw_energy_r  <= '0;
+      peak_metric_r      <= '0;
+      energy_ref_r       <= '0;
+      energy_ref_valid_r <= 1'b0;
+      last_valid_r       <= 1'b0;
+      last_time_r        <= '0;
+      decide_r           <= 1'b0;
+      silent_r           <= '0;
+      declare_r          <= 1'b0;
+      suppress_r         <= 1'b0;
+      rwaves_r           <= '0;
+      relearn_r          <= '0;
+      rwave_valid_r      <= 1'b0;
+      rwave_time_r       <= '0;
+      leadoff_valid_r    <= 1'b0;
+      leadoff_time_r     <= '0;
+    end else begin
+      decide_r        <= 1'b0;
+      declare_r       <= 1'b0;
+      learn_add_r     <= 1'b0;
+      learn_close_r   <= 1'b0;
+      rwave_valid_r   <= 1'b0;
+      leadoff_valid_r <= 1'b0;
+
+      // every record
+      if (i_filtered_valid) begin
+        leadoff_r <= i_filtered.sample.leadoff;
+        quiet_r   <= rail ? '0 : ((quiet_r == QUIET_W'(SETTLE)) ? quiet_r : quiet_r + 1'b1);
+        if (i_filtered.band_valid) begin
+          stamp_r        <= i_filtered.sample.stamp;
+          period_r       <= i_filtered.sample.period;
+          band_pending_r <= 1'b1;
+        end
+
+        // lead-off entry: report it and drop what is under way
+        if (i_filtered.sample.leadoff && !leadoff_r) begin
+          leadoff_valid_r <= 1'b1;
+          leadoff_time_r  <= i_filtered.sample.stamp;
+          cand_valid_r    <= 1'b0;
+          suppress_r      <= 1'b1;
+        end
+
+        // recovery: learn again from the bootstrap
+        if (!i_filtered.sample.leadoff && leadoff_r) begin
+          relearn_r          <= relearn_r + 1'b1;
+          mode_r             <= MODE_LEARN;
+          span_r             <= '0;
+          amplitude_r        <= '0;
+          beats_r            <= '0;
+          template_valid_r   <= 1'b0;
+          peak_metric_r      <= '0;
+          energy_ref_r       <= '0;
+          energy_ref_valid_r <= 1'b0;
+          last_valid_r       <= 1'b0;
+          cand_valid_r       <= 1'b0;
+          silent_r           <= '0;
+        end
+      end
+
+      // the band sample is judged once its sums are in
+      if ((ncc_done && mode_r != MODE_NCC) || metric_done) begin
+        decide_r       <= band_pending_r;
+        band_pending_r <= 1'b0;
+      end
+
+      if (decide_r) begin
+        if (!ready) begin
+          cand_valid_r <= 1'b0;
+        end else if (mode_r == MODE_LEARN) begin
+          if (!ncc_lead[VALUE_W-1] && ncc_lead > amplitude_r) amplitude_r <= ncc_lead;
+          span_r <= span_r + 1'b1;
+          // a beat under way when learning ends is left to the refractory period
+          if (span_r == SPAN_W'(LEARN_SPAN - 1)) begin
+            mode_r       <= MODE_BOOT;
+            last_valid_r <= 1'b1;
+            last_time_r  <= cand_time;
+          end
+        end else if (!cand_valid_r) begin
+          if (refractory_free && above) begin
+            cand_valid_r      <= 1'b1;
+            cand_ncc_r        <= (mode_r == MODE_NCC) && ncc_above;
+            hold_r            <= '0;
+            cand_value_r      <= ncc_lead;
+            cand_square_r     <= metric_square;
+            cand_energy_r     <= metric_energy;
+            cand_product_r    <= metric_product;
+            cand_raw_energy_r <= ncc_energy;
+          end
+        end else if (better) begin
+          cand_ncc_r        <= (mode_r == MODE_NCC) && ncc_above;
+          hold_r            <= '0;
+          cand_value_r      <= ncc_lead;
+          cand_square_r     <= metric_square;
+          cand_energy_r     <= metric_energy;
+          cand_product_r    <= metric_product;
+          cand_raw_energy_r <= ncc_energy;
+        end else if (hold_r == HOLD_W'(SEARCH_HOLD - 1)) begin
+          cand_valid_r <= 1'b0;
+          declare_r    <= 1'b1;
+        end else begin
+          hold_r <= hold_r + 1'b1;
+        end
+      end
+
+      // without beats the references halve every DECAY_SPAN band samples, so a
+      // drop in amplitude is followed within a few seconds
+      if (decide_r && ready && mode_r != MODE_LEARN) begin
+        if (silent_r == SILENT_W'(DECAY_SPAN - 1)) begin
+          silent_r     <= '0;
+          energy_ref_r <= energy_ref_r >> 1;
+          amplitude_r  <= amplitude_r >>> 1;
+        end else begin
+          silent_r <= silent_r + 1'b1;
+        end
+      end
+
+      // declared peak
+      if (declare_r) begin
+        silent_r <= '0;
+        suppress_r <= 1'b0;
+        energy_ref_valid_r <= 1'b1;
+        energy_ref_r <= energy_ref_valid_r ?
+            energy_ref_r - (energy_ref_r >> 2) + (cand_raw_energy_r >> 2) : cand_raw_energy_r;
+        amplitude_r <= amplitude_r - (amplitude_r >>> 2) + (cand_value_r >>> 2);
+        if (mode_r == MODE_BOOT) begin
+          learn_add_r <= 1'b1;
+          beats_r     <= beats_r + 1'b1;
+          if (beats_r == BEATS_W'(LEARN_BEATS - 1)) learn_close_r <= 1'b1;
+        end
+      end
+
+      if (ncc_template_done) begin
+        template_energy_r <= ncc_template_energy;
+        template_valid_r  <= 1'b1;
+        peak_metric_r     <= '1;
+        mode_r            <= MODE_NCC;
+      end
+
+      if (div_done) begin
+        peak_metric_r <= peak_metric_r - (peak_metric_r >> 3) + (peak_value >> 3);
+      end
+
+      // reported R-wave
+      if (refine_done && !suppress_r && !leadoff_r) begin
+        rwave_valid_r <= 1'b1;
+        rwave_time_r  <= refine_time;
+        rwaves_r      <= rwaves_r + 1'b1;
+        last_valid_r  <= 1'b1;
+        last_time_r   <= refine_time;
+      end
+    end
+  end
+
+  assign unused_bits = ^{i_settings.beat_source, i_settings.trigger_latency, i_settings.gate_delay,
+                        i_settings.gate_count, i_settings.band_mode, i_settings.rr_low,
+                        i_settings.rr_high, i_settings.rr_nominal, i_settings.missed_limit,
+                        i_settings.detect_latency, i_settings.band_below, i_settings.band_above,
+                        i_settings.leadoff_time, i_settings.leadoff_recover, ncc_busy,
+                        div_remainder};
+
+  assign o_rwave_valid = rwave_valid_r;
+  assign o_rwave_time = rwave_time_r;
+  assign o_leadoff_valid = leadoff_valid_r;
+  assign o_leadoff_time = leadoff_time_r;
+  assign o_template_valid = template_valid_r;
+  assign o_counts[0] = rwaves_r;
+  assign o_counts[1] = relearn_r;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart) declare_r |-> !refine_busy)
+  else $error("pcp_rwave_detector: peak declared while the last one is refined");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart) div_start |-> !div_busy)
+  else $error("pcp_rwave_detector: metric divide while busy");
+
+endmodule

@@ -1,0 +1,252 @@
+module pcp_rwave_filter
+  import pcp_pkg::*;
+  import pcp_rwave_pkg::*;
+  import pcp_rwave_coef_pkg::*;
+(
+    input  logic          i_clk,
+    input  logic          i_rst_n,
+    input  logic          i_restart,
+    input  ecg_sample_t   i_sample,
+    input  logic          i_sample_valid,
+    output ecg_filtered_t o_filtered,
+    output logic          o_filtered_valid
+);
+
+  localparam int TAP_W = $clog2(BP_TAPS);
+  localparam int PHASE_W = $clog2(DECIMATE);
+  localparam logic signed [MAC_W-1:0] ROUND_HALF = MAC_W'(1) <<< (COEF_FRAC - 1);
+  localparam logic signed [HUM_PAIR_W-1:0] HUM_HALF = HUM_PAIR_W'(1) <<< (HUM_SHIFT - 1);
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_RANK,
+    ST_MEDIAN,
+    ST_AA,
+    ST_AA_DONE,
+    ST_BP,
+    ST_BP_DONE
+  } state_t;
+
+  state_t state_r, state_nxt;
+  ecg_sample_t sample_r;
+  logic [PHASE_W-1:0] phase_r;
+  value_t raw_line_r[MEDIAN_TAPS];
+  value_t aa_line_r[AA_TAPS];
+  value_t bp_line_r[BP_TAPS];
+  value_t hum50_line_r[HUM_50_TAPS];
+  logic signed [HUM_SUM_W-1:0] hum60_line_r[HUM_60_TAPS];
+  logic signed [HUM_SUM_W-1:0] hum_sum_r;
+  logic signed [HUM_PAIR_W-1:0] hum_pair_r;
+  value_t full_r;
+  value_t band_r;
+  logic band_valid_r;
+  logic out_valid_r;
+  value_t median;
+  logic [MEDIAN_TAPS-1:0] is_median, is_median_r;
+
+  // mac pipeline
+  logic [TAP_W-1:0] tap_r;
+  logic issue_r;
+  logic last_issue;
+  logic op_valid_r, op_last_r;
+  value_t op_data_r;
+  logic signed [COEF_W-1:0] op_coef_r;
+  logic prod_valid_r, prod_last_r;
+  logic signed [PRODUCT_W-1:0] prod_r;
+  logic signed [MAC_W-1:0] acc_r;
+  logic acc_done_r;
+  logic signed [MAC_W-1:0] acc_sum;
+  value_t mac_result;
+
+  logic signed [HUM_SUM_W-1:0] hum_sum_nxt;
+  logic signed [HUM_PAIR_W-1:0] hum_pair_nxt;
+  logic signed [HUM_PAIR_W-1:0] hum_rounded;
+
+  function automatic value_t saturate_mac(logic signed [MAC_W-1:0] acc);
+    logic signed [MAC_W-1:0] scaled;
+    scaled = (acc + ROUND_HALF) >>> COEF_FRAC;
+    if (scaled > MAC_W'(2 ** (VALUE_W - 1) - 1)) return value_t'(2 ** (VALUE_W - 1) - 1);
+    if (scaled < -MAC_W'(2 ** (VALUE_W - 1))) return value_t'(-(2 ** (VALUE_W - 1)));
+    return value_t'(scaled);
+  endfunction
+
+  function automatic value_t saturate_hum(logic signed [HUM_PAIR_W-1:0] rounded);
+    logic signed [HUM_PAIR_W-1:0] scaled;
+    scaled = rounded >>> HUM_SHIFT;
+    if (scaled > HUM_PAIR_W'(2 ** (VALUE_W - 1) - 1)) return value_t'(2 ** (VALUE_W - 1) - 1);
+    if (scaled < -HUM_PAIR_W'(2 ** (VALUE_W - 1))) return value_t'(-(2 ** (VALUE_W - 1)));
+    return value_t'(scaled);
+  endfunction
+
+  // median of nine: the entry with four smaller, ranked in one clock and taken in the next
+  always_comb begin
+    for (int i = 0; i < MEDIAN_TAPS; i++) begin
+      int below;
+      below = 0;
+      for (int k = 0; k < MEDIAN_TAPS; k++) begin
+        if (k != i) begin
+          if ((raw_line_r[k] < raw_line_r[i]) || ((raw_line_r[k] == raw_line_r[i]) && (k < i))) begin
+            below++;
+          end
+        end
+      end
+      is_median[i] = (below == (MEDIAN_TAPS - 1) / 2);
+    end
+  end
+
+  always_comb begin
+    median = raw_line_r[0];
+    for (int i = 0; i < MEDIAN_TAPS; i++) begin
+      if (is_median_r[i]) median = raw_line_r[i];
+    end
+  end
+
+  // sequence
+  assign last_issue = (state_r == ST_AA) ? (tap_r == TAP_W'(AA_TAPS - 1)) :
+      (tap_r == TAP_W'(BP_TAPS - 1));
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      ST_IDLE:    if (i_sample_valid) state_nxt = ST_RANK;
+      ST_RANK:    state_nxt = ST_MEDIAN;
+      ST_MEDIAN:  state_nxt = ST_AA;
+      ST_AA:      if (acc_done_r) state_nxt = ST_AA_DONE;
+      ST_AA_DONE: state_nxt = (phase_r == PHASE_W'(DECIMATE - 1)) ? ST_BP : ST_IDLE;
+      ST_BP:      if (acc_done_r) state_nxt = ST_BP_DONE;
+      ST_BP_DONE: state_nxt = ST_IDLE;
+      default:    state_nxt = ST_IDLE;
+    endcase
+  end
+
+  assign acc_sum = acc_r + MAC_W'(prod_r);
+  assign mac_result = saturate_mac(acc_r);
+  assign hum_sum_nxt = hum_sum_r + HUM_SUM_W'(mac_result) - HUM_SUM_W'(hum50_line_r[HUM_50_TAPS-1]);
+  assign hum_pair_nxt = hum_pair_r + HUM_PAIR_W'(hum_sum_nxt) -
+      HUM_PAIR_W'(hum60_line_r[HUM_60_TAPS-1]);
+  assign hum_rounded = hum_pair_nxt + HUM_HALF;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      state_r      <= ST_IDLE;
+      is_median_r  <= '0;
+      sample_r     <= '0;
+      phase_r      <= '0;
+      hum_sum_r    <= '0;
+      hum_pair_r   <= '0;
+      full_r       <= '0;
+      band_r       <= '0;
+      band_valid_r <= 1'b0;
+      out_valid_r  <= 1'b0;
+      tap_r        <= '0;
+      issue_r      <= 1'b0;
+      op_valid_r   <= 1'b0;
+      op_last_r    <= 1'b0;
+      op_data_r    <= '0;
+      op_coef_r    <= '0;
+      prod_valid_r <= 1'b0;
+      prod_last_r  <= 1'b0;
+      prod_r       <= '0;
+      acc_r        <= '0;
+      acc_done_r   <= 1'b0;
+      for (int i = 0; i < MEDIAN_TAPS; i++) raw_line_r[i] <= '0;
+      for (int i = 0; i < AA_TAPS; i++) aa_line_r[i] <= '0;
+      for (int i = 0; i < BP_TAPS; i++) bp_line_r[i] <= '0;
+      for (int i = 0; i < HUM_50_TAPS; i++) hum50_line_r[i] <= '0;
+      for (int i = 0; i < HUM_60_TAPS; i++) hum60_line_r[i] <= '0;
+    end else begin
+      state_r     <= state_nxt;
+      out_valid_r <= 1'b0;
+      acc_done_r  <= 1'b0;
+
+      // new sample
+      if (state_r == ST_IDLE && i_sample_valid) begin
+        sample_r      <= i_sample;
+        raw_line_r[0] <= i_sample.value;
+        for (int i = 1; i < MEDIAN_TAPS; i++) raw_line_r[i] <= raw_line_r[i-1];
+      end
+
+      if (state_r == ST_RANK) is_median_r <= is_median;
+
+      if (state_r == ST_MEDIAN) begin
+        aa_line_r[0] <= median;
+        for (int i = 1; i < AA_TAPS; i++) aa_line_r[i] <= aa_line_r[i-1];
+        issue_r <= 1'b1;
+        tap_r   <= '0;
+        acc_r   <= '0;
+      end
+
+      // operands, product, sum
+      if (issue_r) begin
+        op_valid_r <= 1'b1;
+        op_last_r  <= last_issue;
+        if (state_r == ST_BP) begin
+          op_data_r <= bp_line_r[tap_r];
+          op_coef_r <= BP_COEF[tap_r];
+        end else begin
+          op_data_r <= aa_line_r[tap_r];
+          op_coef_r <= AA_COEF[tap_r];
+        end
+        tap_r <= tap_r + 1'b1;
+        if (last_issue) issue_r <= 1'b0;
+      end else begin
+        op_valid_r <= 1'b0;
+        op_last_r  <= 1'b0;
+      end
+      prod_valid_r <= op_valid_r;
+      prod_last_r  <= op_last_r;
+      prod_r       <= op_data_r * op_coef_r;
+      if (prod_valid_r) begin
+        acc_r <= acc_sum;
+        if (prod_last_r) acc_done_r <= 1'b1;
+      end
+
+      // anti-alias output, hum sums, decimation
+      if (state_r == ST_AA_DONE) begin
+        hum50_line_r[0] <= mac_result;
+        for (int i = 1; i < HUM_50_TAPS; i++) hum50_line_r[i] <= hum50_line_r[i-1];
+        hum60_line_r[0] <= hum_sum_nxt;
+        for (int i = 1; i < HUM_60_TAPS; i++) hum60_line_r[i] <= hum60_line_r[i-1];
+        hum_sum_r  <= hum_sum_nxt;
+        hum_pair_r <= hum_pair_nxt;
+        full_r     <= saturate_hum(hum_rounded);
+        phase_r    <= phase_r + 1'b1;
+        if (phase_r == PHASE_W'(DECIMATE - 1)) begin
+          bp_line_r[0] <= mac_result;
+          for (int i = 1; i < BP_TAPS; i++) bp_line_r[i] <= bp_line_r[i-1];
+          issue_r <= 1'b1;
+          tap_r   <= '0;
+          acc_r   <= '0;
+        end else begin
+          band_valid_r <= 1'b0;
+          out_valid_r  <= 1'b1;
+        end
+      end
+
+      if (state_r == ST_BP_DONE) begin
+        band_r       <= mac_result;
+        band_valid_r <= 1'b1;
+        out_valid_r  <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    o_filtered            = '0;
+    o_filtered.full       = full_r;
+    o_filtered.band       = band_r;
+    o_filtered.band_valid = band_valid_r;
+    o_filtered.sample     = sample_r;
+  end
+  assign o_filtered_valid = out_valid_r;
+
+  // a sample arrives only while the previous one is done
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
+      i_sample_valid |-> state_r == ST_IDLE)
+  else $error("pcp_rwave_filter: sample while busy");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
+      acc_done_r |-> (state_r == ST_AA || state_r == ST_BP))
+  else $error("pcp_rwave_filter: sum done outside a filter pass");
+
+endmodule

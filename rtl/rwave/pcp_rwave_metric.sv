@@ -1,0 +1,205 @@
+module pcp_rwave_metric
+  import pcp_pkg::*;
+  import pcp_rwave_pkg::*;
+(
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_start,
+    input  logic signed [          CROSS_W-1:0] i_cross,
+    input  logic        [  WINDOW_ENERGY_W-1:0] i_energy,
+    input  logic        [TEMPLATE_ENERGY_W-1:0] i_template_energy,
+    input  logic        [                 15:0] i_threshold,
+    input  mag_t                                i_cand_square,
+    input  mag_t                                i_cand_energy,
+    output logic                                o_done,
+    output logic                                o_above,
+    output logic                                o_better,
+    output mag_t                                o_square,
+    output mag_t                                o_energy,
+    output mag_t                                o_product
+);
+
+  localparam int PROD_W = 2 * MANT_W;
+  localparam int THRESHOLD_FRAC = 16;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_NORMALIZE,
+    ST_SQUARE,
+    ST_PRODUCT,
+    ST_LEVEL,
+    ST_CROSS_A,
+    ST_CROSS_B,
+    ST_DONE
+  } state_t;
+
+  state_t state_r;
+  logic wait_r;
+  logic [CROSS_W-1:0] magnitude_r;
+  logic [WINDOW_ENERGY_W-1:0] energy_r;
+  logic positive_r;
+  mag_t cross_mag_r, square_r, energy_mag_r, product_r, level_r, weigh_a_r;
+  logic above_r, better_r, done_r;
+  mag_t mul_a, mul_b, mul_out;
+  logic [PROD_W-1:0] prod_r;
+  logic signed [EXP_W-1:0] prod_expo_r;
+  logic prod_zero_r;
+  mag_t template_mag, threshold_mag;
+
+  function automatic mag_t normalize_cross(logic [CROSS_W-1:0] value);
+    mag_t result;
+    int   msb;
+    msb = -1;
+    for (int b = 0; b < CROSS_W; b++) if (value[b]) msb = b;
+    result.mant = '0;
+    result.expo = '0;
+    if (msb >= 0) begin
+      result.expo = EXP_W'(msb - (MANT_W - 1));
+      if (msb >= MANT_W - 1) result.mant = MANT_W'(value >> (msb - (MANT_W - 1)));
+      else result.mant = MANT_W'(value << ((MANT_W - 1) - msb));
+    end
+    return result;
+  endfunction
+
+  function automatic mag_t normalize_energy(logic [WINDOW_ENERGY_W-1:0] value, int offset);
+    mag_t result;
+    int   msb;
+    msb = -1;
+    for (int b = 0; b < WINDOW_ENERGY_W; b++) if (value[b]) msb = b;
+    result.mant = '0;
+    result.expo = '0;
+    if (msb >= 0) begin
+      result.expo = EXP_W'(msb - (MANT_W - 1) - offset);
+      if (msb >= MANT_W - 1) result.mant = MANT_W'(value >> (msb - (MANT_W - 1)));
+      else result.mant = MANT_W'(value << ((MANT_W - 1) - msb));
+    end
+    return result;
+  endfunction
+
+  // a zero mantissa is zero whatever its exponent
+  function automatic logic at_least(mag_t x, mag_t y);
+    if (y.mant == '0) return 1'b1;
+    if (x.mant == '0) return 1'b0;
+    if (x.expo != y.expo) return x.expo > y.expo;
+    return x.mant >= y.mant;
+  endfunction
+
+  assign template_mag  = normalize_energy(WINDOW_ENERGY_W'(i_template_energy), 0);
+  assign threshold_mag = normalize_energy(WINDOW_ENERGY_W'(i_threshold), THRESHOLD_FRAC);
+
+  // one 24x24 product per step, normalized in the next clock
+  always_comb begin
+    mul_a = cross_mag_r;
+    mul_b = cross_mag_r;
+    case (state_r)
+      ST_SQUARE: begin
+        mul_a = cross_mag_r;
+        mul_b = cross_mag_r;
+      end
+      ST_PRODUCT: begin
+        mul_a = energy_mag_r;
+        mul_b = template_mag;
+      end
+      ST_LEVEL: begin
+        mul_a = product_r;
+        mul_b = threshold_mag;
+      end
+      ST_CROSS_A: begin
+        mul_a = square_r;
+        mul_b = i_cand_energy;
+      end
+      ST_CROSS_B: begin
+        mul_a = i_cand_square;
+        mul_b = energy_mag_r;
+      end
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    mul_out.mant = prod_r[PROD_W-1] ? prod_r[PROD_W-1-:MANT_W] : prod_r[PROD_W-2-:MANT_W];
+    mul_out.expo = prod_expo_r + (prod_r[PROD_W-1] ? EXP_W'(MANT_W) : EXP_W'(MANT_W - 1));
+    if (prod_zero_r) mul_out = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r      <= ST_IDLE;
+      wait_r       <= 1'b0;
+      magnitude_r  <= '0;
+      energy_r     <= '0;
+      positive_r   <= 1'b0;
+      cross_mag_r  <= '0;
+      square_r     <= '0;
+      energy_mag_r <= '0;
+      product_r    <= '0;
+      level_r      <= '0;
+      weigh_a_r    <= '0;
+      above_r      <= 1'b0;
+      better_r     <= 1'b0;
+      done_r       <= 1'b0;
+      prod_r       <= '0;
+      prod_expo_r  <= '0;
+      prod_zero_r  <= 1'b1;
+    end else begin
+      done_r <= 1'b0;
+      if (state_r == ST_IDLE) begin
+        if (i_start) begin
+          positive_r  <= !i_cross[CROSS_W-1] && (i_cross != '0);
+          magnitude_r <= i_cross[CROSS_W-1] ? CROSS_W'(-i_cross) : CROSS_W'(i_cross);
+          energy_r    <= i_energy;
+          state_r     <= ST_NORMALIZE;
+        end
+      end else if (state_r == ST_NORMALIZE) begin
+        cross_mag_r  <= normalize_cross(magnitude_r);
+        energy_mag_r <= normalize_energy(energy_r, 0);
+        state_r      <= ST_SQUARE;
+        wait_r       <= 1'b0;
+      end else if (state_r == ST_DONE) begin
+        above_r <= positive_r && at_least(square_r, level_r);
+        done_r  <= 1'b1;
+        state_r <= ST_IDLE;
+      end else if (!wait_r) begin
+        prod_r      <= mul_a.mant * mul_b.mant;
+        prod_expo_r <= mul_a.expo + mul_b.expo;
+        prod_zero_r <= (mul_a.mant == '0) || (mul_b.mant == '0);
+        wait_r      <= 1'b1;
+      end else begin
+        wait_r <= 1'b0;
+        case (state_r)
+          ST_SQUARE: begin
+            square_r <= mul_out;
+            state_r  <= ST_PRODUCT;
+          end
+          ST_PRODUCT: begin
+            product_r <= mul_out;
+            state_r   <= ST_LEVEL;
+          end
+          ST_LEVEL: begin
+            level_r <= mul_out;
+            state_r <= ST_CROSS_A;
+          end
+          ST_CROSS_A: begin
+            weigh_a_r <= mul_out;
+            state_r   <= ST_CROSS_B;
+          end
+          default: begin
+            better_r <= !at_least(mul_out, weigh_a_r);
+            state_r  <= ST_DONE;
+          end
+        endcase
+      end
+    end
+  end
+
+  assign o_done    = done_r;
+  assign o_above   = above_r;
+  assign o_better  = better_r;
+  assign o_square  = square_r;
+  assign o_energy  = energy_mag_r;
+  assign o_product = product_r;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE)
+  else $error("pcp_rwave_metric: start while busy");
+
+endmodule

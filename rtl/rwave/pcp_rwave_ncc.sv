@@ -1,0 +1,230 @@
+module pcp_rwave_ncc
+  import pcp_pkg::*;
+  import pcp_rwave_pkg::*;
+(
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_restart,
+    input  logic                                i_band_valid,
+    input  value_t                              i_band,
+    input  logic                                i_learn_clear,
+    input  logic                                i_learn_add,
+    input  logic                                i_learn_negate,
+    input  logic                                i_learn_close,
+    output logic                                o_done,
+    output logic signed [          CROSS_W-1:0] o_cross,
+    output logic        [  WINDOW_ENERGY_W-1:0] o_energy,
+    output value_t                              o_lead,
+    output logic                                o_template_done,
+    output logic        [TEMPLATE_ENERGY_W-1:0] o_template_energy,
+    output logic                                o_busy
+);
+
+  localparam int STEP_W = 7;
+  localparam int SHIFT_W = 5;
+  localparam int MUL_W = 2 * VALUE_W;
+  localparam logic [STEP_W-1:0] STEP_SQUARE_NEW = STEP_W'(0);
+  localparam logic [STEP_W-1:0] STEP_SQUARE_OLD = STEP_W'(1);
+  localparam logic [STEP_W-1:0] STEP_CROSS_FIRST = STEP_W'(2);
+  localparam logic [STEP_W-1:0] STEP_CROSS_LAST = STEP_W'(NCC_TAPS + 1);
+
+  typedef enum logic [1:0] {
+    MODE_IDLE,
+    MODE_SAMPLE,
+    MODE_TEMPLATE
+  } mode_t;
+
+  typedef enum logic [1:0] {
+    KIND_SQUARE_NEW,
+    KIND_SQUARE_OLD,
+    KIND_CROSS,
+    KIND_TEMPLATE
+  } kind_t;
+
+  value_t line_r[LINE_LEN];
+  logic signed [TEMPLATE_SUM_W-1:0] learn_sum_r[NCC_TAPS];
+  logic [SHIFT_W-1:0] template_shift_r;
+  logic [WINDOW_ENERGY_W-1:0] energy_r;
+  logic signed [CROSS_W-1:0] cross_r;
+  logic [TEMPLATE_ENERGY_W-1:0] template_energy_r;
+  mode_t mode_r;
+  logic [STEP_W-1:0] step_r;
+  logic done_r;
+  logic template_done_r;
+  logic shift_pending_r;
+
+  // multiplier pipeline
+  logic op_valid_r, op_last_r;
+  kind_t op_kind_r;
+  logic signed [VALUE_W-1:0] op_a_r, op_b_r;
+  logic prod_valid_r, prod_last_r;
+  kind_t prod_kind_r;
+  logic signed [MUL_W-1:0] prod_r;
+  logic signed [MUL_W+7:0] sum_r;
+  logic [MUL_W-1:0] square_new_r;
+
+  logic [TEMPLATE_SUM_W-1:0] magnitude_or;
+  logic [SHIFT_W-1:0] shift_nxt;
+  logic signed [TEMPLATE_W-1:0] tap_template;
+  logic [STEP_W-1:0] tap_index;
+  logic issue_last;
+
+  function automatic logic signed [TEMPLATE_W-1:0] template_at(logic [STEP_W-2:0] index);
+    return TEMPLATE_W'(learn_sum_r[index] >>> template_shift_r);
+  endfunction
+
+  // template scale, so the largest tap fits 16 bits
+  always_comb begin
+    magnitude_or = '0;
+    for (int i = 0; i < NCC_TAPS; i++) begin
+      magnitude_or |= learn_sum_r[i][TEMPLATE_SUM_W-1] ? TEMPLATE_SUM_W'(-learn_sum_r[i]) :
+          TEMPLATE_SUM_W'(learn_sum_r[i]);
+    end
+    shift_nxt = '0;
+    for (int b = TEMPLATE_W; b < TEMPLATE_SUM_W; b++) begin
+      if (magnitude_or[b-1]) shift_nxt = SHIFT_W'(b - (TEMPLATE_W - 1));
+    end
+  end
+
+  assign tap_index = step_r - STEP_CROSS_FIRST;
+  assign tap_template = template_at(tap_index[STEP_W-2:0]);
+  assign issue_last = (mode_r == MODE_SAMPLE) ? (step_r == STEP_CROSS_LAST) :
+      (step_r == STEP_W'(NCC_TAPS - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      for (int i = 0; i < LINE_LEN; i++) line_r[i] <= '0;
+      for (int i = 0; i < NCC_TAPS; i++) learn_sum_r[i] <= '0;
+      template_shift_r  <= '0;
+      energy_r          <= '0;
+      cross_r           <= '0;
+      template_energy_r <= '0;
+      mode_r            <= MODE_IDLE;
+      step_r            <= '0;
+      done_r            <= 1'b0;
+      template_done_r   <= 1'b0;
+      shift_pending_r   <= 1'b0;
+      op_valid_r        <= 1'b0;
+      op_last_r         <= 1'b0;
+      op_kind_r         <= KIND_CROSS;
+      op_a_r            <= '0;
+      op_b_r            <= '0;
+      prod_valid_r      <= 1'b0;
+      prod_last_r       <= 1'b0;
+      prod_kind_r       <= KIND_CROSS;
+      prod_r            <= '0;
+      sum_r             <= '0;
+      square_new_r      <= '0;
+    end else begin
+      done_r          <= 1'b0;
+      template_done_r <= 1'b0;
+      shift_pending_r <= 1'b0;
+
+      // band sample in
+      if (i_band_valid) begin
+        line_r[0] <= i_band;
+        for (int i = 1; i < LINE_LEN; i++) line_r[i] <= line_r[i-1];
+        mode_r <= MODE_SAMPLE;
+        step_r <= '0;
+        sum_r  <= '0;
+      end
+
+      // template learning
+      if (i_learn_clear) begin
+        for (int i = 0; i < NCC_TAPS; i++) learn_sum_r[i] <= '0;
+        template_shift_r <= '0;
+      end else if (i_learn_add) begin
+        for (int i = 0; i < NCC_TAPS; i++) begin
+          learn_sum_r[i] <= i_learn_negate ?
+              learn_sum_r[i] - TEMPLATE_SUM_W'(line_r[SEARCH_HOLD+NCC_TAPS-1-i]) :
+              learn_sum_r[i] + TEMPLATE_SUM_W'(line_r[SEARCH_HOLD+NCC_TAPS-1-i]);
+        end
+      end
+      if (i_learn_close) begin
+        shift_pending_r <= 1'b1;
+      end
+      if (shift_pending_r) begin
+        template_shift_r <= shift_nxt;
+        mode_r           <= MODE_TEMPLATE;
+        step_r           <= '0;
+        sum_r            <= '0;
+      end
+
+      // operands
+      op_valid_r <= 1'b0;
+      op_last_r  <= 1'b0;
+      if (mode_r == MODE_SAMPLE) begin
+        op_valid_r <= 1'b1;
+        op_last_r  <= issue_last;
+        case (step_r)
+          STEP_SQUARE_NEW: begin
+            op_kind_r <= KIND_SQUARE_NEW;
+            op_a_r    <= line_r[0];
+            op_b_r    <= line_r[0];
+          end
+          STEP_SQUARE_OLD: begin
+            op_kind_r <= KIND_SQUARE_OLD;
+            op_a_r    <= line_r[NCC_TAPS];
+            op_b_r    <= line_r[NCC_TAPS];
+          end
+          default: begin
+            op_kind_r <= KIND_CROSS;
+            op_a_r    <= line_r[NCC_TAPS-1-int'(tap_index)];
+            op_b_r    <= VALUE_W'(tap_template);
+          end
+        endcase
+        step_r <= step_r + 1'b1;
+        if (issue_last) mode_r <= MODE_IDLE;
+      end else if (mode_r == MODE_TEMPLATE) begin
+        op_valid_r <= 1'b1;
+        op_last_r  <= issue_last;
+        op_kind_r  <= KIND_TEMPLATE;
+        op_a_r     <= VALUE_W'(template_at(step_r[STEP_W-2:0]));
+        op_b_r     <= VALUE_W'(template_at(step_r[STEP_W-2:0]));
+        step_r     <= step_r + 1'b1;
+        if (issue_last) mode_r <= MODE_IDLE;
+      end
+
+      // products
+      prod_valid_r <= op_valid_r;
+      prod_last_r  <= op_last_r;
+      prod_kind_r  <= op_kind_r;
+      prod_r       <= op_a_r * op_b_r;
+
+      // sums
+      if (prod_valid_r) begin
+        case (prod_kind_r)
+          KIND_SQUARE_NEW: square_new_r <= MUL_W'(prod_r);
+          KIND_SQUARE_OLD:
+          energy_r <= energy_r + WINDOW_ENERGY_W'(square_new_r) - WINDOW_ENERGY_W'(prod_r);
+          default: sum_r <= sum_r + (MUL_W + 8)'(prod_r);
+        endcase
+        if (prod_last_r) begin
+          if (prod_kind_r == KIND_TEMPLATE) begin
+            template_energy_r <= TEMPLATE_ENERGY_W'(sum_r + (MUL_W + 8)'(prod_r));
+            template_done_r   <= 1'b1;
+          end else begin
+            cross_r <= CROSS_W'(sum_r + (MUL_W + 8)'(prod_r));
+            done_r  <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign o_done            = done_r;
+  assign o_cross           = cross_r;
+  assign o_energy          = energy_r;
+  assign o_lead            = line_r[PEAK_LEAD];
+  assign o_template_done   = template_done_r;
+  assign o_template_energy = template_energy_r;
+  assign o_busy            = (mode_r != MODE_IDLE) || op_valid_r || prod_valid_r || shift_pending_r;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart) i_band_valid |-> !o_busy)
+  else $error("pcp_rwave_ncc: band sample while busy");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
+      (i_learn_add || i_learn_close) |-> !o_busy && !i_band_valid)
+  else $error("pcp_rwave_ncc: learning step while busy");
+
+endmodule
