@@ -1,0 +1,74 @@
+# Unit tests of the R-wave filter and detector. The stimulus, the true R peaks and
+# SciPy's filter outputs are written by dv/rwave/make_vectors.py before the first
+# of these tests runs.
+UR := dv/unit/rwave
+RWAVE_VECTORS := $(BUILD)/rwave/vectors.done
+RWAVE_TESTS :=
+
+$(RWAVE_VECTORS): $(wildcard dv/rwave/*.py)
+	@mkdir -p $(dir $@)
+	cd dv/rwave && python3 make_vectors.py $(dir $@)
+	@touch $@
+
+# filter outputs against scipy.signal on the same input, spikes and rails included
+RWAVE_TESTS += rwave_filter_scipy
+rwave_filter_scipy_FILES := $(UR)/rwave.f
+rwave_filter_scipy_TOP := tb_pcp_rwave
+rwave_filter_scipy_SEED := 1
+rwave_filter_scipy_ARGS := +vectors=$(BUILD)/rwave/filter -G CHECK_FILTER=1 -G CHECK_DETECT=0
+rwave_filter_scipy_RANDINIT :=
+
+# correlation sums and metric decisions against the testbench's own arithmetic,
+# R times against the true peaks
+RWAVE_TESTS += rwave_ncc_basic
+rwave_ncc_basic_FILES := $(UR)/rwave.f
+rwave_ncc_basic_TOP := tb_pcp_rwave
+rwave_ncc_basic_SEED := 1
+rwave_ncc_basic_ARGS := +vectors=$(BUILD)/rwave/basic -G MIN_RWAVES=20 -G MIN_ABOVE=20
+rwave_ncc_basic_RANDINIT :=
+
+# a pacing spike and a tall T-wave in every refractory period
+RWAVE_TESTS += rwave_refractory
+rwave_refractory_FILES := $(UR)/rwave.f
+rwave_refractory_TOP := tb_pcp_rwave
+rwave_refractory_SEED := 1
+rwave_refractory_ARGS := +vectors=$(BUILD)/rwave/refractory -G MIN_RWAVES=20
+rwave_refractory_RANDINIT :=
+
+# a run of ectopic beats after the template is learned
+RWAVE_TESTS += rwave_ectopic_run
+rwave_ectopic_run_FILES := $(UR)/rwave.f
+rwave_ectopic_run_TOP := tb_pcp_rwave
+rwave_ectopic_run_SEED := 1
+rwave_ectopic_run_ARGS := +vectors=$(BUILD)/rwave/ectopic -G MIN_RWAVES=20
+rwave_ectopic_run_RANDINIT :=
+
+# amplitude down by ten in mid-run
+RWAVE_TESTS += rwave_gain_step
+rwave_gain_step_FILES := $(UR)/rwave.f
+rwave_gain_step_TOP := tb_pcp_rwave
+rwave_gain_step_SEED := 1
+rwave_gain_step_ARGS := +vectors=$(BUILD)/rwave/gain -G MIN_RWAVES=25
+rwave_gain_step_RANDINIT :=
+
+# lead-off for one second, its report, silence, recovery and relearning
+RWAVE_TESTS += rwave_leadoff
+rwave_leadoff_FILES := $(UR)/rwave.f
+rwave_leadoff_TOP := tb_pcp_rwave
+rwave_leadoff_SEED := 1
+rwave_leadoff_ARGS := +vectors=$(BUILD)/rwave/leadoff -G MIN_RWAVES=25 -G MIN_LEADOFF=1 -G RELEARN=1
+rwave_leadoff_RANDINIT :=
+
+# the same with random start values in the detector's flops
+RWAVE_TESTS += rwave_leadoff_randinit
+rwave_leadoff_randinit_FILES := $(UR)/rwave.f
+rwave_leadoff_randinit_TOP := tb_pcp_rwave
+rwave_leadoff_randinit_SEED := 2
+rwave_leadoff_randinit_ARGS := +vectors=$(BUILD)/rwave/leadoff -G MIN_RWAVES=25 -G MIN_LEADOFF=1 -G RELEARN=1
+rwave_leadoff_randinit_RANDINIT := pcp_rwave_detector
+
+TESTS += $(RWAVE_TESTS)
+$(addprefix run-test-,$(RWAVE_TESTS)): $(RWAVE_VECTORS)
+ifneq ($(filter $(T),$(RWAVE_TESTS)),)
+test-one: $(RWAVE_VECTORS)
+endif
