@@ -22,7 +22,6 @@ LEADOFF_TIME = 200
 LEADOFF_RECOVER = 1000
 HUM_50 = 40
 HUM_60 = 33
-HUM_SHIFT = 11
 # beats closer than this to a blind stretch need not be reported
 MARGIN = 400
 
@@ -84,11 +83,11 @@ def filter_reference(codes):
     aa_out = np.clip(signal.lfilter(aa / (1 << COEF_FRAC), [1.0], median), -(1 << 23), (1 << 23) - 1)
     boxes = signal.lfilter(np.ones(HUM_50), [1.0], aa_out)
     boxes = signal.lfilter(np.ones(HUM_60), [1.0], boxes)
-    full = np.clip(boxes / (1 << HUM_SHIFT), -(1 << 23), (1 << 23) - 1)
+    full = boxes
     decimated = aa_out[DECIMATE - 1::DECIMATE]
     band = np.clip(signal.lfilter(bp / (1 << COEF_FRAC), [1.0], decimated), -(1 << 23), (1 << 23) - 1)
-    # the design rounds each anti-alias output and every stage's result once
-    full_bound = 0.5 * HUM_50 * HUM_60 / (1 << HUM_SHIFT) + 0.5 + 1e-6
+    # the design rounds each anti-alias and band-pass output once; the hum sums are exact
+    full_bound = 0.5 * HUM_50 * HUM_60 + 1e-6
     band_bound = 0.5 * np.abs(bp).sum() / (1 << COEF_FRAC) + 0.5 + 1e-6
     return full, band, full_bound, band_bound
 

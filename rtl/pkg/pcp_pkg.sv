@@ -87,6 +87,7 @@ package pcp_pkg;
 
   // ecg samples and the adaptive band
   localparam int ECG_SAMPLE_W = 24;
+  localparam int ECG_FULL_W = 35;
   localparam int ECG_INDEX_W = 32;
   localparam int ECG_PERIOD_W = 48;
   localparam int ECG_PERIOD_FRAC_W = 16;
@@ -228,7 +229,7 @@ package pcp_pkg;
 
   // filtered ecg from the band-pass to the r-wave detector, one per sample
   typedef struct packed {
-    logic signed [ECG_SAMPLE_W-1:0] full;
+    logic signed [ECG_FULL_W-1:0]   full;
     logic signed [ECG_SAMPLE_W-1:0] band;
     logic                           band_valid;
     ecg_sample_t sample;

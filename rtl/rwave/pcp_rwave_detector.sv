@@ -175,6 +175,7 @@ module pcp_rwave_detector
       .i_rst_n  (i_rst_n),
       .i_restart(i_restart),
       .i_record (i_filtered_valid),
+      .i_band   (i_filtered.band_valid),
       .i_full   (i_filtered.full),
       .i_start  (refine_start),
       .i_negate (1'b0),

@@ -15,7 +15,6 @@ module pcp_rwave_filter
   localparam int TAP_W = $clog2(BP_TAPS);
   localparam int PHASE_W = $clog2(DECIMATE);
   localparam logic signed [MAC_W-1:0] ROUND_HALF = MAC_W'(1) <<< (COEF_FRAC - 1);
-  localparam logic signed [HUM_PAIR_W-1:0] HUM_HALF = HUM_PAIR_W'(1) <<< (HUM_SHIFT - 1);
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -37,7 +36,7 @@ module pcp_rwave_filter
   logic signed [HUM_SUM_W-1:0] hum60_line_r[HUM_60_TAPS];
   logic signed [HUM_SUM_W-1:0] hum_sum_r;
   logic signed [HUM_PAIR_W-1:0] hum_pair_r;
-  value_t full_r;
+  full_t full_r;
   value_t band_r;
   logic band_valid_r;
   logic out_valid_r;
@@ -60,7 +59,6 @@ module pcp_rwave_filter
 
   logic signed [HUM_SUM_W-1:0] hum_sum_nxt;
   logic signed [HUM_PAIR_W-1:0] hum_pair_nxt;
-  logic signed [HUM_PAIR_W-1:0] hum_rounded;
 
   function automatic value_t saturate_mac(logic signed [MAC_W-1:0] acc);
     logic signed [MAC_W-1:0] scaled;
@@ -70,13 +68,6 @@ module pcp_rwave_filter
     return value_t'(scaled);
   endfunction
 
-  function automatic value_t saturate_hum(logic signed [HUM_PAIR_W-1:0] rounded);
-    logic signed [HUM_PAIR_W-1:0] scaled;
-    scaled = rounded >>> HUM_SHIFT;
-    if (scaled > HUM_PAIR_W'(2 ** (VALUE_W - 1) - 1)) return value_t'(2 ** (VALUE_W - 1) - 1);
-    if (scaled < -HUM_PAIR_W'(2 ** (VALUE_W - 1))) return value_t'(-(2 ** (VALUE_W - 1)));
-    return value_t'(scaled);
-  endfunction
 
   // median of nine: the entry with four smaller, ranked in one clock and taken in the next
   always_comb begin
@@ -124,7 +115,6 @@ module pcp_rwave_filter
   assign hum_sum_nxt = hum_sum_r + HUM_SUM_W'(mac_result) - HUM_SUM_W'(hum50_line_r[HUM_50_TAPS-1]);
   assign hum_pair_nxt = hum_pair_r + HUM_PAIR_W'(hum_sum_nxt) -
       HUM_PAIR_W'(hum60_line_r[HUM_60_TAPS-1]);
-  assign hum_rounded = hum_pair_nxt + HUM_HALF;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
@@ -209,7 +199,7 @@ module pcp_rwave_filter
         for (int i = 1; i < HUM_60_TAPS; i++) hum60_line_r[i] <= hum60_line_r[i-1];
         hum_sum_r  <= hum_sum_nxt;
         hum_pair_r <= hum_pair_nxt;
-        full_r     <= saturate_hum(hum_rounded);
+        full_r     <= hum_pair_nxt;
         phase_r    <= phase_r + 1'b1;
         if (phase_r == PHASE_W'(DECIMATE - 1)) begin
           bp_line_r[0] <= mac_result;

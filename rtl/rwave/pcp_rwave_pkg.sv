@@ -9,10 +9,10 @@ package pcp_rwave_pkg;
   localparam int HUM_50_TAPS = 40;
   localparam int HUM_60_TAPS = 33;
   localparam int HUM_SUM_W = VALUE_W + 6;
-  localparam int HUM_PAIR_W = VALUE_W + 11;
-  localparam int HUM_SHIFT = 11;
+  localparam int HUM_PAIR_W = pcp_pkg::ECG_FULL_W;
 
   typedef logic signed [VALUE_W-1:0] value_t;
+  typedef logic signed [HUM_PAIR_W-1:0] full_t;
 
   // correlation
   localparam int NCC_TAPS = 64;

@@ -2,23 +2,24 @@ module pcp_rwave_refine
   import pcp_pkg::*;
   import pcp_rwave_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_restart,
-    input  logic                      i_record,
-    input  value_t                    i_full,
-    input  logic                      i_start,
-    input  logic                      i_negate,
-    input  time_t                     i_stamp,
-    input  logic   [ECG_PERIOD_W-1:0] i_period,
-    output logic                      o_done,
-    output time_t                     o_time,
-    output logic                      o_busy
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_restart,
+    input  logic                     i_record,
+    input  logic                     i_band,
+    input  full_t                    i_full,
+    input  logic                     i_start,
+    input  logic                     i_negate,
+    input  time_t                    i_stamp,
+    input  logic  [ECG_PERIOD_W-1:0] i_period,
+    output logic                     o_done,
+    output time_t                    o_time,
+    output logic                     o_busy
 );
 
   localparam int ADDR_W = $clog2(HISTORY_DEPTH);
   localparam int INDEX_W = $clog2(WINDOW_LEN);
-  localparam int POINT_W = VALUE_W + 1;
+  localparam int POINT_W = HUM_PAIR_W + 1;
   localparam int NUM_W = POINT_W + 1 + DELTA_FRAC;
   localparam int DEN_W = POINT_W + 3;
   localparam int HALF_W = ECG_PERIOD_W / 2;
@@ -43,12 +44,15 @@ module pcp_rwave_refine
   // history ring and window
   logic [ADDR_W-1:0] write_addr_r;
   logic write_r, read_r, read_data_r;
-  value_t full_r;
+  full_t full_r;
   logic [HISTORY_W-1:0] ram_rdata;
   logic ram_en, ram_we;
   logic [ADDR_W-1:0] ram_addr;
   logic [FILL_W-1:0] fill_r;
-  value_t window_r[WINDOW_LEN];
+  full_t window_r[WINDOW_LEN];
+  full_t held_r[WINDOW_LEN];
+  logic band_write_r, band_read_r, band_data_r;
+  full_t read_value;
 
   // refinement
   state_t state_r;
@@ -101,21 +105,38 @@ module pcp_rwave_refine
       read_data_r  <= 1'b0;
       full_r       <= '0;
       fill_r       <= '0;
+      band_write_r <= 1'b0;
+      band_read_r  <= 1'b0;
+      band_data_r  <= 1'b0;
       for (int i = 0; i < WINDOW_LEN; i++) window_r[i] <= '0;
+      for (int i = 0; i < WINDOW_LEN; i++) held_r[i] <= '0;
     end else begin
-      write_r     <= i_record;
-      read_r      <= write_r;
-      read_data_r <= read_r;
+      write_r      <= i_record;
+      read_r       <= write_r;
+      read_data_r  <= read_r;
+      band_write_r <= i_record && i_band;
+      band_read_r  <= band_write_r;
+      band_data_r  <= band_read_r;
       if (i_record) full_r <= i_full;
       if (read_r) write_addr_r <= write_addr_r + 1'b1;
       if (read_data_r) begin
-        // entries older than the restart read as zero
-        window_r[0] <= (fill_r >= FILL_W'(WINDOW_READ_LAG)) ? value_t'(ram_rdata[VALUE_W-1:0]) : '0;
+        window_r[0] <= read_value;
         for (int i = 1; i < WINDOW_LEN; i++) window_r[i] <= window_r[i-1];
         if (fill_r != '1) fill_r <= fill_r + 1'b1;
       end
+
+      // the window as it stood at the last band record, which a declaration refers
+      // to; later records may shift the window before the declaration comes
+      if (band_data_r) begin
+        held_r[0] <= read_value;
+        for (int i = 1; i < WINDOW_LEN; i++) held_r[i] <= window_r[i-1];
+      end
     end
   end
+
+  // entries older than the restart read as zero
+  assign read_value = (fill_r >= FILL_W'(WINDOW_READ_LAG)) ? full_t'(ram_rdata[HUM_PAIR_W-1:0]) :
+      '0;
 
   // divider for the parabola vertex
   assign div_start = (state_r == ST_DIVIDE) && (curve_r > 0);
@@ -139,7 +160,7 @@ module pcp_rwave_refine
   assign diff_magnitude = diff_r[POINT_W+1] ? unsigned'(-diff_r) : unsigned'(diff_r);
   assign delta = (div_quotient > DELTA_LIMIT) ? (DELTA_FRAC + 1)'(DELTA_LIMIT) :
       (DELTA_FRAC + 1)'(div_quotient);
-  assign unused_bits = ^{ram_rdata[HISTORY_W-1:VALUE_W], div_busy, div_zero, div_remainder};
+  assign unused_bits = ^{ram_rdata[HISTORY_W-1:HUM_PAIR_W], div_busy, div_zero, div_remainder};
   assign half_operand_a = lag_r;
   assign half_operand_b = (state_r == ST_SPAN_LOW) ? period_r[HALF_W-1:0] :
       period_r[ECG_PERIOD_W-1:HALF_W];
@@ -167,7 +188,7 @@ module pcp_rwave_refine
         ST_IDLE: begin
           if (i_start) begin
             for (int i = 0; i < WINDOW_LEN; i++) begin
-              point_r[i] <= i_negate ? -POINT_W'(window_r[i]) : POINT_W'(window_r[i]);
+              point_r[i] <= i_negate ? -POINT_W'(held_r[i]) : POINT_W'(held_r[i]);
             end
             stamp_r  <= i_stamp;
             period_r <= i_period;

@@ -6,7 +6,9 @@ module tb_pcp_rwave #(
     parameter int unsigned MIN_RWAVES = 0,
     parameter int unsigned MIN_LEADOFF = 0,
     parameter int unsigned RELEARN = 0,
-    parameter int unsigned MIN_ABOVE = 0
+    parameter int unsigned MIN_ABOVE = 0,
+    parameter int MAX_SAMPLES = 80000,
+    parameter int MAX_BEATS = 200
 );
   import pcp_pkg::*;
   import pcp_rwave_pkg::*;
@@ -18,10 +20,8 @@ module tb_pcp_rwave #(
   localparam real LSB_PER_SAMPLE = real'(PERIOD) / 65536.0;
   localparam real MS = 250000000.0;
   localparam real MATCH_SPAN = 75.0 * MS;
-  localparam int MAX_SAMPLES = 80000;
-  localparam int MAX_BEATS = 200;
-  localparam real LATENCY_SAMPLES = 263.0;
-  localparam longint LATENCY_CLOCKS = 400;
+  localparam real LATENCY_SAMPLES = 265.0;
+  localparam longint LATENCY_CLOCKS = 512;
 
   logic clk, clk_rst_n, rst_n;
   logic restart;
