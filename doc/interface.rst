@@ -463,12 +463,176 @@ complex, and reports each R peak on scanner time. The metric is the
 normalized cross-correlation detector (DSL synchronization thesis, section
 3.2.5.2), ``(sum x t)^2 / (sum x^2 * sum t^2)`` over 64 taps at 500 Hz, which
 lies between zero and one under any attenuation. It is compared with the
-threshold by cross-multiplication. The template is learned from the first
-eight beats accepted by a bootstrap amplitude detector. The R time is the
-fitted scanner time of the peak after parabolic refinement on the full-rate
-signal and removal of the filters' constant group delay. The latency from the
-true peak to the R-wave reaching the beat classifier is at most 160 ms, so
-the default DETECT_LATENCY and a GATE_DELAY above it are legal.
+threshold by cross-multiplication, so no division is made per sample. The
+template is learned from the first eight beats accepted by a bootstrap
+amplitude detector. The R time is the fitted scanner time of the peak after
+parabolic refinement on the full-rate signal and removal of the filters'
+constant group delay.
+
+Every sample, missing or not, passes the filters once, and sample indices
+count from 0 at each enable. The R-wave is taken as the positive peak of the
+lead, so a lead with an inverted QRS must be reversed at the electrodes.
+
+Filters
+~~~~~~~
+
+.. table:: Filter stages
+
+   ============== ========== ================================================ ===========
+   Stage          Rate       Definition                                       Delay
+   ============== ========== ================================================ ===========
+   Spike removal  2 kSPS     Median of the last nine values, so a pacing      4 samples
+                             pulse of up to four samples is removed
+   Anti-alias     2 kSPS     33-tap FIR ``AA_COEF``, gain 1 at DC, 0 to 80 Hz 16 samples
+                             within 2.6 %, at least 57 dB down from 250 Hz
+   Hum sums       2 kSPS     Running sum of 40 anti-alias outputs, then       35.5 samples
+                             running sum of 33 of those sums. Gain 1320,
+                             zeros at 50 Hz and its harmonics, 56 dB down at
+                             60 Hz and 58 dB at 120 Hz
+   Decimation     to 500 Hz  Anti-alias outputs of samples 3, 7, 11 and so on
+   Band-pass      500 Hz     59-tap FIR ``BP_COEF``, taps summing to zero,    29 band
+                             peak gain 1.02 at 25 Hz, 3 dB band 9.3 to        samples
+                             32.6 Hz, 50 dB down below 0.5 Hz and 34 dB from
+                             48 Hz up
+   ============== ========== ================================================ ===========
+
+The coefficients are 18-bit two's complement with 17 fraction bits, in
+``rtl/rwave/pcp_rwave_coef_pkg.sv``, which ``dv/rwave/gen_rwave_coef.py``
+writes from a SciPy design (remez for the anti-alias filter, firls for the
+band-pass). Both filters are symmetric, so every delay is constant. A filter
+sums its products exactly in 48 bits, adds 2^16, shifts right by 17
+(arithmetic) and saturates to 24 bits. The hum sums are exact. The filter
+history is zero after each enable.
+
+.. table:: Fields of ``ecg_filtered_t``
+
+   ============ ======== =============================================================
+   Field        Width    Content
+   ============ ======== =============================================================
+   full         35       Hum sums of the sample's anti-alias output, signed
+   band         24       Band-pass output, signed; new when band_valid is set
+   band_valid   1        Set on samples 3, 7, 11 and so on
+   sample       -        The timed sample that the record belongs to
+   ============ ======== =============================================================
+
+Against SciPy (``scipy.signal.medfilt`` and ``lfilter`` with the same
+coefficients in double precision, saturated where the design saturates), full
+is within 660 and band within 1.30 of the reference. The filter takes at most
+110 clocks per sample.
+
+Template and bootstrap
+~~~~~~~~~~~~~~~~~~~~~~
+
+Detection waits 640 samples after the enable, after the last sample at a rail
+(as judged for lead-off) and while the lead is off, so that the filters and
+the correlation window hold clean data. Then, during a learning span of 500
+band samples, the bootstrap detector records the largest positive value A of
+the band-passed signal z. It then declares peaks by the rules below, with
+z as the value and with ``z * 256 >= LEARN_THRESHOLD * A`` as the condition
+for a candidate. A is updated with each declared peak a as
+``A = A - A / 4 + a / 4`` (integer shifts).
+
+Every beat that the bootstrap detector declares is reported and accepted:
+it met the amplitude condition, lay outside the refractory period of the
+previous R-wave, and was declared while the lead was on and no rail sample
+was within the last 640 samples. The template is the sum of the band-passed
+windows of the first eight accepted beats, 64 band samples each with the
+peak at tap 40, scaled by a right shift so that every tap fits 16 bits.
+ECG_STATUS.TEMPLATE is set when the template is complete, and the
+correlation detector takes over.
+
+Correlation
+~~~~~~~~~~~
+
+For each band sample, the cross sum C of the last 64 band samples with the
+template, the energy E of those samples and the template energy T are exact
+integers (46, 54 and 38 bits). E is kept by adding the square of the newest
+sample and subtracting that of the sample that leaves. A sample is above the
+threshold when C > 0, ``E * 64 >= R``, and
+``C^2 >= theta * E * T`` with ``theta = max(DETECT_THRESHOLD,
+DETECT_ADAPT * P / 256) / 2^16``. The products are formed from 24-bit
+mantissas with exponents, so a metric within a relative 10^-5 of theta may
+be judged either way. P, the recent peak metric, is set to 65535 when the
+template is complete and is updated with the metric M of each peak that the
+correlation declares as ``P = P - P / 8 + M / 8``, with
+``M = floor(2^16 * C^2 / (E * T))`` from the divider, saturated to 65535. R,
+the energy reference, is the energy at the first declared peak and is then
+updated with each declared peak's energy e as ``R = R - R / 4 + e / 4``.
+
+A tall beat of another shape (an ectopic beat) is still taken when its band
+value meets the bootstrap's amplitude condition, which stays active beside
+the correlation. A candidate taken on the metric replaces one taken on
+amplitude, and A follows every declared peak.
+
+When 500 band samples pass without a declared peak, R and A are halved, so
+that the detector follows a fall in amplitude within a few seconds.
+
+Peak search and refractory period
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The candidate R of band sample d is the band sample 23 earlier, the one that
+sits at the template's peak tap. A new candidate is opened by a sample that
+is above the threshold and whose candidate R is at least
+``REFRACTORY * 2^16`` after the last reported R time, where the candidate's
+time is its fitted time less the filter delays (228 samples before the band
+record). A later sample replaces the candidate when it is better (a larger
+metric, compared by cross-multiplication, or a larger z while the bootstrap
+rules). The candidate is declared when eight band samples have passed
+without a replacement.
+
+Refinement and R time
+~~~~~~~~~~~~~~~~~~~~~
+
+At the declaration, the hum sums of the eleven samples 200 to 210 samples
+before the declaring band record hold the candidate's peak near their middle.
+The largest of entries 1 to 9 (the first one on a tie) and its two
+neighbours fit a parabola, whose vertex offset
+``(newer - older) / (2 * (2 * peak - newer - older))`` is divided by
+``pcp_divider`` to 10 fraction bits and limited to half a sample. With the
+declaring sample's fitted time s and period p, the R time is
+``t_R = s - round(L * p / 2^26)``, where ``L = 1024 * (255.5 + j) - offset``
+in units of 2^-10 samples is the lag of the vertex behind the declaring
+sample, j the index of the largest entry, and 255.5 samples the lag of entry
+0 with the filter delays removed. The fit is linear in the index, so this is
+the fitted time of the refined peak on the declaring sample's fit.
+
+Latency
+~~~~~~~
+
+An R-wave leaves the detector at most 265 sample periods plus 256 clocks
+after its R time, which is 132.5 ms at 2 kSPS. With the R time within 1 ms
+of the true peak, the latency from the true peak is at most 133.5 ms plus
+the front end's own delay, inside the budget of 160 ms. DETECT_LATENCY must
+be at least 267 sample periods and 512 clocks (509,293 coarse units at
+2 kSPS), so the smallest legal GATE_DELAY with the ECG source is 509,294
+coarse units (133.5 ms). The default DETECT_LATENCY of 160 ms and
+GATE_DELAY of 200 ms are legal.
+
+Lead-off
+~~~~~~~~
+
+The first sample whose lead-off flag is set raises ``o_leadoff_valid`` with
+t_L, that sample's fitted time. The candidate and any R-wave being refined
+are dropped, and no R-wave is reported while the lead is off. When the flag
+clears, the detector counts RELEARN and starts again from the 640-sample
+wait: the template, A, P and R are discarded and the bootstrap learns a new
+template. A rail sample without lead-off only holds detection for 640
+samples.
+
+.. table:: Detector settings and outputs
+
+   =================== ==================================================================
+   Name                Use
+   =================== ==================================================================
+   REFRACTORY          Least spacing of a new candidate from the last reported R time
+   DETECT_THRESHOLD    Lowest threshold of the metric
+   DETECT_ADAPT        Threshold as a fraction of the recent peak metric P
+   LEARN_THRESHOLD     Amplitude condition of the bootstrap and of tall beats
+   LEADOFF_LEVEL       Rail test that holds detection
+   RWAVES              R-waves reported
+   RELEARN             Recoveries from lead-off, each followed by a new template
+   ECG_STATUS.TEMPLATE Template complete
+   =================== ==================================================================
 
 
 Beats and gates

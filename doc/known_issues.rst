@@ -18,8 +18,10 @@ Features not built
    * - ECG front end (SPI master, data-ready timestamps, clock-offset fit)
      - Not built. The SPI outputs are held idle and BEAT_SOURCE = 1 gives no
        R-waves.
-   * - R-wave detector (band-pass, decimation, normalized cross-correlation)
-     - Not built. The detection target is therefore not measured.
+   * - R-wave detector in the top level
+     - ``pcp_rwave_filter`` and ``pcp_rwave_detector`` are built and tested as
+       units but not yet wired into ``pcp_top``, so the detection target is
+       not measured on the 2,000-beat run.
    * - Adaptive RR band (histogram of the last 128 intervals, median walk)
      - Not built. BAND_MODE = 1 behaves as the fixed band.
    * - Lead-off detection
@@ -56,6 +58,16 @@ Failing tests and unmet targets
        equivalence proof over the whole coincidence unit takes longer than CI
        allows and two waivers are already used, so these rows are kept out
        of ``make mutants`` and the table there holds 25 rows.
+   * - rwave_ectopic_run
+     - Every beat is found, but three of the 31 R-waves are 1.0 to 1.1 ms off.
+       The test's ectopic beats are wide with a deep, late S wave, and the
+       hum sums that the refinement works on (about 36 ms wide) pull the
+       refined peak toward it.
+   * - rwave_gain_step
+     - After the amplitude falls tenfold, the energy reference halves only
+       after 500 band samples without a beat, so one beat is lost. The
+       0.12 mV R-waves that follow are moved by up to 1.3 ms by the slope of
+       the test's 0.5 mV baseline wander, which the refinement signal keeps.
    * - merge_marker_flood
      - The merge keeps one pending stale and one pending recovery marker per
        sector. A sector that flaps between stale and live faster than the
@@ -94,3 +106,19 @@ Weaknesses
        and marks are never skipped. A jump of local time by more than half the
        48-bit range after every sector went stale takes about 1.8 million
        clocks to catch up.
+   * - R-wave detector start
+     - No beat is reported before the filters settle and the learning span
+       ends, 640 samples and 500 band samples after the enable (1.32 s at
+       2 kSPS), so a recording that starts with a beat loses one or two. The
+       same holds after every lead-off.
+   * - R-wave detector, P waves
+     - A P wave whose band-passed shape correlates above the threshold and
+       whose energy is above 1/64 of the recent beats is taken for a beat, and
+       the R-wave after it then falls in the refractory period. This was seen
+       once in 500 beats on one tuning seed.
+   * - R-wave detector, refinement bias
+     - The refined peak is the peak of the hum sums, which are about 36 ms
+       wide, so a QRS with unequal Q and S waves is placed off its true peak
+       by a fixed amount that depends on its shape (-0.15 to -0.35 ms on the
+       generators used, +1.0 ms on the wide ectopic beats of
+       rwave_ectopic_run).

@@ -291,6 +291,51 @@ aligned to. Its value fields may be redefined by the filter's designer.
 The units that divide (the clock fit, the peak refinement and the classifier)
 each use an instance of the common sequential divider ``pcp_divider``.
 
+R-wave filter and detector
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pcp_rwave_filter`` works on one sample at a time. It ranks the nine values
+of the median window in one clock and takes the median in the next, then runs
+the 33 anti-alias products and, on every fourth sample, the 59 band-pass
+products through one 24x18 multiplier, with operand, product and sum
+registers. The hum sums are updated from the anti-alias output in one clock.
+A sample with a band value takes 103 clocks from input to record, the others
+about 45. The delay lines are shift registers in flops: nine raw values, 33
+median outputs, 59 decimated values (1,416 bits), 40 anti-alias outputs and
+33 first hum sums (990 bits).
+
+``pcp_rwave_detector`` holds the control (learning, bootstrap, peak search,
+refractory period, lead-off, counters) and four parts:
+
+.. table:: Parts of the R-wave detector
+
+   ===================== ===================================================================
+   Part                  Content
+   ===================== ===================================================================
+   ``pcp_rwave_ncc``     Band line of 72 samples (1,728 bits), template sums of 64 x 27 bits
+                         (1,728 bits), exact energy, one 24x24 multiplier; 66 products per
+                         band sample (two squares and the cross sum), 64 for the template
+                         energy
+   ``pcp_rwave_metric``  Threshold and candidate comparisons on 24-bit mantissas with
+                         exponents, five products on one 24x24 multiplier, 12 clocks
+   ``pcp_rwave_refine``  History of the hum sums in ``pcp_ram_1p`` (512 x 64, one write and
+                         one read per sample), the 11-entry window and its copy taken at
+                         each band record, the parabola divider (47 by 39 bits) and the
+                         lag-times-period product as two 24x24 products
+   ``pcp_divider``       The declared peak's metric (41 by 24 bits)
+   ===================== ===================================================================
+
+A band record is judged about 85 clocks after it arrives, and an R-wave
+leaves at most 149 clocks after its band record, so the detector keeps up
+with a sample every 128 clocks. The window copy is needed because at that
+rate the next record shifts the window before the declaration is made. The
+template is the accumulated sum scaled by a shift on the fly, so no second
+template array is kept.
+
+The floating-point model ``dv/rwave/rwave_model.py`` follows the detector's
+rules and serves for tuning (``dv/rwave/tune.py``); the tests check the
+design against SciPy, their own exact sums and the generator's true peaks.
+
 Output
 ------
 
