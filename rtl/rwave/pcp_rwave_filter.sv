@@ -56,6 +56,8 @@ module pcp_rwave_filter
   logic acc_done_r;
   logic signed [MAC_W-1:0] acc_sum;
   value_t mac_result;
+  value_t tap_data;
+  logic signed [COEF_W-1:0] tap_coef;
 
   logic signed [HUM_SUM_W-1:0] hum_sum_nxt;
   logic signed [HUM_PAIR_W-1:0] hum_pair_nxt;
@@ -89,6 +91,27 @@ module pcp_rwave_filter
     median = raw_line_r[0];
     for (int i = 0; i < MEDIAN_TAPS; i++) begin
       if (is_median_r[i]) median = raw_line_r[i];
+    end
+  end
+
+  // operand of the current tap; the loops keep every read inside the arrays
+  always_comb begin
+    tap_data = '0;
+    tap_coef = '0;
+    if (state_r == ST_BP) begin
+      for (int i = 0; i < BP_TAPS; i++) begin
+        if (tap_r == TAP_W'(i)) begin
+          tap_data = bp_line_r[i];
+          tap_coef = BP_COEF[i];
+        end
+      end
+    end else begin
+      for (int i = 0; i < AA_TAPS; i++) begin
+        if (tap_r == TAP_W'(i)) begin
+          tap_data = aa_line_r[i];
+          tap_coef = AA_COEF[i];
+        end
+      end
     end
   end
 
@@ -169,14 +192,9 @@ module pcp_rwave_filter
       // operands, product, sum
       if (issue_r) begin
         op_valid_r <= 1'b1;
-        op_last_r  <= last_issue;
-        if (state_r == ST_BP) begin
-          op_data_r <= bp_line_r[tap_r];
-          op_coef_r <= BP_COEF[tap_r];
-        end else begin
-          op_data_r <= aa_line_r[tap_r];
-          op_coef_r <= AA_COEF[tap_r];
-        end
+        op_last_r <= last_issue;
+        op_data_r <= tap_data;
+        op_coef_r <= tap_coef;
         tap_r <= tap_r + 1'b1;
         if (last_issue) issue_r <= 1'b0;
       end else begin

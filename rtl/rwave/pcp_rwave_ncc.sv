@@ -66,12 +66,12 @@ module pcp_rwave_ncc
   logic [TEMPLATE_SUM_W-1:0] magnitude_or;
   logic [SHIFT_W-1:0] shift_nxt;
   logic signed [TEMPLATE_W-1:0] tap_template;
+  logic [STEP_W-1:0] tap_select;
+  logic signed [TEMPLATE_SUM_W-1:0] tap_sum;
+  value_t tap_line;
   logic [STEP_W-1:0] tap_index;
   logic issue_last;
 
-  function automatic logic signed [TEMPLATE_W-1:0] template_at(logic [STEP_W-2:0] index);
-    return TEMPLATE_W'(learn_sum_r[index] >>> template_shift_r);
-  endfunction
 
   // template scale, so the largest tap fits 16 bits
   always_comb begin
@@ -86,8 +86,20 @@ module pcp_rwave_ncc
     end
   end
 
-  assign tap_index = step_r - STEP_CROSS_FIRST;
-  assign tap_template = template_at(tap_index[STEP_W-2:0]);
+  assign tap_index  = step_r - STEP_CROSS_FIRST;
+  // template tap and band sample of this step; the loops keep every read inside the arrays
+  assign tap_select = (mode_r == MODE_TEMPLATE) ? step_r : tap_index;
+  always_comb begin
+    tap_sum  = '0;
+    tap_line = '0;
+    for (int i = 0; i < NCC_TAPS; i++) begin
+      if (tap_select == STEP_W'(i)) begin
+        tap_sum  = learn_sum_r[i];
+        tap_line = line_r[NCC_TAPS-1-i];
+      end
+    end
+  end
+  assign tap_template = TEMPLATE_W'(tap_sum >>> template_shift_r);
   assign issue_last = (mode_r == MODE_SAMPLE) ? (step_r == STEP_CROSS_LAST) :
       (step_r == STEP_W'(NCC_TAPS - 1));
 
@@ -169,7 +181,7 @@ module pcp_rwave_ncc
           end
           default: begin
             op_kind_r <= KIND_CROSS;
-            op_a_r    <= line_r[NCC_TAPS-1-int'(tap_index)];
+            op_a_r    <= tap_line;
             op_b_r    <= VALUE_W'(tap_template);
           end
         endcase
@@ -179,8 +191,8 @@ module pcp_rwave_ncc
         op_valid_r <= 1'b1;
         op_last_r  <= issue_last;
         op_kind_r  <= KIND_TEMPLATE;
-        op_a_r     <= VALUE_W'(template_at(step_r[STEP_W-2:0]));
-        op_b_r     <= VALUE_W'(template_at(step_r[STEP_W-2:0]));
+        op_a_r     <= VALUE_W'(tap_template);
+        op_b_r     <= VALUE_W'(tap_template);
         step_r     <= step_r + 1'b1;
         if (issue_last) mode_r <= MODE_IDLE;
       end

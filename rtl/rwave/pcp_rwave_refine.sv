@@ -59,6 +59,7 @@ module pcp_rwave_refine
   logic signed [POINT_W-1:0] point_r[WINDOW_LEN];
   logic [INDEX_W-1:0] index_r, best_r;
   logic signed [POINT_W-1:0] best_value_r;
+  logic signed [POINT_W-1:0] point_at, point_newer, point_older;
   logic signed [POINT_W+1:0] diff_r;
   logic signed [POINT_W+2:0] curve_r;
   logic negative_r;
@@ -138,6 +139,19 @@ module pcp_rwave_refine
   assign read_value = (fill_r >= FILL_W'(WINDOW_READ_LAG)) ? full_t'(ram_rdata[HUM_PAIR_W-1:0]) :
       '0;
 
+  // searched entry and the neighbours of the largest; the loop keeps every read inside
+  // the window
+  always_comb begin
+    point_at    = '0;
+    point_newer = '0;
+    point_older = '0;
+    for (int i = 0; i < WINDOW_LEN; i++) begin
+      if (index_r == INDEX_W'(i)) point_at = point_r[i];
+      if (best_r == INDEX_W'(i + 1)) point_newer = point_r[i];
+      if (best_r == INDEX_W'(i - 1)) point_older = point_r[i];
+    end
+  end
+
   // divider for the parabola vertex
   assign div_start = (state_r == ST_DIVIDE) && (curve_r > 0);
 
@@ -199,17 +213,17 @@ module pcp_rwave_refine
         end
         ST_SEARCH: begin
           // first largest of entries 1 to WINDOW_LEN-2, so both neighbours exist
-          if (index_r == INDEX_W'(1) || point_r[index_r] > best_value_r) begin
+          if (index_r == INDEX_W'(1) || point_at > best_value_r) begin
             best_r       <= index_r;
-            best_value_r <= point_r[index_r];
+            best_value_r <= point_at;
           end
           index_r <= index_r + 1'b1;
           if (index_r == INDEX_W'(WINDOW_LEN - 2)) state_r <= ST_POINTS;
         end
         ST_POINTS: begin
-          diff_r <= (POINT_W + 2)'(point_r[best_r-1]) - (POINT_W + 2)'(point_r[best_r+1]);
-          curve_r <= ((POINT_W + 3)'(best_value_r) <<< 1) - (POINT_W + 3)'(point_r[best_r-1]) -
-              (POINT_W + 3)'(point_r[best_r+1]);
+          diff_r <= (POINT_W + 2)'(point_newer) - (POINT_W + 2)'(point_older);
+          curve_r <= ((POINT_W + 3)'(best_value_r) <<< 1) - (POINT_W + 3)'(point_newer) -
+              (POINT_W + 3)'(point_older);
           state_r <= ST_DIVIDE;
         end
         ST_DIVIDE: begin
