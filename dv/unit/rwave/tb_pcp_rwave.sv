@@ -184,6 +184,8 @@ module tb_pcp_rwave #(
 
   // filter outputs against SciPy
   int record;
+  real full_hist[MAX_SAMPLES];
+  int last_band_record;
   real worst_full, worst_band;
   initial begin
     record = 0;
@@ -211,6 +213,8 @@ module tb_pcp_rwave #(
       end
       check(filtered.sample.index == ECG_INDEX_W'(record), $sformatf(
             "record %0d carries sample %0d", record, filtered.sample.index));
+      full_hist[record] = real'(filtered.full);
+      if (filtered.band_valid) last_band_record = record;
       record++;
     end
   end
@@ -295,12 +299,44 @@ module tb_pcp_rwave #(
     end
   end
 
+  // the refinement rule of the specification on the filter's own outputs: the largest of
+  // entries 1 to 9 of the hum sums 200 to 210 records before the declaring band record,
+  // a parabola through it and its neighbours, and the lag with the filter delays removed
+  int refined;
+  task automatic check_refinement();
+    int n, best;
+    real newer, older, peak, curve, delta, lag, expected;
+    n = last_band_record;
+    if (n < WINDOW_READ_LAG + WINDOW_LEN) return;
+    best = 1;
+    for (int j = 2; j <= WINDOW_LEN - 2; j++) begin
+      if (full_hist[n-WINDOW_READ_LAG-j] > full_hist[n-WINDOW_READ_LAG-best]) best = j;
+    end
+    newer = full_hist[n-WINDOW_READ_LAG-best+1];
+    peak  = full_hist[n-WINDOW_READ_LAG-best];
+    older = full_hist[n-WINDOW_READ_LAG-best-1];
+    curve = 2.0 * peak - newer - older;
+    delta = (curve > 0.0) ? (newer - older) / (2.0 * curve) : 0.0;
+    if (delta > 0.5) delta = 0.5;
+    if (delta < -0.5) delta = -0.5;
+    lag = 255.5 + real'(best) - delta;
+    expected = signed_lsb(stamp_of(n), time_t'(STAMP_BASE)) - lag * LSB_PER_SAMPLE;
+    check((signed_lsb(rwave_time, time_t'(STAMP_BASE)
+          ) - expected) / LSB_PER_SAMPLE < 2.0 / 1024.0 && (expected - signed_lsb(
+          rwave_time, time_t'(STAMP_BASE))) / LSB_PER_SAMPLE < 2.0 / 1024.0, $sformatf(
+          "r-wave at %0d, refinement of record %0d gives %f samples before it", rwave_time, n, lag
+          ));
+    refined++;
+  endtask
+
   // r-waves against the true peaks
   int rwaves, within_ms, extras;
   real worst_ms;
   int  leadoffs;
   bit  lead_off_now;
   initial begin
+    refined = 0;
+    last_band_record = 0;
     rwaves = 0;
     within_ms = 0;
     extras = 0;
@@ -339,6 +375,7 @@ module tb_pcp_rwave #(
           end
         end
         rwaves++;
+        check_refinement();
         if (hit < 0 || (best < 0 ? -best : best) > MATCH_SPAN) begin
           extras++;
           check(1'b0, $sformatf("r-wave at %0d matches no beat", rwave_time));
@@ -386,6 +423,7 @@ module tb_pcp_rwave #(
       $display("records %0d, r-waves %0d, required beats %0d, found %0d, extra %0d", record,
                rwaves, required, found, extras);
       $display("r-waves within 1 ms %0d of %0d, worst %f ms", within_ms, rwaves - extras, worst_ms);
+      $display("refinements checked %0d", refined);
       $display("metric decisions judged %0d, above %0d; lead-offs %0d; counts %0d %0d", decided,
                above_count, leadoffs, counts[0], counts[1]);
       if (CHECK_FILTER)
@@ -402,6 +440,7 @@ module tb_pcp_rwave #(
       if (CHECK_DETECT)
         check(100 * within_ms >= 99 * (rwaves - extras), "99% of r-waves within 1 ms");
       check(counts[0] == rwaves, "RWAVES count");
+      check(refined == rwaves, "every r-wave's refinement checked");
       check(leadoffs >= MIN_LEADOFF, "lead-off reports");
       check(int'(counts[1]) == RELEARN, "RELEARN count");
       check(above_count >= MIN_ABOVE, "metric above the threshold often enough");
