@@ -530,7 +530,9 @@ band samples, the bootstrap detector records the largest positive value A of
 the band-passed signal z. It then declares peaks by the rules below, with
 z as the value and with ``z * 256 >= LEARN_THRESHOLD * A`` as the condition
 for a candidate. A is updated with each declared peak a as
-``A = A - A / 4 + a / 4`` (integer shifts).
+``A = A - A / 4 + a / 4`` (integer shifts). The first candidate after the
+learning span is opened only once a sample has failed the condition, so that
+a beat under way at the end of the span is not taken past its peak.
 
 Every beat that the bootstrap detector declares is reported and accepted:
 it met the amplitude condition, lay outside the refractory period of the

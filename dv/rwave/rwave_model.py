@@ -70,6 +70,7 @@ def detect(codes, refractory_s=0.2, threshold=0.5, adapt=160 / 256, learn=128 / 
     quiet = 0
     energy_ref = 0.0
     quiet_span = 0
+    armed = False
     learn_count = 0
     out = []
     metrics = []
@@ -116,6 +117,10 @@ def detect(codes, refractory_s=0.2, threshold=0.5, adapt=160 / 256, learn=128 / 
                 cand = [d, value, sign, energy, 'n', line[LEAD]]
             elif cand[4] == 'a' and (above or line[LEAD] > cand[5]):
                 cand = [d, value if above else 0.0, sign, energy, 'n' if above else 'a', line[LEAD]]
+        elif cand is None and value < level:
+            armed = True
+        elif cand is None and not armed:
+            pass
         elif cand is None:
             if free and value >= level:
                 cand = [d, value, sign, energy]

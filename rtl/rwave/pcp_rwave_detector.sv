@@ -95,6 +95,7 @@ module pcp_rwave_detector
   logic ncc_gate, ncc_above;
   logic above, better;
   logic cand_ncc_r;
+  logic armed_r;
   logic [31:0] rwaves_r, relearn_r;
   logic unused_bits;
   logic rwave_valid_r, leadoff_valid_r;
@@ -228,6 +229,7 @@ module pcp_rwave_detector
       learn_close_r      <= 1'b0;
       cand_valid_r       <= 1'b0;
       cand_ncc_r         <= 1'b0;
+      armed_r            <= 1'b0;
       hold_r             <= '0;
       cand_value_r       <= '0;
       cand_square_r      <= '0;
@@ -289,6 +291,7 @@ module pcp_rwave_detector
           last_valid_r       <= 1'b0;
           cand_valid_r       <= 1'b0;
           silent_r           <= '0;
+          armed_r            <= 1'b0;
         end
       end
 
@@ -304,14 +307,11 @@ module pcp_rwave_detector
         end else if (mode_r == MODE_LEARN) begin
           if (!ncc_lead[VALUE_W-1] && ncc_lead > amplitude_r) amplitude_r <= ncc_lead;
           span_r <= span_r + 1'b1;
-          // a beat under way when learning ends is left to the refractory period
-          if (span_r == SPAN_W'(LEARN_SPAN - 1)) begin
-            mode_r       <= MODE_BOOT;
-            last_valid_r <= 1'b1;
-            last_time_r  <= cand_time;
-          end
+          if (span_r == SPAN_W'(LEARN_SPAN - 1)) mode_r <= MODE_BOOT;
         end else if (!cand_valid_r) begin
-          if (refractory_free && above) begin
+          // a beat under way when learning ends is not taken, as its peak may have passed
+          if (!above) armed_r <= 1'b1;
+          if (refractory_free && above && armed_r) begin
             cand_valid_r      <= 1'b1;
             cand_ncc_r        <= (mode_r == MODE_NCC) && ncc_above;
             hold_r            <= '0;
