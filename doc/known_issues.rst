@@ -109,13 +109,13 @@ Weaknesses
    * - R-wave detector start
      - No beat is reported before the filters settle and the learning span
        ends, 640 samples and 500 band samples after the enable (1.32 s at
-       2 kSPS), so a recording that starts with a beat loses one or two. The
-       same holds after every lead-off.
+       2 kSPS), so a recording that starts with a beat loses it. The same
+       holds after every lead-off.
    * - R-wave detector, P waves
      - A P wave whose band-passed shape correlates above the threshold and
        whose energy is above 1/64 of the recent beats is taken for a beat, and
        the R-wave after it then falls in the refractory period. This was seen
-       once in 500 beats on one tuning seed.
+       twice in 4,000 beats of synthetic ECG used for tuning.
    * - R-wave detector, refinement bias
      - The refined peak is the peak of the hum sums, which are about 36 ms
        wide, so a QRS with unequal Q and S waves is placed off its true peak
