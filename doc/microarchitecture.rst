@@ -298,8 +298,9 @@ R-wave filter and detector
 of the median window in one clock and takes the median in the next, then runs
 the 33 anti-alias products and, on every fourth sample, the 59 band-pass
 products through one 24x18 multiplier, with operand, product and sum
-registers. The hum sums are updated from the anti-alias output in one clock.
-A sample with a band value takes 103 clocks from input to record, the others
+registers. The anti-alias output is registered and the two hum sums are
+updated in the two clocks after it.
+A sample with a band value takes 105 clocks from input to record, the others
 about 45. The delay lines are shift registers in flops: nine raw values, 33
 median outputs, 59 decimated values (1,416 bits), 40 anti-alias outputs and
 33 first hum sums (990 bits).

@@ -151,10 +151,20 @@ module pcp_rwave_detector
   );
 
   // refractory, judged at the candidate's R sample
-  assign cand_span = (ECG_PERIOD_W + 8)'(period_r) * (ECG_PERIOD_W + 8)'(CAND_LAG);
-  assign cand_time = stamp_r - time_t'(cand_span >> ECG_PERIOD_FRAC_W);
-  assign refractory_end = last_time_r + (time_t'(i_settings.refractory) << COARSE_SHIFT);
-  assign refractory_free = !last_valid_r || time_at_or_before(refractory_end, cand_time);
+  // registered in steps, long settled when the band sample is judged
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      cand_span       <= '0;
+      cand_time       <= '0;
+      refractory_end  <= '0;
+      refractory_free <= 1'b1;
+    end else begin
+      cand_span       <= (ECG_PERIOD_W + 8)'(period_r) * (ECG_PERIOD_W + 8)'(CAND_LAG);
+      cand_time       <= stamp_r - time_t'(cand_span >> ECG_PERIOD_FRAC_W);
+      refractory_end  <= last_time_r + (time_t'(i_settings.refractory) << COARSE_SHIFT);
+      refractory_free <= !last_valid_r || time_at_or_before(refractory_end, cand_time);
+    end
+  end
 
   assign boot_above = !ncc_lead[VALUE_W-1] && (ncc_lead != '0) &&
       ((32'(unsigned'(ncc_lead)) << 8) >= 32'(i_settings.learn_threshold) * 32'(amplitude_r));

@@ -16,12 +16,14 @@ module pcp_rwave_filter
   localparam int PHASE_W = $clog2(DECIMATE);
   localparam logic signed [MAC_W-1:0] ROUND_HALF = MAC_W'(1) <<< (COEF_FRAC - 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_RANK,
     ST_MEDIAN,
     ST_AA,
     ST_AA_DONE,
+    ST_HUM,
+    ST_PAIR,
     ST_BP,
     ST_BP_DONE
   } state_t;
@@ -37,6 +39,7 @@ module pcp_rwave_filter
   logic signed [HUM_SUM_W-1:0] hum_sum_r;
   logic signed [HUM_PAIR_W-1:0] hum_pair_r;
   full_t full_r;
+  value_t aa_out_r;
   value_t band_r;
   logic band_valid_r;
   logic out_valid_r;
@@ -126,7 +129,9 @@ module pcp_rwave_filter
       ST_RANK:    state_nxt = ST_MEDIAN;
       ST_MEDIAN:  state_nxt = ST_AA;
       ST_AA:      if (acc_done_r) state_nxt = ST_AA_DONE;
-      ST_AA_DONE: state_nxt = (phase_r == PHASE_W'(DECIMATE - 1)) ? ST_BP : ST_IDLE;
+      ST_AA_DONE: state_nxt = ST_HUM;
+      ST_HUM:     state_nxt = ST_PAIR;
+      ST_PAIR:    state_nxt = (phase_r == PHASE_W'(DECIMATE - 1)) ? ST_BP : ST_IDLE;
       ST_BP:      if (acc_done_r) state_nxt = ST_BP_DONE;
       ST_BP_DONE: state_nxt = ST_IDLE;
       default:    state_nxt = ST_IDLE;
@@ -135,8 +140,8 @@ module pcp_rwave_filter
 
   assign acc_sum = acc_r + MAC_W'(prod_r);
   assign mac_result = saturate_mac(acc_r);
-  assign hum_sum_nxt = hum_sum_r + HUM_SUM_W'(mac_result) - HUM_SUM_W'(hum50_line_r[HUM_50_TAPS-1]);
-  assign hum_pair_nxt = hum_pair_r + HUM_PAIR_W'(hum_sum_nxt) -
+  assign hum_sum_nxt = hum_sum_r + HUM_SUM_W'(aa_out_r) - HUM_SUM_W'(hum50_line_r[HUM_50_TAPS-1]);
+  assign hum_pair_nxt = hum_pair_r + HUM_PAIR_W'(hum_sum_r) -
       HUM_PAIR_W'(hum60_line_r[HUM_60_TAPS-1]);
 
   always_ff @(posedge i_clk) begin
@@ -148,6 +153,7 @@ module pcp_rwave_filter
       hum_sum_r    <= '0;
       hum_pair_r   <= '0;
       full_r       <= '0;
+      aa_out_r     <= '0;
       band_r       <= '0;
       band_valid_r <= 1'b0;
       out_valid_r  <= 1'b0;
@@ -210,17 +216,22 @@ module pcp_rwave_filter
       end
 
       // anti-alias output, hum sums, decimation
-      if (state_r == ST_AA_DONE) begin
-        hum50_line_r[0] <= mac_result;
+      if (state_r == ST_AA_DONE) aa_out_r <= mac_result;
+
+      if (state_r == ST_HUM) begin
+        hum50_line_r[0] <= aa_out_r;
         for (int i = 1; i < HUM_50_TAPS; i++) hum50_line_r[i] <= hum50_line_r[i-1];
-        hum60_line_r[0] <= hum_sum_nxt;
+        hum_sum_r <= hum_sum_nxt;
+      end
+
+      if (state_r == ST_PAIR) begin
+        hum60_line_r[0] <= hum_sum_r;
         for (int i = 1; i < HUM_60_TAPS; i++) hum60_line_r[i] <= hum60_line_r[i-1];
-        hum_sum_r  <= hum_sum_nxt;
         hum_pair_r <= hum_pair_nxt;
         full_r     <= hum_pair_nxt;
         phase_r    <= phase_r + 1'b1;
         if (phase_r == PHASE_W'(DECIMATE - 1)) begin
-          bp_line_r[0] <= mac_result;
+          bp_line_r[0] <= aa_out_r;
           for (int i = 1; i < BP_TAPS; i++) bp_line_r[i] <= bp_line_r[i-1];
           issue_r <= 1'b1;
           tap_r   <= '0;

@@ -37,6 +37,8 @@ module pcp_rwave_metric
   logic wait_r;
   logic [CROSS_W-1:0] magnitude_r;
   logic [WINDOW_ENERGY_W-1:0] energy_r;
+  logic [WINDOW_ENERGY_W-1:0] template_energy_r;
+  logic [WINDOW_ENERGY_W-1:0] threshold_r;
   logic positive_r;
   mag_t cross_mag_r, square_r, energy_mag_r, product_r, level_r, weigh_a_r;
   logic above_r, better_r, done_r;
@@ -84,8 +86,6 @@ module pcp_rwave_metric
     return x.mant >= y.mant;
   endfunction
 
-  assign template_mag  = normalize_energy(WINDOW_ENERGY_W'(i_template_energy), 0);
-  assign threshold_mag = normalize_energy(WINDOW_ENERGY_W'(i_threshold), THRESHOLD_FRAC);
 
   // one 24x24 product per step, normalized in the next clock
   always_comb begin
@@ -124,37 +124,45 @@ module pcp_rwave_metric
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r      <= ST_IDLE;
-      wait_r       <= 1'b0;
-      magnitude_r  <= '0;
-      energy_r     <= '0;
-      positive_r   <= 1'b0;
-      cross_mag_r  <= '0;
-      square_r     <= '0;
-      energy_mag_r <= '0;
-      product_r    <= '0;
-      level_r      <= '0;
-      weigh_a_r    <= '0;
-      above_r      <= 1'b0;
-      better_r     <= 1'b0;
-      done_r       <= 1'b0;
-      prod_r       <= '0;
-      prod_expo_r  <= '0;
-      prod_zero_r  <= 1'b1;
+      state_r           <= ST_IDLE;
+      wait_r            <= 1'b0;
+      magnitude_r       <= '0;
+      energy_r          <= '0;
+      template_energy_r <= '0;
+      threshold_r       <= '0;
+      template_mag      <= '0;
+      threshold_mag     <= '0;
+      positive_r        <= 1'b0;
+      cross_mag_r       <= '0;
+      square_r          <= '0;
+      energy_mag_r      <= '0;
+      product_r         <= '0;
+      level_r           <= '0;
+      weigh_a_r         <= '0;
+      above_r           <= 1'b0;
+      better_r          <= 1'b0;
+      done_r            <= 1'b0;
+      prod_r            <= '0;
+      prod_expo_r       <= '0;
+      prod_zero_r       <= 1'b1;
     end else begin
       done_r <= 1'b0;
       if (state_r == ST_IDLE) begin
         if (i_start) begin
-          positive_r  <= !i_cross[CROSS_W-1] && (i_cross != '0);
-          magnitude_r <= i_cross[CROSS_W-1] ? CROSS_W'(-i_cross) : CROSS_W'(i_cross);
-          energy_r    <= i_energy;
-          state_r     <= ST_NORMALIZE;
+          positive_r        <= !i_cross[CROSS_W-1] && (i_cross != '0);
+          magnitude_r       <= i_cross[CROSS_W-1] ? CROSS_W'(-i_cross) : CROSS_W'(i_cross);
+          energy_r          <= i_energy;
+          template_energy_r <= WINDOW_ENERGY_W'(i_template_energy);
+          threshold_r       <= WINDOW_ENERGY_W'(i_threshold);
+          state_r           <= ST_NORMALIZE;
         end
       end else if (state_r == ST_NORMALIZE) begin
-        cross_mag_r  <= normalize_cross(magnitude_r);
-        energy_mag_r <= normalize_energy(energy_r, 0);
-        state_r      <= ST_SQUARE;
-        wait_r       <= 1'b0;
+        cross_mag_r   <= normalize_cross(magnitude_r);
+        energy_mag_r  <= normalize_energy(energy_r, 0);
+        template_mag  <= normalize_energy(template_energy_r, 0);
+        threshold_mag <= normalize_energy(threshold_r, THRESHOLD_FRAC);
+        state_r       <= ST_SQUARE;
+        wait_r        <= 1'b0;
       end else if (state_r == ST_DONE) begin
         above_r <= positive_r && at_least(square_r, level_r);
         done_r  <= 1'b1;

@@ -38,6 +38,7 @@ module pcp_rwave_refine
     ST_LAG,
     ST_SPAN_LOW,
     ST_SPAN_HIGH,
+    ST_OFFSET,
     ST_TIME
   } state_t;
 
