@@ -115,10 +115,10 @@ Weaknesses
      - A P wave whose band-passed shape correlates above the threshold and
        whose energy is above 1/64 of the recent beats is taken for a beat, and
        the R-wave after it then falls in the refractory period. This was seen
-       twice in 4,000 beats of synthetic ECG used for tuning.
+       on the synthetic ECG used for tuning, which no unit test reproduces.
    * - R-wave detector, refinement bias
      - The refined peak is the peak of the hum sums, which are about 36 ms
        wide, so a QRS with unequal Q and S waves is placed off its true peak
-       by a fixed amount that depends on its shape (-0.15 to -0.35 ms on the
-       generators used, +1.0 ms on the wide ectopic beats of
+       by an amount that depends on its shape (worst 0.48 ms on the normal
+       beats of rwave_ncc_basic, 1.0 to 1.1 ms on the wide ectopic beats of
        rwave_ectopic_run).
