@@ -18,8 +18,10 @@ Features not built
    * - ECG front end (SPI master, data-ready timestamps, clock-offset fit)
      - Not built. The SPI outputs are held idle and BEAT_SOURCE = 1 gives no
        R-waves.
-   * - R-wave detector (band-pass, decimation, normalized cross-correlation)
-     - Not built. The detection target is therefore not measured.
+   * - R-wave detector in the top level
+     - ``pcp_rwave_filter`` and ``pcp_rwave_detector`` are built and tested as
+       units but not yet wired into ``pcp_top``, so the detection target is
+       not measured on the 2,000-beat run.
    * - Adaptive RR band (histogram of the last 128 intervals, median walk)
      - Not built. BAND_MODE = 1 behaves as the fixed band.
    * - Lead-off detection
@@ -64,6 +66,16 @@ Failing tests and unmet targets
        are lost without a count. The specification allows either 32 pairs
        with 8 DELAY_FULL or 64 pairs with none (see the weakness on OPEN_MAX
        across a commit), and the test accepts both.
+   * - rwave_ectopic_run
+     - Every beat is found, but three of the 31 R-waves are 1.0 to 1.1 ms off.
+       The test's ectopic beats are wide with a deep, late S wave, and the
+       hum sums that the refinement works on (about 36 ms wide) pull the
+       refined peak toward it.
+   * - rwave_gain_step
+     - After the amplitude falls tenfold, the energy reference halves only
+       after 500 band samples without a beat, so one beat is lost. The
+       0.12 mV R-waves that follow are moved by up to 1.3 ms by the slope of
+       the test's 0.5 mV baseline wander, which the refinement signal keeps.
    * - merge_marker_flood
      - The merge keeps one pending stale and one pending recovery marker per
        sector. A sector that flaps between stale and live faster than the
@@ -117,3 +129,19 @@ Weaknesses
        48 singles after a pair under test before the pair left, so the
        64-single overwrite was offered (100 to 400 singles follow each pair)
        but not reached.
+   * - R-wave detector start
+     - No beat is reported before the filters settle and the learning span
+       ends, 640 samples and 500 band samples after the enable (1.32 s at
+       2 kSPS), so a recording that starts with a beat loses it. The same
+       holds after every lead-off.
+   * - R-wave detector, P waves
+     - A P wave whose band-passed shape correlates above the threshold and
+       whose energy is above 1/64 of the recent beats is taken for a beat, and
+       the R-wave after it then falls in the refractory period. This was seen
+       on the synthetic ECG used for tuning, which no unit test reproduces.
+   * - R-wave detector, refinement bias
+     - The refined peak is the peak of the hum sums, which are about 36 ms
+       wide, so a QRS with unequal Q and S waves is placed off its true peak
+       by an amount that depends on its shape (worst 0.48 ms on the normal
+       beats of rwave_ncc_basic, 1.0 to 1.1 ms on the wide ectopic beats of
+       rwave_ectopic_run).
