@@ -30,6 +30,8 @@ PARAMS_small   := N_SECTORS=4 N_CRYSTALS=512
 TESTS :=
 KNOWN_FAIL :=
 include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/top/tests.mk)
+include dv/ecg/tests.mk
+include dv/top_ecg/tests.mk
 -include dv/known_failures.mk
 
 .PHONY: ci lint lint-common elab elab-common test test-one mutants clean format format-check

@@ -233,6 +233,8 @@ def main():
     steps = []
     for seconds, factor in parse_pairs(args.step, 2):
         index = int(round(float(seconds) * FS))
+        if index >= n:
+            sys.exit("ecg_wave: step at %s s is past the end (%.1f s)" % (seconds, n / FS))
         signal[index:] *= float(factor)
         steps.append((index, float(factor)))
 
@@ -241,6 +243,8 @@ def main():
     for item in parse_pairs(args.leadoff, 2):
         lo = int(round(float(item[0]) * FS))
         hi = min(n, lo + int(round(float(item[1]) * FS)))
+        if lo >= n:
+            sys.exit("ecg_wave: lead-off at %s s is past the end (%.1f s)" % (item[0], n / FS))
         rail = CODE_MIN if len(item) > 2 and item[2] == "-" else CODE_MAX
         # settle a little inside the rail, as a saturated front end does
         jitter = rng.integers(0, 4000, hi - lo)

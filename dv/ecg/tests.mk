@@ -1,0 +1,13 @@
+# ECG detection runs: pcp_rwave_filter and pcp_rwave_detector fed below the SPI port with
+# 500 synthetic beats per seed, scored against the generator's truth by dv/ecg/ecg_score.py
+ECG_DV := dv/ecg
+
+define ecg_detect_test
+TESTS += ecg_detect_$(1)
+ecg_detect_$(1)_FILES := $(ECG_DV)/detect.f
+ecg_detect_$(1)_TOP := tb_ecg_detect
+ecg_detect_$(1)_SEED := $(1)
+ecg_detect_$(1)_ARGS := +wave_seed=$(1) +beats=500 +outdir=$(TEST_OUT)/ecg_detect_$(1) +max_cycles=200000000
+endef
+
+$(foreach seed,1 2 3 4,$(eval $(call ecg_detect_test,$(seed))))
