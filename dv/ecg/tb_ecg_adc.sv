@@ -98,6 +98,17 @@ module tb_ecg_adc #(
     return period_ns / (1.0 + ppm * 1.0e-6);
   endfunction
 
+  // a data-ready edge on a clock edge would race the design's sampling
+  real clock_ns = 15.625;
+  real clock_phase_ns = 7.8125;
+  function automatic real clear_of_clock(real at);
+    real offset;
+    offset = at - clock_phase_ns - clock_ns * $floor((at - clock_phase_ns) / clock_ns);
+    if (offset < 0.05) return at + 0.1;
+    if (offset > clock_ns - 0.05) return at + 0.2;
+    return at;
+  endfunction
+
   function automatic real jitter();
     if (jitter_ns == 0.0) return 0.0;
     return jitter_ns * (real'($urandom_range(2000)) / 1000.0 - 1.0);
@@ -113,6 +124,7 @@ module tb_ecg_adc #(
     forever begin
       real fall;
       fall = next_tick + jitter();
+      fall = clear_of_clock(fall);
       if (fall > $realtime + drdy_high_ns) begin
         #(fall - drdy_high_ns - $realtime);
         if (o_drdy_n == 1'b0) o_drdy_n = 1'b1;
@@ -191,12 +203,11 @@ module tb_ecg_adc #(
       // a frame cut by reset is no command
     end else if (bit_count == CMD_BITS) begin
       if (shift_in[7:0] == CMD_START) begin
+        // a start while converting restarts the conversions
         starts++;
-        if (!converting) begin
-          converting = 1;
-          ticks_to_first = settle_ticks;
-          index_next = 0;
-        end
+        converting = 1;
+        ticks_to_first = settle_ticks;
+        index_next = 0;
       end else if (shift_in[7:0] == CMD_STOP) begin
         stops++;
         converting = 0;

@@ -11,3 +11,9 @@ ecg_detect_$(1)_ARGS := +wave_seed=$(1) +beats=500 +outdir=$(TEST_OUT)/ecg_detec
 endef
 
 $(foreach seed,1 2 3 4,$(eval $(call ecg_detect_test,$(seed))))
+
+# about 110 million clocks per seed
+$(foreach seed,1 2 3 4,$(eval run-test-ecg_detect_$(seed): export TEST_TIMEOUT := 1800))
+ifneq ($(filter $(T),ecg_detect_1 ecg_detect_2 ecg_detect_3 ecg_detect_4),)
+test-one: export TEST_TIMEOUT := 1800
+endif
