@@ -2,6 +2,13 @@
 # 500 synthetic beats per seed, scored against the generator's truth by dv/ecg/ecg_score.py
 ECG_DV := dv/ecg
 
+# the Python references against exact calculations, and each one failing on a bad input
+TESTS += ecg_ref_selftest
+ecg_ref_selftest_FILES := $(ECG_DV)/ref.f
+ecg_ref_selftest_TOP := tb_ecg_ref
+ecg_ref_selftest_SEED := 1
+ecg_ref_selftest_ARGS := +outdir=$(TEST_OUT)/ecg_ref_selftest
+
 define ecg_detect_test
 TESTS += ecg_detect_$(1)
 ecg_detect_$(1)_FILES := $(ECG_DV)/detect.f
