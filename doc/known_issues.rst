@@ -94,3 +94,36 @@ Weaknesses
        and marks are never skipped. A jump of local time by more than half the
        48-bit range after every sector went stale takes about 1.8 million
        clocks to catch up.
+   * - SPI_DIV legality
+     - Writes of 0 and 256 to SPI_DIV complete without PSLVERR and 256 reads
+       back, where values outside 1 to 255 must be refused
+       (top_ecg_frontend).
+   * - Clock-fit error bound
+     - The interface specification refers to an error bound of the clock fit
+       against a floating-point fit, and to its behaviour while the window
+       fills, without giving either. top_ecg_clockfit compares every fitted
+       time and period with a NumPy least-squares fit over the timed samples
+       so far (at most 4,096) and allows 2 scanner LSBs and 2 units of
+       2^-16 LSB (options of ``dv/ecg/clockfit_ref.py``) until the bound is
+       stated.
+   * - Detection scoring
+     - The specification gives no matching window for sensitivity and
+       positive predictivity. The detection runs (ecg_detect_1 to
+       ecg_detect_4) match a detection to a true beat within 75 ms. Beats
+       from the first rail sample of a lead-off until LEADOFF_RECOVER samples
+       after it are not scored, and any R-wave timed in that stretch after
+       the lead went off counts as false.
+   * - ECG beats at the top level
+     - The transaction-level model takes no R-waves from the ECG detector, so
+       with BEAT_SOURCE = 1 the top-level tests check the RWAVE and VERDICT
+       words against the classification rules applied in the testbench to
+       the R-waves written, and each R-wave record's place between the time
+       marks. The place of a lead-off verdict is not checked, because t_L is
+       not seen at the pins. The eight beats that teach the template are not
+       required to be reported there, since the specification does not say
+       whether they are. The detection runs do count them.
+   * - ECG front end and clock fit
+     - pcp_ecg_frontend and pcp_ecg_clockfit have no port tables yet, so they
+       are checked only through the SPI pins and registers of pcp_top
+       (top_ecg_frontend, top_ecg_clockfit). The per-sample missing and
+       lead-off flags are seen only through their counters and ECG_STATUS.
