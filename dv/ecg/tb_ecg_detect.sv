@@ -170,7 +170,7 @@ module tb_ecg_detect;
     period_fixed = ECG_PERIOD_W'(longint'(period_lsb * 65536.0));
     period_lsb = real'(period_fixed) / 65536.0;
     t0 = t0_for(seed);
-    $display("seed %0d: %0d beats, period %.4f LSB (%+.1f ppm), first stamp %0d", seed, beats,
+    $display("seed %0d: %0d beats, period %.4f LSB (%.1f ppm), first stamp %0d", seed, beats,
              period_lsb, ppm_for(seed), t0);
 
     wait (rst_n === 1'b1);

@@ -213,7 +213,7 @@ task automatic score_rwaves(int learning_beats, output int matched);
     if (number[b] > learning_beats) begin
       scored++;
       if (best_error <= 1.0 && best_error >= -1.0) in_bound++;
-      else $display("  R time off: beat %0d (%s) %+.3f ms", number[b], kind[b], best_error);
+      else $display("  R time off: beat %0d (%s) %.3f ms", number[b], kind[b], best_error);
     end
   end
   foreach (rwave[k])
