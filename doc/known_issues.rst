@@ -98,14 +98,6 @@ Weaknesses
      - Writes of 0 and 256 to SPI_DIV complete without PSLVERR and 256 reads
        back, where values outside 1 to 255 must be refused
        (top_ecg_frontend).
-   * - Clock-fit error bound
-     - The interface specification refers to an error bound of the clock fit
-       against a floating-point fit, and to its behaviour while the window
-       fills, without giving either. top_ecg_clockfit compares every fitted
-       time and period with a NumPy least-squares fit over the timed samples
-       so far (at most 4,096) and allows 2 scanner LSBs and 2 units of
-       2^-16 LSB (options of ``dv/ecg/clockfit_ref.py``) until the bound is
-       stated.
    * - Detection scoring
      - The specification gives no matching window for sensitivity and
        positive predictivity. The detection runs (ecg_detect_1 to

@@ -1,13 +1,17 @@
 #!/usr/bin/env python3
-# usage: clockfit_ref.py --arrivals FILE --fitted FILE [--window 4096] [--time-tol LSB] [--period-tol UNITS]
-# arrivals: "run index arrival" per timed sample; fitted: "run index stamp period" as the design gave them
-# (scanner LSBs, period with 16 fraction bits); exits 0 when every fitted value is within the tolerance
+# usage: clockfit_ref.py --arrivals FILE --fitted FILE [--min-samples N]
+# arrivals: "run index arrival" per timed sample; fitted: "run index stamp period" as the design gave
+# them (scanner LSBs, period with 16 fraction bits). Each fitted value is compared with NumPy's
+# least-squares line of the sample's window, within the error bound of the specification, and with
+# the exact fixed-point values that the specification defines. Exits 0 when every sample agrees.
 import argparse
 import sys
 
 import numpy as np
 
 WRAP = 1 << 48
+FIT_WINDOW = 4096
+FIT_SPAN = 8192
 
 
 def read_rows(path, columns):
@@ -23,14 +27,73 @@ def read_rows(path, columns):
     return rows
 
 
+def floor_div(a, b):
+    return a // b
+
+
+class Run:
+    def __init__(self, rows):
+        rows.sort()
+        self.index = [r[0] for r in rows]
+        self.base = rows[0][1]
+        # unwrapped against the previous timed sample
+        self.time = []
+        last = None
+        for _, arrival in rows:
+            if last is None:
+                value = arrival
+            else:
+                step = (arrival - last[1]) % WRAP
+                value = last[0] + step
+            self.time.append(value)
+            last = (value, arrival)
+        self.lines = {}
+        self.index_array = np.array(self.index, dtype=np.int64)
+        self.time_array = np.array(self.time, dtype=np.int64)
+
+    def window(self, n):
+        # timed samples at or before n, above n - FIT_SPAN, at most FIT_WINDOW of them
+        import bisect
+        hi = bisect.bisect_right(self.index, n)
+        lo = max(bisect.bisect_right(self.index, n - FIT_SPAN), hi - FIT_WINDOW)
+        return lo, hi
+
+    def line(self, n):
+        # exact line of the specification and the float least-squares line, for timed sample n
+        if n in self.lines:
+            return self.lines[n]
+        lo, hi = self.window(n)
+        count = hi - lo
+        if count < 2:
+            self.lines[n] = None
+            return None
+        # index terms around n, so every sum is exact in 64 bits
+        u = self.index_array[lo:hi] - n
+        y_n = self.time[hi - 1]
+        v = self.time_array[lo:hi] - y_n
+        su = int(u.sum())
+        suu = int((u * u).sum())
+        sv = int(v.sum())
+        suv = int((u * v).sum())
+        dxx = count * suu - su * su
+        dxy = count * suv - su * sv
+        period = 0 if dxy < 0 else floor_div((1 << 17) * dxy + dxx, 2 * dxx)
+        period = min(period, (1 << 48) - 1)
+        a = (1 << 16) * sv - period * su
+        y_fixed = (1 << 16) * y_n + floor_div(2 * a + count, 2 * count)
+        # float least squares on the same centred data
+        slope, intercept = np.polyfit(u.astype(np.float64), v.astype(np.float64), 1)
+        mean_x = su / count
+        self.lines[n] = (y_fixed, period, y_n, slope, intercept, mean_x)
+        return self.lines[n]
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--arrivals", required=True)
     ap.add_argument("--fitted", required=True)
-    ap.add_argument("--window", type=int, default=4096)
-    ap.add_argument("--time-tol", type=float, default=2.0, help="scanner LSBs")
-    ap.add_argument("--period-tol", type=float, default=2.0, help="units of 2^-16 scanner LSB")
     ap.add_argument("--min-samples", type=int, default=20000)
+    ap.add_argument("--no-exact", action="store_true", help="skip the fixed-point comparison")
     args = ap.parse_args()
 
     try:
@@ -43,62 +106,68 @@ def main():
         print("clockfit_ref: no fitted samples")
         return 2
 
-    runs = {}
+    grouped = {}
     for run, index, arrival in arrivals:
-        runs.setdefault(run, []).append((index, arrival))
-    timed = {}
-    for run, rows in runs.items():
-        rows.sort()
-        base = rows[0][1]
-        index = np.array([r[0] for r in rows], dtype=np.int64)
-        # unwrap against the run's first arrival
-        offset = np.array([(r[1] - base) % WRAP for r in rows], dtype=np.float64)
-        timed[run] = (index, offset, base)
+        grouped.setdefault(run, []).append((index, arrival))
+    runs = {run: Run(rows) for run, rows in grouped.items()}
 
-    worst_time = 0.0
+    import bisect
+    worst_bound = 0.0
     worst_period = 0.0
+    exact_bad = 0
     bad = []
     checked = 0
-    for run, index, stamp, period in fitted:
-        if run not in timed:
-            bad.append("run %d sample %d: no arrivals for the run" % (run, index))
+    for run, k, stamp, period in fitted:
+        state = runs.get(run)
+        if state is None:
+            bad.append("run %d sample %d: no arrivals for the run" % (run, k))
             continue
-        idx, off, base = timed[run]
-        count = int(np.searchsorted(idx, index, side="right"))
-        if count == 0:
-            bad.append("run %d sample %d: fitted before any arrival" % (run, index))
-            continue
-        lo = max(0, count - args.window)
-        x = idx[lo:count]
-        y = off[lo:count]
-        got = ((stamp - base) % WRAP)
-        if got >= WRAP // 2:
-            got -= WRAP
-        if count == 1:
-            # the first timed sample leaves with its own arrival time
-            expect_time = y[0] + (0.0 if index == x[0] else np.nan)
-            expect_period = None
+        at = bisect.bisect_right(state.index, k)
+        timed = at > 0 and state.index[at - 1] == k
+        n = None
+        if timed:
+            n = k if state.line(k) is not None else None
         else:
-            # least squares on centred data, so float64 keeps well below one LSB
-            xc = x[-1]
-            slope, intercept = np.polyfit((x - xc).astype(np.float64), y - y[-1], 1)
-            expect_time = y[-1] + intercept + slope * (index - xc)
-            expect_period = slope * 65536.0
+            # the latest timed sample that had a fit
+            for j in range(at - 1, -1, -1):
+                if state.line(state.index[j]) is not None:
+                    n = state.index[j]
+                    break
+        if n is None:
+            if not timed:
+                # before the first fit an untimed sample carries its deadline, not seen here
+                continue
+            checked += 1
+            if stamp != state.time[at - 1] % WRAP or period != 0:
+                bad.append("run %d sample %d: window of one, stamp %d period %d, arrival %d"
+                           % (run, k, stamp, period, state.time[at - 1] % WRAP))
+            continue
         checked += 1
-        error = got - expect_time
-        if not np.isfinite(error) or abs(error) > args.time_tol:
-            bad.append("run %d sample %d: fitted time %+.3f LSB from the least-squares line (%d points)"
-                       % (run, index, error, len(x)))
-        worst_time = max(worst_time, abs(error)) if np.isfinite(error) else float("inf")
-        if expect_period is not None:
-            perr = period - expect_period
-            worst_period = max(worst_period, abs(perr))
-            if abs(perr) > args.period_tol:
-                bad.append("run %d sample %d: fitted period %+.3f units from the slope" % (run, index, perr))
+        y_fixed, p_fixed, y_n, slope, intercept, mean_x = state.line(n)
+        expect_stamp = floor_div(y_fixed + (k - n) * p_fixed + (1 << 15), 1 << 16) % WRAP
+        if not args.no_exact and (stamp != expect_stamp or period != p_fixed):
+            exact_bad += 1
+            bad.append("run %d sample %d: stamp %d period %d, fixed-point rule gives %d and %d"
+                       % (run, k, stamp, period, expect_stamp, p_fixed))
+        # against the real-valued line of the window of n
+        offset = (stamp - y_n) % WRAP
+        if offset >= WRAP // 2:
+            offset -= WRAP
+        error = offset - (intercept + slope * (k - n))
+        # a margin for the float fit itself
+        bound = 0.5 + (abs(mean_x) + 1 + (k - n)) / 2.0 ** 17 + 1e-4
+        worst_bound = max(worst_bound, abs(error) / bound)
+        if abs(error) > bound:
+            bad.append("run %d sample %d: stamp %+.4f LSB from the least-squares line, bound %.4f"
+                       % (run, k, error, bound))
+        perr = period - slope * 65536.0
+        worst_period = max(worst_period, abs(perr))
+        if abs(perr) > 0.5 + 1e-4:
+            bad.append("run %d sample %d: period %+.4f units of 2^-16 LSB from the slope" % (run, k, perr))
 
-    print("clock fit: %d fitted samples over %d runs, %d timed samples" % (checked, len(timed), len(arrivals)))
-    print("largest error: time %.3f LSB (tolerance %.1f), period %.3f units of 2^-16 LSB (tolerance %.1f)"
-          % (worst_time, args.time_tol, worst_period, args.period_tol))
+    print("clock fit: %d fitted samples over %d runs, %d timed samples" % (checked, len(runs), len(arrivals)))
+    print("largest stamp error %.3f of the bound, largest period error %.4f units of 2^-16 LSB (bound 0.5),"
+          " %d differ from the fixed-point rule" % (worst_bound, worst_period, exact_bad))
     for line in bad[:30]:
         print("  " + line)
     if len(bad) > 30:
@@ -106,7 +175,7 @@ def main():
     if checked < args.min_samples:
         print("clockfit_ref: only %d samples checked, %d needed" % (checked, args.min_samples))
         return 1
-    print("clockfit_ref: %s" % ("within tolerance" if not bad else "%d samples out of tolerance" % len(bad)))
+    print("clockfit_ref: %s" % ("within the bound" if not bad else "%d disagreements" % len(bad)))
     return 0 if not bad else 1
 
 

@@ -32,26 +32,39 @@ def write_rows(path, rows):
             f.write(" ".join(str(v) for v in row) + "\n")
 
 
+def half_up(value):
+    return int((value + Fraction(1, 2)) // 1)
+
+
 def exact_fits(times, indices, window):
-    # the fit line with exact rational sums, evaluated at every index up to the last one
-    base = times[indices[0]]
+    # the fixed-point line of the specification, from prefix sums of absolute indices and times
+    unwrapped = []
+    for j, k in enumerate(indices):
+        unwrapped.append(times[k] if j == 0 else unwrapped[-1] + (times[k] - times[indices[j - 1]]) % WRAP)
+    prefix = [(0, 0, 0, 0)]
+    for k, y in zip(indices, unwrapped):
+        sx, sxx, sy, sxy = prefix[-1]
+        prefix.append((sx + k, sxx + k * k, sy + y, sxy + k * y))
     fits = []
+    last_line = None
     for i in range(indices[-1] + 1):
         count = bisect.bisect_right(indices, i)
-        used = indices[max(0, count - window):count]
-        if len(used) == 1:
-            fits.append((i, times[used[0]], 0))
+        if count and indices[count - 1] == i:
+            lo = max(count - window, bisect.bisect_right(indices, i - 8192))
+            n = count - lo
+            if n == 1:
+                fits.append((i, times[i], 0))
+                continue
+            sx, sxx, sy, sxy = (hi_v - lo_v for hi_v, lo_v in zip(prefix[count], prefix[lo]))
+            y_n = unwrapped[count - 1]
+            slope = Fraction(n * sxy - sx * sy, n * sxx - sx * sx)
+            period = half_up(slope * 65536)
+            a = 65536 * (sy - n * y_n) - period * (sx - n * i)
+            last_line = (i, 65536 * y_n + half_up(Fraction(a, n)), period)
+        if last_line is None:
             continue
-        y = {k: (times[k] - base) % WRAP for k in used}
-        n = len(used)
-        sx = sum(used)
-        sy = sum(y.values())
-        sxx = sum(k * k for k in used)
-        sxy = sum(k * y[k] for k in used)
-        slope = Fraction(n * sxy - sx * sy, n * sxx - sx * sx)
-        intercept = Fraction(sy - slope * sx, n)
-        stamp = (int(round(intercept + slope * i)) + base) % WRAP
-        fits.append((i, stamp, int(round(slope * 65536))))
+        n_index, y_fixed, period = last_line
+        fits.append((i, half_up(Fraction(y_fixed + (i - n_index) * period, 65536)) % WRAP, period))
     return fits
 
 
@@ -81,6 +94,15 @@ def clockfit_case(outdir):
     rc, _ = run("clockfit_ref.py", "--arrivals", os.path.join(outdir, "cf_arrivals.txt"),
                 "--fitted", os.path.join(outdir, "cf_bad.txt"), "--min-samples", count)
     expect(rc == 1, "clockfit_ref.py rejects a fitted time 4 LSB off")
+    bad = list(fitted)
+    for row in range(5000, 5003):
+        run_, i, stamp, period_fx = bad[row]
+        bad[row] = (run_, i, (stamp + 1) % WRAP, period_fx)
+    write_rows(os.path.join(outdir, "cf_bad1.txt"), bad)
+    rc, out = run("clockfit_ref.py", "--arrivals", os.path.join(outdir, "cf_arrivals.txt"),
+                  "--fitted", os.path.join(outdir, "cf_bad1.txt"), "--min-samples", count, "--no-exact")
+    expect(rc == 1 and out.count("from the least-squares line") >= 1,
+           "the least-squares bound alone rejects fitted times 1 LSB off")
     rc, _ = run("clockfit_ref.py", "--arrivals", os.path.join(outdir, "cf_arrivals.txt"),
                 "--fitted", os.path.join(outdir, "cf_fitted.txt"), "--min-samples", count + 1)
     expect(rc == 1, "clockfit_ref.py rejects too few samples")
