@@ -115,7 +115,7 @@ Weaknesses
        required to be reported there, since the specification does not say
        whether they are. The detection runs do count them.
    * - ECG front end and clock fit
-     - pcp_ecg_frontend and pcp_ecg_clockfit have no port tables yet, so they
-       are checked only through the SPI pins and registers of pcp_top
-       (top_ecg_frontend, top_ecg_clockfit). The per-sample missing and
-       lead-off flags are seen only through their counters and ECG_STATUS.
+     - ecg_frontend checks the SPI timing rules, arrivals, indices, values,
+       missing, overrun and lead-off flags, counters and every fitted value,
+       but not the clock edge at which each frame starts. The top-level tests
+       see the per-sample flags only through the counters and ECG_STATUS.

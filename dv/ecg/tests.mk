@@ -1,5 +1,6 @@
-# ECG detection runs: pcp_rwave_filter and pcp_rwave_detector fed below the SPI port with
-# 500 synthetic beats per seed, scored against the generator's truth by dv/ecg/ecg_score.py
+# ECG unit tests. The detection runs feed pcp_rwave_filter and pcp_rwave_detector below the SPI
+# port with 500 synthetic beats per seed, scored against the generator's truth by
+# dv/ecg/ecg_score.py.
 ECG_DV := dv/ecg
 
 # the Python references against exact calculations, and each one failing on a bad input
@@ -8,6 +9,14 @@ ecg_ref_selftest_FILES := $(ECG_DV)/ref.f
 ecg_ref_selftest_TOP := tb_ecg_ref
 ecg_ref_selftest_SEED := 1
 ecg_ref_selftest_ARGS := +outdir=$(TEST_OUT)/ecg_ref_selftest
+
+# front end and clock fit with the ADC model: SPI frames, arrivals, missing samples, overruns,
+# lead-off flags and the fit against the least-squares reference, over 24,600 samples
+TESTS += ecg_frontend
+ecg_frontend_FILES := $(ECG_DV)/frontend.f
+ecg_frontend_TOP := tb_ecg_frontend
+ecg_frontend_SEED := 1
+ecg_frontend_ARGS := +outdir=$(TEST_OUT)/ecg_frontend +max_cycles=8000000
 
 define ecg_detect_test
 TESTS += ecg_detect_$(1)
@@ -19,8 +28,9 @@ endef
 
 $(foreach seed,1 2 3 4,$(eval $(call ecg_detect_test,$(seed))))
 
-# about 110 million clocks per seed
-$(foreach seed,1 2 3 4,$(eval run-test-ecg_detect_$(seed): export TEST_TIMEOUT := 1800))
-ifneq ($(filter $(T),ecg_detect_1 ecg_detect_2 ecg_detect_3 ecg_detect_4),)
+# about 110 million clocks per detection seed
+ECG_LONG_TESTS := ecg_frontend ecg_detect_1 ecg_detect_2 ecg_detect_3 ecg_detect_4
+$(foreach t,$(ECG_LONG_TESTS),$(eval run-test-$(t): export TEST_TIMEOUT := 1800))
+ifneq ($(filter $(T),$(ECG_LONG_TESTS)),)
 test-one: export TEST_TIMEOUT := 1800
 endif
