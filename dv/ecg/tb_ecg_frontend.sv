@@ -257,7 +257,8 @@ module tb_ecg_frontend;
         end
       end
     end
-    overruns_expected += overrun_of.size();
+    // a sample still waiting when ENABLE is cleared never leaves, and is not counted
+    foreach (overrun_of[k]) if (k < raw_seen.size()) overruns_expected++;
     foreach (raw_seen[k]) begin
       ecg_raw_t item;
       bit expect_missing;
