@@ -94,10 +94,6 @@ Weaknesses
        and marks are never skipped. A jump of local time by more than half the
        48-bit range after every sector went stale takes about 1.8 million
        clocks to catch up.
-   * - SPI_DIV legality
-     - Writes of 0 and 256 to SPI_DIV complete without PSLVERR and 256 reads
-       back, where values outside 1 to 255 must be refused
-       (top_ecg_frontend).
    * - Detection scoring
      - The specification gives no matching window for sensitivity and
        positive predictivity. The detection runs (ecg_detect_1 to

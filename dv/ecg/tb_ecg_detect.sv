@@ -101,12 +101,21 @@ module tb_ecg_detect;
     if (rst_n && template_valid === 1'b1) template_seen = 1;
   end
 
-  function automatic string options_for(int seed);
+  // events at fixed fractions of the run, so that shorter runs keep them
+  function automatic string options_for(int seed, int beats);
+    real span;
+    span = real'(beats) * 60.0 / 72.0;
     case (seed)
-      1: return "--step 180:10";
-      2: return "--leadoff 150:4 --step 260:0.1";
-      3: return "--tall-t 0.8 --step 200:10";
-      default: return "--leadoff 120:3 --leadoff 300:2.5:- --step 220:10";
+      1: return $sformatf("--step %.1f:10", 0.43 * span);
+      2: return $sformatf("--leadoff %.1f:4 --step %.1f:0.1", 0.36 * span, 0.62 * span);
+      3: return $sformatf("--tall-t 0.8 --step %.1f:10", 0.48 * span);
+      default:
+      return $sformatf(
+          "--leadoff %.1f:3 --leadoff %.1f:2.5:- --step %.1f:10",
+          0.29 * span,
+          0.72 * span,
+          0.53 * span
+      );
     endcase
   endfunction
 
@@ -119,9 +128,9 @@ module tb_ecg_detect;
     endcase
   endfunction
 
-  // seed 4 starts 200 s before scanner time wraps
-  function automatic longint t0_for(int seed);
-    if (seed >= 4) return WRAP - longint'(200.0 * LSB_PER_SECOND);
+  // scanner time wraps in the middle of the seed 4 run
+  function automatic longint t0_for(int seed, int beats);
+    if (seed >= 4) return WRAP - longint'(0.48 * real'(beats) * 60.0 / 72.0 * LSB_PER_SECOND);
     return 64'd123_456_789_012 * longint'(seed);
   endfunction
 
@@ -153,7 +162,7 @@ module tb_ecg_detect;
         seed,
         beats,
         options_for(
-            seed
+            seed, beats
         )
     );
     $display("%s", command);
@@ -169,7 +178,7 @@ module tb_ecg_detect;
     period_lsb = LSB_PER_SECOND / FS * (1.0 + ppm_for(seed) * 1.0e-6);
     period_fixed = ECG_PERIOD_W'(longint'(period_lsb * 65536.0));
     period_lsb = real'(period_fixed) / 65536.0;
-    t0 = t0_for(seed);
+    t0 = t0_for(seed, beats);
     $display("seed %0d: %0d beats, period %.4f LSB (%.1f ppm), first stamp %0d", seed, beats,
              period_lsb, ppm_for(seed), t0);
 
