@@ -159,7 +159,7 @@ def main():
     ap.add_argument("--tall-t", type=float, default=0.0, help="T amplitude relative to R (0 keeps 0.3)")
     ap.add_argument("--t-delay", type=float, default=0.0, help="tall T position after R, s")
     ap.add_argument("--step", action="append", metavar="SECONDS:FACTOR",
-                    help="amplitude step from a time on, repeatable")
+                    help="ECG and noise times FACTOR from a time on, repeatable")
     ap.add_argument("--leadoff", action="append", metavar="SECONDS:DURATION[:+|-]",
                     help="input at a rail for a stretch, repeatable")
     ap.add_argument("--lead-in", type=float, default=0.6, help="time before the first beat, s")
@@ -210,7 +210,7 @@ def main():
         ecg[lo:hi] += pace_pulse(hi - lo, t[lo:hi], start, width, args.pace_amp)
 
     # impairments
-    noise = np.full(n, args.offset_mv)
+    noise = np.zeros(n)
     if args.wander:
         for freq, share in ((0.12, 0.5), (0.3, 0.35), (0.05, 0.15)):
             noise += args.wander * share * np.sin(2 * np.pi * freq * t + rng.uniform(0, 2 * np.pi))
@@ -238,6 +238,8 @@ def main():
         signal[index:] *= float(factor)
         steps.append((index, float(factor)))
 
+    # the electrode offset is not scaled by a step
+    signal += args.offset_mv
     codes = np.round(signal * 1000.0 / args.lsb_uv)
     leadoffs = []
     for item in parse_pairs(args.leadoff, 2):

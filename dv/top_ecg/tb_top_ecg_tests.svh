@@ -654,6 +654,8 @@ task automatic test_clockfit();
   longint seen[int][longint];
   int run;
   longint last_index;
+  logic [47:0] stale_time;
+  logic [31:0] stale_index;
   string command;
   bring_up(TIME_STEP_RESET);
   host_enable = 0;
@@ -671,6 +673,17 @@ task automatic test_clockfit();
       for (int k = 0; k < 30; k++) adc.skip(11000 + k);
       adc.skip(15000);
     end
+    // the registers hold the last run's sample, or zero, until the first sample leaves
+    begin
+      logic [31:0] low;
+      logic [31:0] high;
+      logic [31:0] index;
+      reg_read(REG_FIT_TIME_LO, low);
+      reg_read(REG_FIT_TIME_HI, high);
+      reg_read(REG_FIT_INDEX, index);
+      stale_time  = {high[15:0], low};
+      stale_index = index;
+    end
     ecg_enable(1);
     last_index = -1;
     while (adc.index_next < target) begin
@@ -684,7 +697,8 @@ task automatic test_clockfit();
       reg_read(REG_FIT_INDEX, index);
       reg_read(REG_FIT_PERIOD_LO, period_low);
       reg_read(REG_FIT_PERIOD_HI, period_high);
-      if (arrival_edge.size() > 0 && longint'(index) != last_index) begin
+      if (arrival_edge.size() > 0 && longint'(index) != last_index &&
+          !({time_high[15:0], time_low} == stale_time && index == stale_index)) begin
         $fdisplay(fitted_fd, "%0d %0d %0d %0d", run, index, {time_high[15:0], time_low}, {
                   period_high[15:0], period_low});
         seen[run][longint'(index)] = 1;
