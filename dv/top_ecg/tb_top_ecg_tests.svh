@@ -673,7 +673,7 @@ task automatic test_clockfit();
       for (int k = 0; k < 30; k++) adc.skip(11000 + k);
       adc.skip(15000);
     end
-    // the registers hold the last run's sample, or zero, until the first sample leaves
+    // the registers hold the last run's sample until the first sample leaves
     begin
       logic [31:0] low;
       logic [31:0] high;
@@ -697,7 +697,9 @@ task automatic test_clockfit();
       reg_read(REG_FIT_INDEX, index);
       reg_read(REG_FIT_PERIOD_LO, period_low);
       reg_read(REG_FIT_PERIOD_HI, period_high);
+      // an enable may clear the registers, and no sample has the time zero
       if (arrival_edge.size() > 0 && longint'(index) != last_index &&
+          {time_high[15:0], time_low} != '0 &&
           !({time_high[15:0], time_low} == stale_time && index == stale_index)) begin
         $fdisplay(fitted_fd, "%0d %0d %0d %0d", run, index, {time_high[15:0], time_low}, {
                   period_high[15:0], period_low});
