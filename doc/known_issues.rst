@@ -145,3 +145,26 @@ Weaknesses
        by an amount that depends on its shape (worst 0.48 ms on the normal
        beats of rwave_ncc_basic, 1.0 to 1.1 ms on the wide ectopic beats of
        rwave_ectopic_run).
+   * - Detection scoring
+     - The specification gives no matching window for sensitivity and
+       positive predictivity. The detection runs (ecg_detect_1 to
+       ecg_detect_4) match a detection to a true beat within 75 ms. Beats
+       from the first rail sample of a lead-off until LEADOFF_RECOVER samples
+       after it are not scored, and any R-wave timed in that stretch after
+       the lead went off counts as false. Later beats are scored, although
+       the specification gives the filters no settling time after a lead-off,
+       and so is the first beat, 0.6 s after the enable.
+   * - ECG beats at the top level
+     - The transaction-level model takes no R-waves from the ECG detector, so
+       with BEAT_SOURCE = 1 the top-level tests check the RWAVE and VERDICT
+       words against the classification rules applied in the testbench to
+       the R-waves written, and each R-wave record's place between the time
+       marks. The place of a lead-off verdict is not checked, because t_L is
+       not seen at the pins. The eight beats that teach the template are not
+       required to be reported there, since the specification does not say
+       whether they are. The detection runs do count them.
+   * - ECG front end and clock fit
+     - ecg_frontend checks the SPI timing rules, arrivals, indices, values,
+       missing, overrun and lead-off flags, counters and every fitted value,
+       but not the clock edge at which each frame starts. The top-level tests
+       see the per-sample flags only through the counters and ECG_STATUS.
