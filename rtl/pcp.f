@@ -2,6 +2,7 @@
 pkg/pcp_pkg.sv
 pkg/pcp_reg_pkg.sv
 -F common.f
+-F ecg.f
 -F ingress.f
 -F merge.f
 -F coinc.f

@@ -76,6 +76,18 @@ module pcp_config
     input  logic        i_watermark_hit,
     output logic [31:0] o_spi_div,
 
+    // ecg path
+    output logic                           o_ecg_enable,
+    input  logic                           i_ecg_leadoff,
+    input  logic                           i_ecg_leadoff_event,
+    input  logic                           i_ecg_fit_valid,
+    input  logic                           i_ecg_template,
+    input  logic                           i_ecg_idle,
+    input  logic  [ECG_PERIOD_W-1:0]       i_fit_period,
+    input  time_t                          i_fit_time,
+    input  logic  [ ECG_INDEX_W-1:0]       i_fit_index,
+    input  logic  [  ECG_COUNTS-1:0][31:0] i_ecg_counts,
+
     // counters
     input logic [   N_SECTORS-1:0][SECTOR_COUNTS-1:0][31:0] i_sector_counts,
     input logic [COINC_COUNTS-1:0][             31:0]       i_coinc_counts,
@@ -166,6 +178,11 @@ module pcp_config
   logic [31:0] watermark_r, watermark_nxt;
   logic [31:0] flush_timeout_r, flush_timeout_nxt;
   logic [31:0] spi_div_r, spi_div_nxt;
+  logic ecg_enable_r, ecg_enable_nxt;
+  logic [ECG_PERIOD_W-33:0] fit_period_high_r;
+  logic [TIME_W-33:0] fit_time_high_r;
+  logic [ECG_INDEX_W-1:0] fit_index_r;
+  logic read_done;
 
   tm_settings_t tm_written;
   r_settings_t r_written;
@@ -257,6 +274,7 @@ module pcp_config
     watermark_nxt     = watermark_r;
     flush_timeout_nxt = flush_timeout_r;
     spi_div_nxt       = spi_div_r;
+    ecg_enable_nxt    = ecg_enable_r;
 
     if (strobe_ok) begin
       case (word_addr[APB_ADDR_W-1:PAGE_W])
@@ -328,8 +346,13 @@ module pcp_config
               flush_timeout_nxt = i_apb_pwdata;
             end
             REG_SPI_DIV: begin
-              write_legal = 1'b1;
+              write_legal = !ecg_enable_r && (i_apb_pwdata >= 32'd1) &&
+                  (i_apb_pwdata <= SPI_DIV_MAX);
               spi_div_nxt = i_apb_pwdata;
+            end
+            REG_ECG_CTRL: begin
+              write_legal    = 1'b1;
+              ecg_enable_nxt = i_apb_pwdata[ECG_ENABLE_BIT];
             end
             default: write_legal = 1'b0;
           endcase
@@ -348,14 +371,33 @@ module pcp_config
         (word_addr == REG_COMMIT) && strobe_ok && commit_refused;
     irq_events[IRQ_TM_APPLIED_BIT] = i_tm_retire && tm_pending_r;
     irq_events[IRQ_R_APPLIED_BIT] = i_r_applied && r_pending_valid_r;
+    irq_events[IRQ_LEAD_OFF_BIT] = i_ecg_leadoff_event;
 
     irq_status_nxt = irq_status_r & ~(write_ok ? irq_clear : '0) | irq_events;
     late_commit_nxt = late_commit_r & ~(write_ok ? late_clear : '0) | i_late_commit;
   end
 
   // local time high half, latched by a read of the low half
-  assign time_high_nxt = (complete && !i_apb_pwrite && (word_addr == REG_LOCAL_TIME_LO)) ?
+  assign read_done = complete && !i_apb_pwrite && !table_hit;
+  assign time_high_nxt = (read_done && (word_addr == REG_LOCAL_TIME_LO)) ?
       i_local_time[TIME_W-1:32] : time_high_r;
+
+  // fit registers, latched the same way
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fit_period_high_r <= '0;
+      fit_time_high_r   <= '0;
+      fit_index_r       <= '0;
+    end else if (read_done) begin
+      if (word_addr == REG_FIT_PERIOD_LO) begin
+        fit_period_high_r <= i_fit_period[ECG_PERIOD_W-1:32];
+      end
+      if (word_addr == REG_FIT_TIME_LO) begin
+        fit_time_high_r <= i_fit_time[TIME_W-1:32];
+        fit_index_r     <= i_fit_index;
+      end
+    end
+  end
 
   // bus state
   always_ff @(posedge i_clk) begin
@@ -395,6 +437,7 @@ module pcp_config
       watermark_r     <= '0;
       flush_timeout_r <= FLUSH_TIMEOUT_RESET;
       spi_div_r       <= SPI_DIV_RESET;
+      ecg_enable_r    <= 1'b0;
     end else begin
       time_high_r   <= time_high_nxt;
       irq_status_r  <= irq_status_nxt;
@@ -414,6 +457,7 @@ module pcp_config
         watermark_r     <= watermark_nxt;
         flush_timeout_r <= flush_timeout_nxt;
         spi_div_r       <= spi_div_nxt;
+        ecg_enable_r    <= ecg_enable_nxt;
       end
     end
   end
@@ -514,6 +558,14 @@ module pcp_config
       .i_flush_timeout  (flush_timeout_r),
       .i_fill           (i_fill),
       .i_spi_div        (spi_div_r),
+      .i_ecg_enable     (ecg_enable_r),
+      .i_ecg_status     ({i_ecg_idle, i_ecg_template, i_ecg_fit_valid, i_ecg_leadoff}),
+      .i_fit_period_low (i_fit_period[31:0]),
+      .i_fit_period_high(fit_period_high_r),
+      .i_fit_time_low   (i_fit_time[31:0]),
+      .i_fit_time_high  (fit_time_high_r),
+      .i_fit_index      (fit_index_r),
+      .i_ecg_counts     (i_ecg_counts),
       .i_sector_counts  (i_sector_counts),
       .i_coinc_counts   (i_coinc_counts),
       .i_beat_counts    (i_beat_counts),
@@ -565,6 +617,7 @@ module pcp_config
   assign o_watermark = watermark_r;
   assign o_flush_timeout = flush_timeout_r;
   assign o_spi_div = spi_div_r;
+  assign o_ecg_enable = ecg_enable_r;
 
 `ifndef SYNTHESIS
   a_retire_only_while_pending :

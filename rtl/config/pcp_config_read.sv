@@ -12,41 +12,49 @@ module pcp_config_read
 ) (
     // bits [1:0] are ignored, as on the bus
     /* verilator lint_off UNUSEDSIGNAL */
-    input  reg_addr_t                                                i_addr,
+    input  reg_addr_t                                                 i_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic         [            31:0]                          o_rdata,
-    output logic                                                     o_mapped,
-    input  logic         [            31:0]                          i_local_time_low,
-    input  logic         [            15:0]                          i_local_time_high,
-    input  logic         [ TIME_STEP_W-1:0]                          i_time_step,
-    input  logic         [             1:0]                          i_commit_status,
-    input  time_t                                                    i_commit_time,
-    input  logic         [            31:0]                          i_epoch,
-    input  logic         [            31:0]                          i_commit_guard,
-    input  logic         [    IRQ_BITS-1:0]                          i_irq_status,
-    input  logic         [    IRQ_BITS-1:0]                          i_irq_enable,
-    input  logic         [   N_SECTORS-1:0]                          i_late_commit,
-    input  tm_settings_t                                             i_tm_shadow,
-    input  tm_settings_t                                             i_tm_active,
-    input  r_settings_t                                              i_r_shadow,
-    input  r_settings_t                                              i_r_active,
-    input  logic                                                     i_dma_enable,
-    input  logic                                                     i_dma_error,
-    input  logic                                                     i_dma_idle,
-    input  logic         [            63:0]                          i_ring_base,
-    input  logic         [            31:0]                          i_ring_size,
-    input  logic         [            31:0]                          i_wr_ptr,
-    input  logic         [            31:0]                          i_rd_ptr,
-    input  logic         [            31:0]                          i_watermark,
-    input  logic         [            31:0]                          i_flush_timeout,
-    input  logic         [            31:0]                          i_fill,
-    input  logic         [            31:0]                          i_spi_div,
-    input  logic         [   N_SECTORS-1:0][SECTOR_COUNTS-1:0][31:0] i_sector_counts,
-    input  logic         [COINC_COUNTS-1:0][             31:0]       i_coinc_counts,
-    input  logic         [ BEAT_COUNTS-1:0][             31:0]       i_beat_counts,
-    input  logic         [             1:0][             31:0]       i_fmt_counts,
-    input  logic         [             3:0][             31:0]       i_dma_counts,
-    input  logic         [   MAX_GATES-1:0][  GATE_COUNTS-1:0][31:0] i_gate_counts
+    output logic         [             31:0]                          o_rdata,
+    output logic                                                      o_mapped,
+    input  logic         [             31:0]                          i_local_time_low,
+    input  logic         [             15:0]                          i_local_time_high,
+    input  logic         [  TIME_STEP_W-1:0]                          i_time_step,
+    input  logic         [              1:0]                          i_commit_status,
+    input  time_t                                                     i_commit_time,
+    input  logic         [             31:0]                          i_epoch,
+    input  logic         [             31:0]                          i_commit_guard,
+    input  logic         [     IRQ_BITS-1:0]                          i_irq_status,
+    input  logic         [     IRQ_BITS-1:0]                          i_irq_enable,
+    input  logic         [    N_SECTORS-1:0]                          i_late_commit,
+    input  tm_settings_t                                              i_tm_shadow,
+    input  tm_settings_t                                              i_tm_active,
+    input  r_settings_t                                               i_r_shadow,
+    input  r_settings_t                                               i_r_active,
+    input  logic                                                      i_dma_enable,
+    input  logic                                                      i_dma_error,
+    input  logic                                                      i_dma_idle,
+    input  logic         [             63:0]                          i_ring_base,
+    input  logic         [             31:0]                          i_ring_size,
+    input  logic         [             31:0]                          i_wr_ptr,
+    input  logic         [             31:0]                          i_rd_ptr,
+    input  logic         [             31:0]                          i_watermark,
+    input  logic         [             31:0]                          i_flush_timeout,
+    input  logic         [             31:0]                          i_fill,
+    input  logic         [             31:0]                          i_spi_div,
+    input  logic                                                      i_ecg_enable,
+    input  logic         [              3:0]                          i_ecg_status,
+    input  logic         [             31:0]                          i_fit_period_low,
+    input  logic         [ECG_PERIOD_W-33:0]                          i_fit_period_high,
+    input  logic         [             31:0]                          i_fit_time_low,
+    input  logic         [      TIME_W-33:0]                          i_fit_time_high,
+    input  logic         [  ECG_INDEX_W-1:0]                          i_fit_index,
+    input  logic         [   ECG_COUNTS-1:0][             31:0]       i_ecg_counts,
+    input  logic         [    N_SECTORS-1:0][SECTOR_COUNTS-1:0][31:0] i_sector_counts,
+    input  logic         [ COINC_COUNTS-1:0][             31:0]       i_coinc_counts,
+    input  logic         [  BEAT_COUNTS-1:0][             31:0]       i_beat_counts,
+    input  logic         [              1:0][             31:0]       i_fmt_counts,
+    input  logic         [              3:0][             31:0]       i_dma_counts,
+    input  logic         [    MAX_GATES-1:0][  GATE_COUNTS-1:0][31:0] i_gate_counts
 );
 
   localparam logic [31:0] BUILD_VALUE = {
@@ -146,6 +154,12 @@ module pcp_config_read
         end
       end
 
+    end else if (word_addr >= REG_ECG_COUNT_BASE &&
+                 word_addr < REG_ECG_COUNT_BASE + reg_addr_t'(4 * ECG_COUNTS)) begin
+      for (int index = 0; index < ECG_COUNTS; index++) begin
+        if (small_index == 4'(index)) o_rdata = i_ecg_counts[index];
+      end
+
     end else begin
       case (word_addr)
         REG_ID:             o_rdata = ID_VALUE;
@@ -176,6 +190,13 @@ module pcp_config_read
         REG_FLUSH_TIMEOUT:  o_rdata = i_flush_timeout;
         REG_FILL:           o_rdata = i_fill;
         REG_SPI_DIV:        o_rdata = i_spi_div;
+        REG_ECG_CTRL:       o_rdata[ECG_ENABLE_BIT] = i_ecg_enable;
+        REG_ECG_STATUS:     o_rdata[3:0] = i_ecg_status;
+        REG_FIT_PERIOD_LO:  o_rdata = i_fit_period_low;
+        REG_FIT_PERIOD_HI:  o_rdata[ECG_PERIOD_W-33:0] = i_fit_period_high;
+        REG_FIT_TIME_LO:    o_rdata = i_fit_time_low;
+        REG_FIT_TIME_HI:    o_rdata[TIME_W-33:0] = i_fit_time_high;
+        REG_FIT_INDEX:      o_rdata = i_fit_index;
         default:            o_mapped = 1'b0;
       endcase
     end

@@ -1,6 +1,7 @@
 module pcp_top
   import pcp_pkg::*;
   import pcp_reg_pkg::*;
+  import pcp_ecg_pkg::*;
 #(
     parameter int N_SECTORS    = 16,
     parameter int N_CRYSTALS   = 2048,
@@ -57,11 +58,8 @@ module pcp_top
     output logic o_ecg_sclk,
     output logic o_ecg_cs_n,
     output logic o_ecg_mosi,
-    // the ECG front end is not built in this release, so its inputs are ignored
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic i_ecg_miso,
     input  logic i_ecg_drdy_n,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic i_rtrig
 );
 
@@ -146,9 +144,34 @@ module pcp_top
   logic dma_error_event;
   logic dma_idle;
   logic watermark_hit;
-  // the SPI divider has no user until the ECG front end is built
+  // legal SPI_DIV values fit in the low byte
   /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] spi_div;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ecg path
+  logic ecg_enable;
+  logic ecg_sclk;
+  logic ecg_cs_n;
+  logic ecg_mosi;
+  ecg_raw_t ecg_raw;
+  logic ecg_raw_valid;
+  logic ecg_restart;
+  fit_line_t ecg_line;
+  logic ecg_line_update;
+  logic ecg_leadoff_event;
+  logic ecg_idle;
+  logic ecg_fit_valid;
+  logic [ECG_PERIOD_W-1:0] ecg_fit_period;
+  time_t ecg_fit_time;
+  logic [ECG_INDEX_W-1:0] ecg_fit_index;
+  logic [ECG_COUNT_RWAVES-1:0][31:0] ecg_frontend_counts;
+  logic [ECG_COUNTS-1:0][31:0] ecg_counts;
+  // the timed samples and the lead-off state are taken by the R-wave detector
+  /* verilator lint_off UNUSEDSIGNAL */
+  ecg_sample_t ecg_sample;
+  logic ecg_sample_valid;
+  logic ecg_leadoff;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // counters
@@ -172,61 +195,117 @@ module pcp_top
       .N_CRYSTALS(N_CRYSTALS),
       .MAX_GATES (MAX_GATES)
   ) u_config (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_apb_psel       (i_apb_psel),
-      .i_apb_penable    (i_apb_penable),
-      .i_apb_pwrite     (i_apb_pwrite),
-      .i_apb_paddr      (i_apb_paddr),
-      .i_apb_pwdata     (i_apb_pwdata),
-      .i_apb_pstrb      (i_apb_pstrb),
-      .i_apb_pprot      (i_apb_pprot),
-      .o_apb_prdata     (o_apb_prdata),
-      .o_apb_pready     (o_apb_pready),
-      .o_apb_pslverr    (o_apb_pslverr),
-      .o_irq            (irq),
-      .i_local_time     (local_time),
-      .o_time_step      (time_step),
-      .o_commit_guard   (commit_guard),
-      .o_tm_settings    (tm_settings),
-      .o_tm_cur_tag     (tm_cur_tag),
-      .o_tm_pending     (tm_pending),
-      .o_tm_commit_time (tm_commit_time),
-      .i_tm_retire      (tm_retire),
-      .i_late_commit    (late_commit),
-      .o_r_active       (r_active),
-      .o_r_pending      (r_pending),
-      .o_r_pending_valid(r_pending_valid),
-      .i_r_applied      (r_applied),
-      .o_table_valid    (table_valid),
-      .o_table_write    (table_write),
-      .o_table_addr     (table_addr),
-      .o_table_bank     (table_bank),
-      .o_table_wdata    (table_wdata),
-      .i_table_done     (table_done),
-      .i_table_rdata    (table_rdata),
-      .o_dma_enable     (dma_enable),
-      .o_dma_restart    (dma_restart),
-      .o_ring_base      (ring_base),
-      .o_ring_size      (ring_size),
-      .o_rd_ptr         (rd_ptr),
-      .o_watermark      (watermark),
-      .o_flush_timeout  (flush_timeout),
-      .i_wr_ptr         (wr_ptr),
-      .i_fill           (fill),
-      .i_dma_error      (dma_error),
-      .i_dma_error_event(dma_error_event),
-      .i_dma_idle       (dma_idle),
-      .i_watermark_hit  (watermark_hit),
-      .o_spi_div        (spi_div),
-      .i_sector_counts  (sector_counts),
-      .i_coinc_counts   (coinc_counts),
-      .i_beat_counts    (beat_counts),
-      .i_fmt_counts     (fmt_counts),
-      .i_dma_counts     (dma_counts),
-      .i_gate_counts    (gate_counts),
-      .i_epoch          (epoch)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_apb_psel         (i_apb_psel),
+      .i_apb_penable      (i_apb_penable),
+      .i_apb_pwrite       (i_apb_pwrite),
+      .i_apb_paddr        (i_apb_paddr),
+      .i_apb_pwdata       (i_apb_pwdata),
+      .i_apb_pstrb        (i_apb_pstrb),
+      .i_apb_pprot        (i_apb_pprot),
+      .o_apb_prdata       (o_apb_prdata),
+      .o_apb_pready       (o_apb_pready),
+      .o_apb_pslverr      (o_apb_pslverr),
+      .o_irq              (irq),
+      .i_local_time       (local_time),
+      .o_time_step        (time_step),
+      .o_commit_guard     (commit_guard),
+      .o_tm_settings      (tm_settings),
+      .o_tm_cur_tag       (tm_cur_tag),
+      .o_tm_pending       (tm_pending),
+      .o_tm_commit_time   (tm_commit_time),
+      .i_tm_retire        (tm_retire),
+      .i_late_commit      (late_commit),
+      .o_r_active         (r_active),
+      .o_r_pending        (r_pending),
+      .o_r_pending_valid  (r_pending_valid),
+      .i_r_applied        (r_applied),
+      .o_table_valid      (table_valid),
+      .o_table_write      (table_write),
+      .o_table_addr       (table_addr),
+      .o_table_bank       (table_bank),
+      .o_table_wdata      (table_wdata),
+      .i_table_done       (table_done),
+      .i_table_rdata      (table_rdata),
+      .o_dma_enable       (dma_enable),
+      .o_dma_restart      (dma_restart),
+      .o_ring_base        (ring_base),
+      .o_ring_size        (ring_size),
+      .o_rd_ptr           (rd_ptr),
+      .o_watermark        (watermark),
+      .o_flush_timeout    (flush_timeout),
+      .i_wr_ptr           (wr_ptr),
+      .i_fill             (fill),
+      .i_dma_error        (dma_error),
+      .i_dma_error_event  (dma_error_event),
+      .i_dma_idle         (dma_idle),
+      .i_watermark_hit    (watermark_hit),
+      .o_spi_div          (spi_div),
+      .o_ecg_enable       (ecg_enable),
+      .i_ecg_leadoff      (ecg_leadoff),
+      .i_ecg_leadoff_event(ecg_leadoff_event),
+      .i_ecg_fit_valid    (ecg_fit_valid),
+      .i_ecg_template     (1'b0),
+      .i_ecg_idle         (ecg_idle),
+      .i_fit_period       (ecg_fit_period),
+      .i_fit_time         (ecg_fit_time),
+      .i_fit_index        (ecg_fit_index),
+      .i_ecg_counts       (ecg_counts),
+      .i_sector_counts    (sector_counts),
+      .i_coinc_counts     (coinc_counts),
+      .i_beat_counts      (beat_counts),
+      .i_fmt_counts       (fmt_counts),
+      .i_dma_counts       (dma_counts),
+      .i_gate_counts      (gate_counts),
+      .i_epoch            (epoch)
   );
+
+  // ecg front end and clock fit
+  pcp_ecg_frontend u_ecg_frontend (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_enable       (ecg_enable),
+      .i_spi_div      (spi_div[SPI_DIV_W-1:0]),
+      .i_settings     (r_active),
+      .i_local_time   (local_time),
+      .o_sclk         (ecg_sclk),
+      .o_cs_n         (ecg_cs_n),
+      .o_mosi         (ecg_mosi),
+      .i_miso         (i_ecg_miso),
+      .i_drdy_n       (i_ecg_drdy_n),
+      .i_line         (ecg_line),
+      .i_line_update  (ecg_line_update),
+      .o_raw          (ecg_raw),
+      .o_raw_valid    (ecg_raw_valid),
+      .o_restart      (ecg_restart),
+      .o_leadoff      (ecg_leadoff),
+      .o_leadoff_event(ecg_leadoff_event),
+      .o_idle         (ecg_idle),
+      .o_counts       (ecg_frontend_counts)
+  );
+
+  pcp_ecg_clockfit u_ecg_clockfit (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_restart     (ecg_restart),
+      .i_raw         (ecg_raw),
+      .i_raw_valid   (ecg_raw_valid),
+      .o_sample      (ecg_sample),
+      .o_sample_valid(ecg_sample_valid),
+      .o_line        (ecg_line),
+      .o_line_update (ecg_line_update),
+      .o_fit_valid   (ecg_fit_valid),
+      .o_fit_period  (ecg_fit_period),
+      .o_fit_time    (ecg_fit_time),
+      .o_fit_index   (ecg_fit_index)
+  );
+
+  // RWAVES, REFRACTORY and RELEARN stay zero until the detector is in
+  always_comb begin
+    ecg_counts = '0;
+    ecg_counts[ECG_COUNT_RWAVES-1:0] = ecg_frontend_counts;
+  end
 
   // sectors
   for (genvar sector = 0; sector < N_SECTORS; sector++) begin : g_sector
@@ -441,15 +520,15 @@ module pcp_top
   assign o_axi_bready = i_rst_n && axi_bready;
   assign o_irq = i_rst_n && irq;
 
-  // ecg spi held idle
-  assign o_ecg_cs_n = 1'b1;
-  assign o_ecg_sclk = 1'b0;
-  assign o_ecg_mosi = 1'b0;
+  assign o_ecg_cs_n = !i_rst_n || ecg_cs_n;
+  assign o_ecg_sclk = i_rst_n && ecg_sclk;
+  assign o_ecg_mosi = i_rst_n && ecg_mosi;
 
 `ifndef SYNTHESIS
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> o_sector_tready == '0 && !o_apb_pready &&
-                    !o_axi_awvalid && !o_axi_wvalid && !o_axi_bready && !o_irq)
+                    !o_axi_awvalid && !o_axi_wvalid && !o_axi_bready && !o_irq &&
+                    o_ecg_cs_n && !o_ecg_sclk && !o_ecg_mosi)
   else $error("pcp_top: an output is active during reset");
 
   a_no_rwave_from_ecg :

@@ -1,0 +1,4 @@
+ecg/pcp_ecg_pkg.sv
+ecg/pcp_ecg_multiplier.sv
+ecg/pcp_ecg_frontend.sv
+ecg/pcp_ecg_clockfit.sv

@@ -1,0 +1,587 @@
+module pcp_ecg_frontend
+  import pcp_pkg::*;
+  import pcp_reg_pkg::*;
+  import pcp_ecg_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // settings
+    input logic                        i_enable,
+    input logic        [SPI_DIV_W-1:0] i_spi_div,
+    // only the lead-off fields are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input r_settings_t                 i_settings,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input time_t                       i_local_time,
+
+    // adc
+    output logic o_sclk,
+    output logic o_cs_n,
+    output logic o_mosi,
+    input  logic i_miso,
+    input  logic i_drdy_n,
+
+    // fit line from the clock fit
+    input fit_line_t i_line,
+    input logic      i_line_update,
+
+    // samples
+    output ecg_raw_t o_raw,
+    output logic     o_raw_valid,
+    output logic     o_restart,
+
+    // status and counters
+    output logic                              o_leadoff,
+    output logic                              o_leadoff_event,
+    output logic                              o_idle,
+    output logic [ECG_COUNT_RWAVES-1:0][31:0] o_counts
+);
+
+  localparam int ENTRY_W = $bits(slot_entry_t);
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int BIT_COUNT_W = $clog2(SPI_FRAME_W + 1);
+  localparam logic signed [ECG_SAMPLE_W+1:0] RAIL_HIGH = (ECG_SAMPLE_W + 2)'(2 ** (ECG_SAMPLE_W - 1) - 1);
+  localparam logic signed [ECG_SAMPLE_W+1:0] RAIL_LOW = -(ECG_SAMPLE_W + 2)'(2 ** (ECG_SAMPLE_W - 1));
+
+  typedef enum logic [2:0] {
+    C_OFF,
+    C_START_REQUEST,
+    C_START,
+    C_RUN,
+    C_DRAIN,
+    C_STOP_REQUEST,
+    C_STOP,
+    C_STOP_GAP
+  } control_state_e;
+
+  typedef enum logic [2:0] {
+    SPI_IDLE,
+    SPI_LEAD,
+    SPI_HIGH,
+    SPI_LOW,
+    SPI_TRAIL,
+    SPI_GAP
+  } spi_state_e;
+
+  typedef enum logic [1:0] {
+    FRAME_NONE,
+    FRAME_COMMAND,
+    FRAME_DATA
+  } frame_request_e;
+
+  // data ready and local time at the arrival edge
+  logic drdy_sync;
+  logic drdy_prev_r;
+  logic drdy_fall;
+  time_t time_delay_r[ARRIVAL_DELAY];
+  time_t arrival_time;
+
+  // control
+  control_state_e control_r;
+  logic restart_r;
+  logic armed;
+
+  // spi engine
+  spi_state_e spi_state_r;
+  frame_request_e frame_request;
+  logic [SPI_COMMAND_W-1:0] command;
+  logic [SPI_DIV_W-1:0] div_r;
+  logic [SPI_DIV_W-1:0] half_r;
+  logic [BIT_COUNT_W-1:0] bits_r;
+  logic [SPI_FRAME_W-1:0] tx_r;
+  logic [SPI_FRAME_W-1:0] rx_r;
+  logic data_frame_r;
+  logic cs_n_r;
+  logic sclk_r;
+  logic mosi_r;
+  logic half_end;
+  logic frame_done;
+  logic data_done;
+
+  // timeline
+  logic [ECG_INDEX_W-1:0] next_index_r;
+  logic pending_r;
+  time_t pending_time_r;
+  logic [FIX_W-1:0] deadline_r;
+  logic deadline_ok_r;
+  logic catching_r;
+  logic [CATCH_UP_W-1:0] catch_up_r;
+  logic [ECG_PERIOD_W-1:0] period_r;
+  logic [ECG_INDEX_W-1:0] catch_distance;
+  time_t deadline_time;
+  logic pending_late;
+  logic deadline_passed;
+  logic deciding;
+  logic take_arrival;
+  logic take_missing;
+  logic data_busy_r;
+  logic data_request_r;
+
+  // sample queue
+  slot_entry_t push_entry;
+  logic queue_push;
+  logic queue_full;
+  logic queue_empty;
+  logic queue_pop;
+  logic [ENTRY_W-1:0] queue_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  slot_entry_t head;
+  logic data_ready_r;
+  logic [SPI_FRAME_W-1:0] data_r;
+
+  // output and lead-off
+  ecg_raw_t raw_r;
+  logic raw_valid_r;
+  logic signed [ECG_SAMPLE_W-1:0] last_value_r;
+  logic signed [ECG_SAMPLE_W-1:0] head_value;
+  logic signed [ECG_SAMPLE_W+1:0] rail_high;
+  logic signed [ECG_SAMPLE_W+1:0] rail_low;
+  logic at_rail;
+  logic leadoff_r;
+  logic leadoff_event_r;
+  logic [RUN_W-1:0] rail_run_r;
+  logic [RUN_W-1:0] clear_run_r;
+  logic [RUN_W-1:0] rail_run_next;
+  logic [RUN_W-1:0] clear_run_next;
+  logic emit_timed;
+  logic emit_untimed;
+  logic [ECG_COUNT_RWAVES-1:0][31:0] counts_r;
+
+  function automatic logic time_after(time_t a, time_t b);
+    time_t difference;
+    difference = a - b;
+    return (difference != '0) && !difference[TIME_W-1];
+  endfunction
+
+  // data ready, reset low so that a line held low through reset is not taken for an edge
+  pcp_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_drdy_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data (!i_drdy_n),
+      .o_data (drdy_sync)
+  );
+
+  // drdy_sync is the inverted line, so a rising edge here is the falling edge of drdy
+  assign drdy_fall = drdy_sync && !drdy_prev_r;
+
+  // the synchronizer shows an edge two clocks after the edge that sampled it
+  assign arrival_time = time_delay_r[ARRIVAL_DELAY-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drdy_prev_r <= 1'b1;
+      for (int stage = 0; stage < ARRIVAL_DELAY; stage++) begin
+        time_delay_r[stage] <= '0;
+      end
+    end else begin
+      drdy_prev_r     <= drdy_sync;
+      time_delay_r[0] <= i_local_time;
+      for (int stage = 1; stage < ARRIVAL_DELAY; stage++) begin
+        time_delay_r[stage] <= time_delay_r[stage-1];
+      end
+    end
+  end
+
+  // enable, start and stop
+  assign armed = (control_r == C_RUN);
+
+  always_comb begin
+    frame_request = FRAME_NONE;
+    command       = SPI_START;
+    case (control_r)
+      C_START_REQUEST: frame_request = FRAME_COMMAND;
+      C_STOP_REQUEST: begin
+        frame_request = FRAME_COMMAND;
+        command       = SPI_STOP;
+      end
+      default: begin
+        if (data_request_r) begin
+          frame_request = FRAME_DATA;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      control_r <= C_OFF;
+      restart_r <= 1'b0;
+    end else begin
+      restart_r <= 1'b0;
+      case (control_r)
+        C_OFF: begin
+          if (i_enable && spi_state_r == SPI_IDLE) begin
+            restart_r <= 1'b1;
+            control_r <= C_START_REQUEST;
+          end
+        end
+        C_START_REQUEST: begin
+          if (spi_state_r == SPI_IDLE) begin
+            control_r <= C_START;
+          end
+        end
+        C_START: begin
+          if (frame_done) begin
+            control_r <= i_enable ? C_RUN : C_STOP_REQUEST;
+          end
+        end
+        C_RUN: begin
+          if (!i_enable) begin
+            control_r <= C_DRAIN;
+          end
+        end
+        C_DRAIN: begin
+          if (!data_busy_r) begin
+            control_r <= C_STOP_REQUEST;
+          end
+        end
+        C_STOP_REQUEST: begin
+          if (spi_state_r == SPI_IDLE) begin
+            control_r <= C_STOP;
+          end
+        end
+        C_STOP: begin
+          if (frame_done) begin
+            control_r <= C_STOP_GAP;
+          end
+        end
+        C_STOP_GAP: begin
+          if (spi_state_r == SPI_IDLE) begin
+            control_r <= C_OFF;
+          end
+        end
+        default: control_r <= C_OFF;
+      endcase
+    end
+  end
+
+  // spi engine
+  assign half_end   = (half_r == SPI_DIV_W'(1));
+  assign frame_done = (spi_state_r == SPI_TRAIL) && half_end;
+  assign data_done  = frame_done && data_frame_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spi_state_r  <= SPI_IDLE;
+      div_r        <= SPI_DIV_W'(1);
+      half_r       <= '0;
+      bits_r       <= '0;
+      tx_r         <= '0;
+      rx_r         <= '0;
+      data_frame_r <= 1'b0;
+      cs_n_r       <= 1'b1;
+      sclk_r       <= 1'b0;
+      mosi_r       <= 1'b0;
+    end else begin
+      if (spi_state_r != SPI_IDLE) begin
+        half_r <= half_end ? div_r : half_r - 1'b1;
+      end
+      case (spi_state_r)
+        SPI_IDLE: begin
+          if (frame_request != FRAME_NONE) begin
+            div_r        <= i_spi_div;
+            half_r       <= i_spi_div;
+            data_frame_r <= (frame_request == FRAME_DATA);
+            cs_n_r       <= 1'b0;
+            if (frame_request == FRAME_DATA) begin
+              bits_r <= BIT_COUNT_W'(SPI_FRAME_W);
+              tx_r   <= '0;
+              mosi_r <= 1'b0;
+            end else begin
+              bits_r <= BIT_COUNT_W'(SPI_COMMAND_W);
+              tx_r   <= {command, (SPI_FRAME_W - SPI_COMMAND_W)'(0)};
+              mosi_r <= command[SPI_COMMAND_W-1];
+            end
+            spi_state_r <= SPI_LEAD;
+          end
+        end
+        SPI_LEAD, SPI_LOW: begin
+          if (half_end) begin
+            sclk_r      <= 1'b1;
+            rx_r        <= {rx_r[SPI_FRAME_W-2:0], i_miso};
+            spi_state_r <= SPI_HIGH;
+          end
+        end
+        SPI_HIGH: begin
+          if (half_end) begin
+            sclk_r <= 1'b0;
+            bits_r <= bits_r - 1'b1;
+            if (bits_r == BIT_COUNT_W'(1)) begin
+              mosi_r      <= 1'b0;
+              spi_state_r <= SPI_TRAIL;
+            end else begin
+              tx_r        <= {tx_r[SPI_FRAME_W-2:0], 1'b0};
+              mosi_r      <= tx_r[SPI_FRAME_W-2];
+              spi_state_r <= SPI_LOW;
+            end
+          end
+        end
+        SPI_TRAIL: begin
+          if (half_end) begin
+            cs_n_r      <= 1'b1;
+            spi_state_r <= SPI_GAP;
+          end
+        end
+        SPI_GAP: begin
+          if (half_end) begin
+            spi_state_r <= SPI_IDLE;
+          end
+        end
+        default: spi_state_r <= SPI_IDLE;
+      endcase
+    end
+  end
+
+  // timeline: every index is taken by an arrival or declared missing at its deadline
+  // The deadline of index k is E(k-1) + 1.5 P on the latest fit line, kept in 48.16.
+  // After a line update it is rebuilt by stepping P from the line's own index, one
+  // step per clock, and decisions wait meanwhile so that no arrival is judged early.
+  assign deadline_time = deadline_r[FIX_W-1:ECG_PERIOD_FRAC_W];
+  assign catch_distance = next_index_r - i_line.index;
+  assign deciding = armed && !catching_r && !i_line_update;
+  assign pending_late = pending_r && deadline_ok_r && time_after(pending_time_r, deadline_time);
+  assign deadline_passed = deadline_ok_r && time_after(arrival_time, deadline_time);
+  assign take_arrival = deciding && pending_r && !pending_late;
+  assign take_missing = deciding && !take_arrival && (pending_late || deadline_passed);
+
+  always_comb begin
+    push_entry.index = next_index_r;
+    if (take_arrival) begin
+      push_entry.kind    = data_busy_r ? KIND_OVERRUN : KIND_TIMED;
+      push_entry.arrival = pending_time_r;
+    end else begin
+      push_entry.kind    = KIND_MISSING;
+      push_entry.arrival = deadline_time;
+    end
+  end
+
+  assign queue_push = take_arrival || take_missing;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_index_r   <= '0;
+      pending_r      <= 1'b0;
+      pending_time_r <= '0;
+      deadline_r     <= '0;
+      deadline_ok_r  <= 1'b0;
+      catching_r     <= 1'b0;
+      catch_up_r     <= '0;
+      period_r       <= '0;
+      data_busy_r    <= 1'b0;
+      data_request_r <= 1'b0;
+    end else begin
+      if (restart_r) begin
+        next_index_r  <= '0;
+        deadline_ok_r <= 1'b0;
+        catching_r    <= 1'b0;
+      end else if (i_line_update) begin
+        deadline_ok_r <= 1'b0;
+        catching_r <= i_line.valid;
+        deadline_r <= i_line.time_fixed + FIX_W'(i_line.period >> 1);
+        period_r <= i_line.period;
+        catch_up_r    <= (catch_distance >= ECG_INDEX_W'(2 ** CATCH_UP_W)) ? '1 :
+            catch_distance[CATCH_UP_W-1:0];
+      end else if (catching_r) begin
+        if (catch_up_r == '0) begin
+          catching_r    <= 1'b0;
+          deadline_ok_r <= 1'b1;
+        end else begin
+          deadline_r <= deadline_r + FIX_W'(period_r);
+          catch_up_r <= catch_up_r - 1'b1;
+        end
+      end else if (queue_push) begin
+        next_index_r <= next_index_r + 1'b1;
+        deadline_r   <= deadline_r + FIX_W'(period_r);
+      end
+
+      if (take_arrival || !armed) begin
+        pending_r <= 1'b0;
+      end
+      if (armed && drdy_fall) begin
+        pending_r      <= 1'b1;
+        pending_time_r <= arrival_time;
+      end
+
+      if (take_arrival && !data_busy_r) begin
+        data_busy_r    <= 1'b1;
+        data_request_r <= 1'b1;
+      end else begin
+        if (spi_state_r == SPI_IDLE && frame_request == FRAME_DATA) begin
+          data_request_r <= 1'b0;
+        end
+        if (data_done) begin
+          data_busy_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // sample queue
+  pcp_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n && !restart_r),
+      .i_push (queue_push),
+      .i_data (push_entry),
+      .o_full (queue_full),
+      .i_pop  (queue_pop),
+      .o_data (queue_data),
+      .o_empty(queue_empty),
+      .o_count(queue_count)
+  );
+
+  assign head = slot_entry_t'(queue_data);
+  assign emit_timed = !queue_empty && (head.kind == KIND_TIMED) && data_ready_r;
+  assign emit_untimed = !queue_empty && (head.kind != KIND_TIMED);
+  assign queue_pop = emit_timed || emit_untimed;
+
+  // lead-off runs
+  assign head_value = data_r;
+  assign rail_high = RAIL_HIGH - (ECG_SAMPLE_W + 2)'(i_settings.leadoff_level);
+  assign rail_low = RAIL_LOW + (ECG_SAMPLE_W + 2)'(i_settings.leadoff_level);
+  assign at_rail = ((ECG_SAMPLE_W + 2)'(head_value) >= rail_high) ||
+      ((ECG_SAMPLE_W + 2)'(head_value) <= rail_low);
+  assign rail_run_next = (rail_run_r == '1) ? rail_run_r : rail_run_r + 1'b1;
+  assign clear_run_next = (clear_run_r == '1) ? clear_run_r : clear_run_r + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_ready_r    <= 1'b0;
+      data_r          <= '0;
+      raw_r           <= '0;
+      raw_valid_r     <= 1'b0;
+      last_value_r    <= '0;
+      leadoff_r       <= 1'b0;
+      leadoff_event_r <= 1'b0;
+      rail_run_r      <= '0;
+      clear_run_r     <= '0;
+      counts_r        <= '0;
+    end else begin
+      raw_valid_r     <= 1'b0;
+      leadoff_event_r <= 1'b0;
+
+      if (data_done) begin
+        data_ready_r <= 1'b1;
+        data_r       <= rx_r;
+      end else if (emit_timed) begin
+        data_ready_r <= 1'b0;
+      end
+
+      if (restart_r) begin
+        last_value_r <= '0;
+        leadoff_r    <= 1'b0;
+        rail_run_r   <= '0;
+        clear_run_r  <= '0;
+      end else if (emit_timed) begin
+        last_value_r <= head_value;
+        counts_r[ECG_COUNT_SAMPLES] <= counts_r[ECG_COUNT_SAMPLES] + 1'b1;
+        if (!leadoff_r) begin
+          if (!at_rail) begin
+            rail_run_r <= '0;
+          end else if (rail_run_next >= i_settings.leadoff_time) begin
+            leadoff_r                   <= 1'b1;
+            leadoff_event_r             <= 1'b1;
+            rail_run_r                  <= '0;
+            clear_run_r                 <= '0;
+            counts_r[ECG_COUNT_LEADOFF] <= counts_r[ECG_COUNT_LEADOFF] + 1'b1;
+          end else begin
+            rail_run_r <= rail_run_next;
+          end
+        end else begin
+          if (at_rail) begin
+            clear_run_r <= '0;
+          end else if (clear_run_next >= i_settings.leadoff_recover) begin
+            leadoff_r   <= 1'b0;
+            rail_run_r  <= '0;
+            clear_run_r <= '0;
+          end else begin
+            clear_run_r <= clear_run_next;
+          end
+        end
+      end else if (emit_untimed) begin
+        if (head.kind == KIND_OVERRUN) begin
+          counts_r[ECG_COUNT_OVERRUN] <= counts_r[ECG_COUNT_OVERRUN] + 1'b1;
+        end else begin
+          counts_r[ECG_COUNT_MISSING] <= counts_r[ECG_COUNT_MISSING] + 1'b1;
+        end
+      end
+
+      if (queue_pop && !restart_r) begin
+        raw_valid_r   <= 1'b1;
+        raw_r.value   <= emit_timed ? head_value : last_value_r;
+        raw_r.index   <= head.index;
+        raw_r.arrival <= head.arrival;
+        raw_r.missing <= !emit_timed;
+        raw_r.leadoff <= leadoff_r;
+        if (emit_timed) begin
+          if (!leadoff_r && at_rail && rail_run_next >= i_settings.leadoff_time) begin
+            raw_r.leadoff <= 1'b1;
+          end
+          if (leadoff_r && !at_rail && clear_run_next >= i_settings.leadoff_recover) begin
+            raw_r.leadoff <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign o_sclk          = sclk_r;
+  assign o_cs_n          = cs_n_r;
+  assign o_mosi          = mosi_r;
+  assign o_raw           = raw_r;
+  assign o_raw_valid     = raw_valid_r;
+  assign o_restart       = restart_r;
+  assign o_leadoff       = leadoff_r;
+  assign o_leadoff_event = leadoff_event_r;
+  assign o_idle          = (control_r == C_OFF);
+  assign o_counts        = counts_r;
+
+  // assertions
+`ifndef SYNTHESIS
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> !queue_full)
+  else $error("pcp_ecg_frontend: index taken with the sample queue full");
+
+  a_arrival_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      armed && drdy_fall |-> !pending_r || take_arrival)
+  else $error("pcp_ecg_frontend: arrival before the previous one was placed");
+
+  a_catch_up_short :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_line_update && i_line.valid && !restart_r |->
+      catch_distance < ECG_INDEX_W'(2 ** CATCH_UP_W))
+  else $error("pcp_ecg_frontend: fit line too far behind the sample index");
+
+  a_sclk_inside_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sclk_r |-> !cs_n_r)
+  else $error("pcp_ecg_frontend: SCLK high outside a frame");
+
+  a_one_data_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      data_done |-> !data_ready_r || emit_timed)
+  else $error("pcp_ecg_frontend: sample read before the previous one left");
+
+  a_div_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      spi_state_r == SPI_IDLE && frame_request != FRAME_NONE |-> i_spi_div != '0)
+  else $error("pcp_ecg_frontend: frame started with SPI_DIV zero");
+
+  a_index_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) raw_valid_r && $past(
+      raw_valid_r
+  ) |-> raw_r.index == $past(
+      raw_r.index
+  ) + 1'b1)
+  else $error("pcp_ecg_frontend: consecutive samples out of order");
+`endif
+
+endmodule
