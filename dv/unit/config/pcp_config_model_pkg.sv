@@ -31,6 +31,12 @@ package pcp_config_model_pkg;
     bit [15:0] late_commit;
     bit        tm_retire;
     bit        r_applied;
+    word_t     ecg_counts[ECG_COUNTS];
+    bit [3:0]  ecg_status;
+    bit        ecg_leadoff_event;
+    bit [47:0] fit_period;
+    bit [47:0] fit_time;
+    word_t     fit_index;
   } unit_inputs_t;
 
   // one completed bus transfer
@@ -89,6 +95,9 @@ package pcp_config_model_pkg;
     bit dma_enable;
     bit restart_out;
     word_t ring_base_lo, ring_base_hi, ring_size, rd_ptr, watermark, flush_timeout, spi_div;
+    bit ecg_enable;
+    bit [15:0] fit_period_high, fit_time_high;
+    word_t fit_index;
 
     // expected crystal tables, both banks
     bit [23:0] table_image[MODEL_SECTORS][MODEL_CRYSTALS][2];
@@ -208,6 +217,10 @@ package pcp_config_model_pkg;
       watermark = 0;
       flush_timeout = 1024;
       spi_div = 16;
+      ecg_enable = 0;
+      fit_period_high = 0;
+      fit_time_high = 0;
+      fit_index = 0;
     endfunction
 
     function automatic bit [47:0] local_time();
@@ -366,6 +379,10 @@ package pcp_config_model_pkg;
         data = index < 2 ? in.fmt_counts[index] : in.dma_counts[index-2];
         return;
       end
+      if (addr >= 18'h8C0 && addr < 18'h8C0 + 4 * ECG_COUNTS) begin
+        data = in.ecg_counts[(addr-18'h8C0)/4];
+        return;
+      end
       case (addr)
         REG_ID: data = 32'h5043_5031;
         REG_BUILD: data = {8'd0, 8'(max_gates), 8'($clog2(n_crystals)), 3'd0, 5'(n_sectors)};
@@ -400,6 +417,13 @@ package pcp_config_model_pkg;
         REG_FLUSH_TIMEOUT: data = flush_timeout;
         REG_FILL: data = in.fill;
         REG_SPI_DIV: data = spi_div;
+        REG_ECG_CTRL: data = 32'(ecg_enable);
+        REG_ECG_STATUS: data = 32'(in.ecg_status);
+        REG_FIT_PERIOD_LO: data = in.fit_period[31:0];
+        REG_FIT_PERIOD_HI: data = 32'(fit_period_high);
+        REG_FIT_TIME_LO: data = in.fit_time[31:0];
+        REG_FIT_TIME_HI: data = 32'(fit_time_high);
+        REG_FIT_INDEX: data = fit_index;
         default: error = 1;
       endcase
     endfunction
@@ -425,6 +449,11 @@ package pcp_config_model_pkg;
       if (have_transfer && !transfer.write) begin
         read(addr, in, unused_data, error, unused_alt_ok, unused_alt);
         if (addr == REG_LOCAL_TIME_LO) time_high = now[47:32];
+        if (addr == REG_FIT_PERIOD_LO) fit_period_high = in.fit_period[47:32];
+        if (addr == REG_FIT_TIME_LO) begin
+          fit_time_high = in.fit_time[47:32];
+          fit_index = in.fit_index;
+        end
       end else if (have_transfer && is_table(addr)) begin
         error = !table_legal(1, addr, transfer.strb);
         if (!error)
@@ -498,7 +527,11 @@ package pcp_config_model_pkg;
               error = dma_enable;
               if (!error) flush_timeout = data;
             end
-            REG_SPI_DIV:      spi_div = data;
+            REG_SPI_DIV: begin
+              error = ecg_enable || data < 1 || data > 255;
+              if (!error) spi_div = data;
+            end
+            REG_ECG_CTRL:     ecg_enable = data[ECG_ENABLE_BIT];
             default:          error = 1;
           endcase
         end
@@ -521,6 +554,7 @@ package pcp_config_model_pkg;
       events[IRQ_DMA_ERROR_BIT] = in.dma_error_event;
       events[IRQ_LATE_COMMIT_BIT] = |in.late_commit;
       events[IRQ_COMMIT_REFUSED_BIT] = commit_refused;
+      events[IRQ_LEAD_OFF_BIT] = in.ecg_leadoff_event;
       irq_status = (irq_status & ~clear) | events;
       late_commit = (late_commit & ~late_clear) | in.late_commit;
       irq_out = |(irq_status & irq_enable);

@@ -62,8 +62,10 @@ module tb_pcp_config #(
   logic [3:0][31:0] dma_counts;
   logic [MAX_GATES-1:0][GATE_COUNTS-1:0][31:0] gate_counts;
   logic [N_SECTORS-1:0] late_commit_in;
+  logic [ECG_COUNTS-1:0][31:0] ecg_counts;
 
   always_comb begin
+    for (int c = 0; c < ECG_COUNTS; c++) ecg_counts[c] = drive.ecg_counts[c];
     for (int s = 0; s < N_SECTORS; s++) begin
       for (int c = 0; c < SECTOR_COUNTS; c++) sector_counts[s][c] = drive.sector_counts[s][c];
     end
@@ -103,6 +105,7 @@ module tb_pcp_config #(
   logic [31:0] watermark;
   logic [31:0] flush_timeout;
   logic [31:0] spi_div;
+  logic ecg_enable;
   logic irq;
 
   pcp_timebase u_timebase (
@@ -117,60 +120,70 @@ module tb_pcp_config #(
       .N_CRYSTALS(N_CRYSTALS),
       .MAX_GATES (MAX_GATES)
   ) u_dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_apb_psel       (psel),
-      .i_apb_penable    (penable),
-      .i_apb_pwrite     (pwrite),
-      .i_apb_paddr      (paddr),
-      .i_apb_pwdata     (pwdata),
-      .i_apb_pstrb      (pstrb),
-      .i_apb_pprot      (pprot),
-      .o_apb_prdata     (prdata),
-      .o_apb_pready     (pready),
-      .o_apb_pslverr    (pslverr),
-      .o_irq            (irq),
-      .i_local_time     (local_time),
-      .o_time_step      (time_step),
-      .o_commit_guard   (commit_guard),
-      .o_tm_settings    (tm_settings),
-      .o_tm_cur_tag     (tm_cur_tag),
-      .o_tm_pending     (tm_pending),
-      .o_tm_commit_time (tm_commit_time),
-      .i_tm_retire      (drive.tm_retire),
-      .i_late_commit    (late_commit_in),
-      .o_r_active       (r_active),
-      .o_r_pending      (r_pending),
-      .o_r_pending_valid(r_pending_valid),
-      .i_r_applied      (drive.r_applied),
-      .o_table_valid    (table_valid),
-      .o_table_write    (table_write),
-      .o_table_addr     (table_addr),
-      .o_table_bank     (table_bank),
-      .o_table_wdata    (table_wdata),
-      .i_table_done     (table_done),
-      .i_table_rdata    (table_rdata),
-      .o_dma_enable     (dma_enable),
-      .o_dma_restart    (dma_restart),
-      .o_ring_base      (ring_base),
-      .o_ring_size      (ring_size),
-      .o_rd_ptr         (rd_ptr),
-      .o_watermark      (watermark),
-      .o_flush_timeout  (flush_timeout),
-      .i_wr_ptr         (drive.wr_ptr),
-      .i_fill           (drive.fill),
-      .i_dma_error      (drive.dma_error),
-      .i_dma_error_event(drive.dma_error_event),
-      .i_dma_idle       (drive.dma_idle),
-      .i_watermark_hit  (drive.watermark_hit),
-      .o_spi_div        (spi_div),
-      .i_sector_counts  (sector_counts),
-      .i_coinc_counts   (coinc_counts),
-      .i_beat_counts    (beat_counts),
-      .i_fmt_counts     (fmt_counts),
-      .i_dma_counts     (dma_counts),
-      .i_gate_counts    (gate_counts),
-      .i_epoch          (drive.epoch)
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_apb_psel         (psel),
+      .i_apb_penable      (penable),
+      .i_apb_pwrite       (pwrite),
+      .i_apb_paddr        (paddr),
+      .i_apb_pwdata       (pwdata),
+      .i_apb_pstrb        (pstrb),
+      .i_apb_pprot        (pprot),
+      .o_apb_prdata       (prdata),
+      .o_apb_pready       (pready),
+      .o_apb_pslverr      (pslverr),
+      .o_irq              (irq),
+      .i_local_time       (local_time),
+      .o_time_step        (time_step),
+      .o_commit_guard     (commit_guard),
+      .o_tm_settings      (tm_settings),
+      .o_tm_cur_tag       (tm_cur_tag),
+      .o_tm_pending       (tm_pending),
+      .o_tm_commit_time   (tm_commit_time),
+      .i_tm_retire        (drive.tm_retire),
+      .i_late_commit      (late_commit_in),
+      .o_r_active         (r_active),
+      .o_r_pending        (r_pending),
+      .o_r_pending_valid  (r_pending_valid),
+      .i_r_applied        (drive.r_applied),
+      .o_table_valid      (table_valid),
+      .o_table_write      (table_write),
+      .o_table_addr       (table_addr),
+      .o_table_bank       (table_bank),
+      .o_table_wdata      (table_wdata),
+      .i_table_done       (table_done),
+      .i_table_rdata      (table_rdata),
+      .o_dma_enable       (dma_enable),
+      .o_dma_restart      (dma_restart),
+      .o_ring_base        (ring_base),
+      .o_ring_size        (ring_size),
+      .o_rd_ptr           (rd_ptr),
+      .o_watermark        (watermark),
+      .o_flush_timeout    (flush_timeout),
+      .i_wr_ptr           (drive.wr_ptr),
+      .i_fill             (drive.fill),
+      .i_dma_error        (drive.dma_error),
+      .i_dma_error_event  (drive.dma_error_event),
+      .i_dma_idle         (drive.dma_idle),
+      .i_watermark_hit    (drive.watermark_hit),
+      .o_spi_div          (spi_div),
+      .o_ecg_enable       (ecg_enable),
+      .i_ecg_leadoff      (drive.ecg_status[ECG_STATUS_LEAD_OFF_BIT]),
+      .i_ecg_leadoff_event(drive.ecg_leadoff_event),
+      .i_ecg_fit_valid    (drive.ecg_status[ECG_STATUS_FIT_VALID_BIT]),
+      .i_ecg_template     (drive.ecg_status[ECG_STATUS_TEMPLATE_BIT]),
+      .i_ecg_idle         (drive.ecg_status[ECG_STATUS_IDLE_BIT]),
+      .i_fit_period       (drive.fit_period),
+      .i_fit_time         (drive.fit_time),
+      .i_fit_index        (drive.fit_index),
+      .i_ecg_counts       (ecg_counts),
+      .i_sector_counts    (sector_counts),
+      .i_coinc_counts     (coinc_counts),
+      .i_beat_counts      (beat_counts),
+      .i_fmt_counts       (fmt_counts),
+      .i_dma_counts       (dma_counts),
+      .i_gate_counts      (gate_counts),
+      .i_epoch            (drive.epoch)
   );
 
   // crystal tables: a memory behind each host port, answering in 1 to 4 clocks
@@ -255,7 +268,13 @@ module tb_pcp_config #(
       value.fill = $urandom();
       value.dma_error = $urandom();
       value.dma_idle = $urandom();
+      foreach (value.ecg_counts[c]) value.ecg_counts[c] = $urandom();
+      value.ecg_status = 4'($urandom());
+      value.fit_period = {$urandom(), $urandom()};
+      value.fit_time   = {$urandom(), $urandom()};
+      value.fit_index  = $urandom();
     end
+    value.ecg_leadoff_event = ($urandom_range(0, 99) < event_percent);
     value.watermark_hit = ($urandom_range(0, 99) < event_percent);
     value.dma_error_event = ($urandom_range(0, 99) < event_percent);
     value.late_commit = 0;
@@ -311,6 +330,7 @@ module tb_pcp_config #(
     check(watermark === model.watermark, "o_watermark");
     check(flush_timeout === model.flush_timeout, "o_flush_timeout");
     check(spi_div === model.spi_div, "o_spi_div");
+    check(ecg_enable === model.ecg_enable, "o_ecg_enable");
   endtask
 
   // the table request of this clock, as the model sees it
@@ -515,6 +535,7 @@ module tb_pcp_config #(
       REG_COMMIT_GUARD,
       REG_IRQ_ENABLE,
       REG_SPI_DIV,
+      REG_ECG_CTRL,
       REG_RD_PTR,
       REG_RING_BASE_LO,
       REG_RING_BASE_HI,
@@ -535,6 +556,23 @@ module tb_pcp_config #(
     end
 
     // directed legality
+    write_expect(REG_ECG_CTRL, 0, 0, "ECG disabled");
+    write_expect(REG_SPI_DIV, 0, 1, "SPI_DIV zero");
+    write_expect(REG_SPI_DIV, 256, 1, "SPI_DIV above 255");
+    write_expect(REG_SPI_DIV, 255, 0, "SPI_DIV 255");
+    write_expect(REG_SPI_DIV, 1, 0, "SPI_DIV 1");
+    write_expect(REG_ECG_CTRL, 32'hFFFF_FFFF, 0, "ECG enabled");
+    write_expect(REG_SPI_DIV, 2, 1, "SPI_DIV while enabled");
+    u_apb.apb_read(REG_ECG_CTRL, read_value, error);
+    check(read_value == 32'd1, "ECG_CTRL reads ENABLE only");
+    write_expect(REG_ECG_CTRL, 0, 0, "ECG disabled again");
+    write_expect(REG_SPI_DIV, 2, 0, "SPI_DIV after disable");
+    for (int i = 0; i < 6; i++) begin
+      u_apb.apb_read(i[0] ? REG_FIT_TIME_LO : REG_FIT_PERIOD_LO, read_value, error);
+      idle($urandom_range(0, 20));
+      u_apb.apb_read(i[0] ? REG_FIT_TIME_HI : REG_FIT_PERIOD_HI, read_value, error);
+      u_apb.apb_read(REG_FIT_INDEX, read_value, error);
+    end
     write_expect(REG_WINDOW, 249, 1, "WINDOW below range");
     write_expect(REG_WINDOW, 250, 0, "WINDOW low end");
     write_expect(REG_WINDOW, 2000, 0, "WINDOW high end");
@@ -579,7 +617,7 @@ module tb_pcp_config #(
           ) || list[i] inside {REG_TIME_STEP, REG_COMMIT_GUARD, REG_IRQ_ENABLE, REG_IRQ_STATUS,
                                REG_LATE_COMMIT, REG_COMMIT, REG_DMA_CTRL, REG_SPI_DIV, REG_RD_PTR,
                                REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE, REG_WATERMARK,
-                               REG_FLUSH_TIMEOUT})) begin
+                               REG_FLUSH_TIMEOUT, REG_ECG_CTRL})) begin
         if ($urandom_range(0, 3) == 0 || list[i] < 18'h600) begin
           u_apb.apb_write(list[i], $urandom(), error);
           check(error === 1'b1, $sformatf("write to read-only or unmapped 0x%05h refused", list[i]
@@ -622,7 +660,9 @@ module tb_pcp_config #(
       18'h32C,
       18'h42C,
       18'h528,
-      18'h544,
+      18'h54C,
+      18'h564,
+      18'h8DC,
       18'h61C,
       18'h814,
       18'h868,

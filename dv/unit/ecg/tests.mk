@@ -1,0 +1,32 @@
+# ECG front end and clock fit. One stanza per test.
+UECG := dv/unit/ecg
+
+TESTS += ecg_frames
+ecg_frames_FILES := $(UECG)/ecg.f
+ecg_frames_TOP := tb_pcp_ecg
+ecg_frames_SEED := 1
+ecg_frames_ARGS := +test=frames +samples=40 +div=3
+
+TESTS += ecg_frames_slow
+ecg_frames_slow_FILES := $(UECG)/ecg.f
+ecg_frames_slow_TOP := tb_pcp_ecg
+ecg_frames_slow_SEED := 2
+ecg_frames_slow_ARGS := +test=frames +samples=12 +div=255
+
+TESTS += ecg_fit
+ecg_fit_FILES := $(UECG)/ecg.f
+ecg_fit_TOP := tb_pcp_ecg
+ecg_fit_SEED := 1
+ecg_fit_ARGS := +test=fit +samples=5000 +origin=281474000000000
+
+TESTS += ecg_leadoff
+ecg_leadoff_FILES := $(UECG)/ecg.f
+ecg_leadoff_TOP := tb_pcp_ecg
+ecg_leadoff_SEED := 1
+ecg_leadoff_ARGS := +test=leadoff +samples=120
+
+TESTS += ecg_reset
+ecg_reset_FILES := $(UECG)/ecg.f
+ecg_reset_TOP := tb_pcp_ecg
+ecg_reset_SEED := 1
+ecg_reset_ARGS := +test=reset +samples=20 +div=2
