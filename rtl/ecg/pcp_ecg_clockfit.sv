@@ -112,6 +112,8 @@ module pcp_ecg_clockfit
   logic [SUM_W-1:0] extended_r;
   logic [SUU_W-1:0] square_r;
   logic removing_r;
+  logic span_removal_r;
+  logic [SLOT_W-1:0] oldest_slot_r;
   logic [SU_W-1:0] update_neg_u;
 
   // slot ram
@@ -200,7 +202,7 @@ module pcp_ecg_clockfit
   logic [FIX_W-1:0] emit_fixed_r;
   logic [ECG_PERIOD_W-1:0] emit_period_r;
   logic emit_from_line_r;
-  logic emit_invalidate_r;
+  logic fit_valid_r;
   ecg_sample_t sample_r;
   logic sample_valid_r;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -239,7 +241,14 @@ module pcp_ecg_clockfit
     ram_addr  = write_slot_r;
     ram_wdata = {update_sample_r.index[SLOT_INDEX_W-1:0], update_sample_r.arrival};
     case (update_state_r)
-      U_READ_OLD, U_READ_NEXT: ram_en = 1'b1;
+      U_READ_OLD: begin
+        ram_en   = 1'b1;
+        ram_addr = oldest_slot_r;
+      end
+      U_READ_NEXT: begin
+        ram_en   = 1'b1;
+        ram_addr = oldest_slot_r + 1'b1;
+      end
       U_WRITE: begin
         ram_en = 1'b1;
         ram_we = 1'b1;
@@ -264,18 +273,18 @@ module pcp_ecg_clockfit
   // removal products, dist^2 and dist * y
   assign update_mul_start = (update_state_r == U_OLD_EXTEND) ||
       ((update_state_r == U_SQUARE) && update_mul_done);
-  assign update_mul_a = (update_state_r == U_OLD_EXTEND) ? SUM_W'(dist_r[DIST_W-1:0]) : extended_r;
+  assign update_mul_a = (update_state_r == U_OLD_EXTEND) ? SUM_W'(dist_r) : extended_r;
 
   pcp_ecg_multiplier #(
       .A_W(SUM_W),
-      .B_W(DIST_W)
+      .B_W(DIST_W + 1)
   ) u_update_mul (
       .i_clk    (i_clk),
       .i_rst_n  (flush_n),
       .i_start  (update_mul_start),
       .i_a      (update_mul_a),
-      .i_b      (dist_r[DIST_W-1:0]),
-      .i_steps  ($clog2(DIST_W + 1)'(DIST_W)),
+      .i_b      (dist_r),
+      .i_steps  ($clog2(DIST_W + 2)'(DIST_W + 1)),
       .o_busy   (update_mul_busy),
       .o_done   (update_mul_done),
       .o_product(update_mul_product)
@@ -299,6 +308,8 @@ module pcp_ecg_clockfit
       extended_r       <= '0;
       square_r         <= '0;
       removing_r       <= 1'b0;
+      span_removal_r   <= 1'b0;
+      oldest_slot_r    <= '0;
       moment_full_r    <= 1'b0;
       moment_sample_r  <= '0;
       moment_count_r   <= '0;
@@ -329,17 +340,19 @@ module pcp_ecg_clockfit
           update_state_r <= U_CHECK;
         end
 
-        // a window that would span FIT_SPAN indices starts again
+        // the oldest sample leaves once it is FIT_SPAN indices back
         U_CHECK: begin
-          if (count_r != '0 && dist_r >= SPAN_LIMIT) begin
-            count_r  <= '0;
-            sum_u_r  <= '0;
-            sum_uu_r <= '0;
-            sum_uy_r <= '0;
-            sum_y_r  <= '0;
-          end
+          span_removal_r <= (count_r != '0) && (dist_r >= SPAN_LIMIT);
+          removing_r     <= (count_r != '0) && (dist_r >= SPAN_LIMIT);
+          oldest_slot_r  <= write_slot_r - count_r[SLOT_W-1:0];
           delta_r        <= update_sample_r.arrival - newest_arrival_r;
-          update_state_r <= update_sample_r.missing ? U_DONE : U_EXTEND;
+          if (!update_sample_r.missing) begin
+            update_state_r <= U_EXTEND;
+          end else if (count_r != '0 && dist_r >= SPAN_LIMIT) begin
+            update_state_r <= U_READ_OLD;
+          end else begin
+            update_state_r <= U_DONE;
+          end
         end
 
         // arrival time carried on past the 48-bit wrap
@@ -353,19 +366,17 @@ module pcp_ecg_clockfit
           sum_y_r          <= sum_y_r + extended_r;
           newest_ext_r     <= extended_r;
           newest_arrival_r <= update_sample_r.arrival;
-          removing_r       <= (count_r == WINDOW_FULL);
+          removing_r       <= span_removal_r || (count_r == WINDOW_FULL);
           if (count_r == '0) begin
             dist_r <= '0;
           end
-          if (count_r == WINDOW_FULL) begin
-            update_state_r <= U_READ_OLD;
-          end else begin
-            count_r        <= count_r + 1'b1;
-            update_state_r <= U_WRITE;
+          if (count_r != WINDOW_FULL) begin
+            count_r <= count_r + 1'b1;
           end
+          update_state_r <= (span_removal_r || count_r == WINDOW_FULL) ? U_READ_OLD : U_WRITE;
         end
 
-        // the oldest sample sits in the slot that the newest takes
+        // when the window is full the oldest sample sits in the slot that the newest takes
         U_READ_OLD: update_state_r <= U_OLD;
 
         U_OLD: begin
@@ -393,11 +404,18 @@ module pcp_ecg_clockfit
 
         // the oldest sample sits at u = -dist
         U_REMOVE: begin
-          sum_u_r        <= sum_u_r + SU_W'(dist_r);
-          sum_uu_r       <= sum_uu_r - square_r;
-          sum_uy_r       <= sum_uy_r + update_mul_product;
-          sum_y_r        <= sum_y_r - extended_r;
-          update_state_r <= U_WRITE;
+          sum_u_r  <= sum_u_r + SU_W'(dist_r);
+          sum_uu_r <= sum_uu_r - square_r;
+          sum_uy_r <= sum_uy_r + update_mul_product;
+          sum_y_r  <= sum_y_r - extended_r;
+          if (span_removal_r) begin
+            count_r <= count_r - 1'b1;
+          end
+          if (!update_sample_r.missing) begin
+            update_state_r <= U_WRITE;
+          end else begin
+            update_state_r <= (count_r == COUNT_W'(1)) ? U_DONE : U_READ_NEXT;
+          end
         end
 
         U_WRITE: begin
@@ -688,7 +706,7 @@ module pcp_ecg_clockfit
       emit_fixed_r       <= '0;
       emit_period_r      <= '0;
       emit_from_line_r   <= 1'b0;
-      emit_invalidate_r  <= 1'b0;
+      fit_valid_r        <= 1'b0;
       sample_r           <= '0;
       sample_valid_r     <= 1'b0;
     end else begin
@@ -698,20 +716,7 @@ module pcp_ecg_clockfit
       case (offset_state_r)
         I_IDLE: begin
           if (offset_full_r) begin
-            emit_invalidate_r <= 1'b0;
-            if (offset_mul_start) begin
-              offset_state_r <= I_MULTIPLY;
-            end else if (!offset_sample_r.missing) begin
-              // first sample of a window
-              line_r.valid     <= 1'b0;
-              line_update_r    <= 1'b1;
-              line_step_r      <= {offset_sample_r.arrival, ECG_PERIOD_FRAC_W'(0)};
-              emit_from_line_r <= 1'b0;
-              emit_period_r    <= '0;
-              offset_state_r   <= I_EMIT;
-            end else begin
-              offset_state_r <= I_STEP;
-            end
+            offset_state_r <= offset_mul_start ? I_MULTIPLY : I_STEP;
           end
         end
 
@@ -751,11 +756,11 @@ module pcp_ecg_clockfit
           offset_state_r    <= I_EMIT;
         end
 
-        // a sample without an arrival steps along the line
+        // every sample without a fit of its own steps along the latest line, and one
+        // without an arrival leaves on it
         I_STEP: begin
-          emit_from_line_r  <= line_r.valid;
-          emit_period_r     <= line_r.valid ? line_r.period : '0;
-          emit_invalidate_r <= line_r.valid && (offset_count_r == '0);
+          emit_from_line_r <= line_r.valid && offset_sample_r.missing;
+          emit_period_r    <= (line_r.valid && offset_sample_r.missing) ? line_r.period : '0;
           if (line_r.valid) begin
             line_step_r  <= line_step_r + FIX_W'(line_r.period);
             emit_fixed_r <= line_step_r + FIX_W'(line_r.period);
@@ -772,10 +777,7 @@ module pcp_ecg_clockfit
           sample_r.period <= emit_period_r;
           sample_r.missing <= offset_sample_r.missing;
           sample_r.leadoff <= offset_sample_r.leadoff;
-          if (emit_invalidate_r) begin
-            line_r.valid  <= 1'b0;
-            line_update_r <= 1'b1;
-          end
+          fit_valid_r <= (offset_count_r >= COUNT_W'(2));
           offset_state_r <= I_IDLE;
         end
 
@@ -788,7 +790,7 @@ module pcp_ecg_clockfit
   assign o_sample_valid = sample_valid_r;
   assign o_line         = line_r;
   assign o_line_update  = line_update_r;
-  assign o_fit_valid    = line_r.valid;
+  assign o_fit_valid    = fit_valid_r;
   assign o_fit_period   = sample_r.period;
   assign o_fit_time     = sample_r.stamp;
   assign o_fit_index    = sample_r.index;
@@ -823,7 +825,7 @@ module pcp_ecg_clockfit
 
   a_span_bounded :
   assert property (@(posedge i_clk) disable iff (!flush_n)
-      update_state_r == U_EXTEND && count_r != '0 |-> dist_r < SPAN_LIMIT)
+      update_state_r == U_DONE && count_r != '0 |-> dist_r < SPAN_LIMIT)
   else $error("pcp_ecg_clockfit: window spans FIT_SPAN indices");
 
   a_sum_u_not_positive :

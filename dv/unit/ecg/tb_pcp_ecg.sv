@@ -6,9 +6,10 @@ module tb_pcp_ecg;
 
   typedef logic signed [255:0] wide_t;
 
-  localparam int MAX_SAMPLES = 8192;
+  localparam int MAX_SAMPLES = 16384;
   localparam int DRDY_LOW_CLOCKS = 8;
   localparam int FRAME_START_LATENCY = 4;
+  localparam int FIT_LATENCY = 400;
 
   typedef enum int {
     PLAN_TIMED,
@@ -193,6 +194,8 @@ module tb_pcp_ecg;
 
   // expected front-end output
   int raw_seen = 0;
+  longint unsigned raw_edge[MAX_SAMPLES];
+  longint unsigned worst_latency = 0;
   int raw_timed = 0, raw_missing = 0, raw_overrun = 0, events = 0;
   logic signed [ECG_SAMPLE_W-1:0] model_value = '0;
   bit model_leadoff = 0;
@@ -265,6 +268,7 @@ module tb_pcp_ecg;
               "sample %0d after the last arrival is missing", index));
         raw_missing++;
       end
+      raw_edge[index%MAX_SAMPLES] = edge_n;
       raw_seen++;
     end
   end
@@ -306,13 +310,38 @@ module tb_pcp_ecg;
     sum_xy = 0;
   endtask
 
+  // the reference keeps the latest fit line, which samples without a fit of their own follow
+  bit line_valid = 0;
+  wide_t line_fixed, line_period;
+  longint unsigned line_index;
+  int fit_valid_lost = 0;
+
   always @(negedge clk) begin
     if (rst_n && sample_valid) begin
       int k;
+      bit timed;
       wide_t dxx, dxy, period, sv, su, a, relative, fixed, stamp;
       k = fit_seen;
+      timed = (k < n_plan) && (plan_kind[k] == PLAN_TIMED);
       check(sample.index == ECG_INDEX_W'(k), $sformatf("fit output index %0d", sample.index));
-      if (k < n_plan && plan_kind[k] == PLAN_TIMED) begin
+      if (edge_n - raw_edge[k%MAX_SAMPLES] > worst_latency) begin
+        worst_latency = edge_n - raw_edge[k%MAX_SAMPLES];
+      end
+      check(edge_n - raw_edge[k%MAX_SAMPLES] <= FIT_LATENCY, $sformatf(
+            "sample %0d spent %0d clocks in the fit", k, edge_n - raw_edge[k%MAX_SAMPLES]));
+
+      // samples FIT_SPAN or more indices back leave the window
+      while (window_x.size() > 0 && longint'(k) - longint'(window_x[0]) >= FIT_SPAN) begin
+        longint unsigned ox, oy;
+        ox = window_x.pop_front();
+        oy = window_y.pop_front();
+        sum_n -= 1;
+        sum_x -= wide_t'(ox);
+        sum_y -= wide_t'(oy);
+        sum_xx -= wide_t'(ox) * wide_t'(ox);
+        sum_xy -= wide_t'(ox) * wide_t'(oy);
+      end
+      if (timed) begin
         longint unsigned y;
         y = time_full(plan_edge[k]);
         window_x.push_back(k);
@@ -335,7 +364,10 @@ module tb_pcp_ecg;
         newest_x = k;
         newest_y = y;
       end
-      if (sum_n >= 2) begin
+      check(fit_valid == (sum_n >= 2), $sformatf("sample %0d FIT_VALID %0d", k, fit_valid));
+      if (!fit_valid) fit_valid_lost++;
+
+      if (timed && sum_n >= 2) begin
         real b, xbar, ybar, estimate, error, bound;
         dxx = sum_n * sum_xx - sum_x * sum_x;
         dxy = sum_n * sum_xy - sum_x * sum_y;
@@ -344,8 +376,12 @@ module tb_pcp_ecg;
         su = sum_x - sum_n * wide_t'(newest_x);
         a = sv * (2 ** 16) - period * su;
         relative = floor_div(2 * a + sum_n, 2 * sum_n);
-        fixed = wide_t'(newest_y) * (2 ** 16) + relative + wide_t'(k - newest_x) * period;
+        fixed = wide_t'(newest_y) * (2 ** 16) + relative;
         stamp = floor_div(fixed + (2 ** 15), 2 ** 16);
+        line_valid = 1;
+        line_fixed = fixed;
+        line_period = period;
+        line_index = k;
         check(sample.period == ECG_PERIOD_W'(period), $sformatf(
               "sample %0d period %0d, expected %0d", k, sample.period, period[ECG_PERIOD_W-1:0]));
         check(sample.stamp == time_t'(stamp), $sformatf(
@@ -356,17 +392,26 @@ module tb_pcp_ecg;
         b = to_real(dxy) / to_real(dxx);
         xbar = to_real(su) / to_real(sum_n);
         ybar = to_real(sv) / to_real(sum_n);
-        estimate = ybar + b * (real'(k - newest_x) - xbar);
+        estimate = ybar - b * xbar;
         error = real'(longint'($signed(time_t'(sample.stamp - time_t'(newest_y))))) - estimate;
         if (error < 0) error = -error;
-        bound = 0.5 + (xbar < 0 ? -xbar : xbar) / 131072.0 + real'(k - newest_x + 1) / 131072.0;
+        bound = 0.5 + ((xbar < 0 ? -xbar : xbar) + 1.0) / 131072.0;
         if (error > worst_error) worst_error = error;
         check(error <= bound + 1.0e-6, $sformatf(
               "sample %0d off the real fit by %f LSB, bound %f", k, error, bound));
-      end else if (k < n_plan && plan_kind[k] != PLAN_SKIP) begin
-        check(sample.stamp == time_t'(time_full(plan_edge[k])), $sformatf(
-              "sample %0d before the fit keeps its arrival", k));
-        check(sample.period == '0, "no period before the fit");
+      end else if (!timed && line_valid) begin
+        fixed = line_fixed + wide_t'(longint'(k) - longint'(line_index)) * line_period;
+        stamp = floor_div(fixed + (2 ** 15), 2 ** 16);
+        check(sample.stamp == time_t'(stamp), $sformatf(
+              "sample %0d on the line at %0d, expected %0d", k, sample.stamp, stamp[TIME_W-1:0]));
+        check(sample.period == ECG_PERIOD_W'(line_period), $sformatf(
+              "sample %0d carries the line period", k));
+      end else begin
+        if (k < n_plan && plan_kind[k] != PLAN_SKIP) begin
+          check(sample.stamp == time_t'(time_full(plan_edge[k])), $sformatf(
+                "sample %0d without a fit keeps its arrival", k));
+        end
+        check(sample.period == '0, $sformatf("sample %0d without a fit has no period", k));
       end
       fit_seen++;
     end
@@ -374,7 +419,8 @@ module tb_pcp_ecg;
 
   // plans
   task automatic plan_samples(int count, real period_clocks, int jitter, int skip_every,
-                              int overrun_every, int rail_from, int rail_count, int rail_gap);
+                              int overrun_every, int rail_from, int rail_count, int rail_gap,
+                              int gap_from = 0, int gap_count = 0);
     longint unsigned origin;
     origin = edge_n + 40 + 2 * longint'(spi_div);
     n_plan = 0;
@@ -391,7 +437,9 @@ module tb_pcp_ecg;
         plan_value[j] = ($urandom_range(1) != 0) ? 24'sh7FFF00 : -24'sh7FFF00;
       end
       if (skip_every > 0 && j > 16 && (j % skip_every) == 5) plan_kind[j] = PLAN_SKIP;
-      if (overrun_every > 0 && j > 16 && (j % overrun_every) == 7) begin
+      if (j >= gap_from && j < gap_from + gap_count) plan_kind[j] = PLAN_SKIP;
+      if (overrun_every > 0 && j > 16 && (j % overrun_every) == 7 &&
+          plan_kind[j-1] == PLAN_TIMED) begin
         plan_kind[j] = PLAN_OVERRUN;
         plan_edge[j] = plan_edge[j-1] + 20;
       end
@@ -476,6 +524,28 @@ module tb_pcp_ecg;
                  fit_exact, worst_error);
       end
 
+      // the highest rate, one sample every 128 clocks, with missing samples
+      "rate": begin
+        start_path();
+        plan_samples(samples, 128.0, 0, 61, 0, 0, 0, 0);
+        wait_samples(samples, samples * 140 + 4000);
+        check(raw_missing > 0, "missing samples seen");
+        stop_path();
+        $display("rate: %0d samples, %0d exact, worst distance from the real fit %f LSB", fit_seen,
+                 fit_exact, worst_error);
+      end
+
+      // a gap longer than FIT_SPAN empties the window while missing samples go on
+      "gap": begin
+        start_path();
+        plan_samples(samples, 150.0, 0, 0, 0, 0, 0, 0, 200, 8300);
+        wait_samples(samples, samples * 160 + 4000);
+        check(raw_missing >= 8300, $sformatf("%0d missing samples", raw_missing));
+        check(fit_valid_lost > 8300 - FIT_SPAN, "window emptied in the gap");
+        check(fit_valid, "fit valid again");
+        stop_path();
+      end
+
       // lead-off entry and recovery, with missing samples inside the runs
       "leadoff": begin
         settings.leadoff_level = 24'd1000;
@@ -528,6 +598,7 @@ module tb_pcp_ecg;
     endcase
 
     check(frame_errors == 0, "frames well formed");
+    $display("longest time in the clock fit %0d clocks", worst_latency);
     finish(10);
   end
 

@@ -17,7 +17,7 @@ TESTS += ecg_fit
 ecg_fit_FILES := $(UECG)/ecg.f
 ecg_fit_TOP := tb_pcp_ecg
 ecg_fit_SEED := 1
-ecg_fit_ARGS := +test=fit +samples=5000 +origin=281474000000000
+ecg_fit_ARGS := +test=fit +samples=12000 +origin=281474000000000
 
 TESTS += ecg_leadoff
 ecg_leadoff_FILES := $(UECG)/ecg.f
@@ -30,3 +30,15 @@ ecg_reset_FILES := $(UECG)/ecg.f
 ecg_reset_TOP := tb_pcp_ecg
 ecg_reset_SEED := 1
 ecg_reset_ARGS := +test=reset +samples=20 +div=2
+
+TESTS += ecg_gap
+ecg_gap_FILES := $(UECG)/ecg.f
+ecg_gap_TOP := tb_pcp_ecg
+ecg_gap_SEED := 1
+ecg_gap_ARGS := +test=gap +samples=8550 +max_cycles=3000000
+
+TESTS += ecg_rate
+ecg_rate_FILES := $(UECG)/ecg.f
+ecg_rate_TOP := tb_pcp_ecg
+ecg_rate_SEED := 1
+ecg_rate_ARGS := +test=rate +samples=9000 +div=1
