@@ -406,6 +406,29 @@ a sample is ready. The master starts a DATA frame for each falling edge of
 ``i_ecg_drdy_n``. The ADC may raise ``i_ecg_drdy_n`` at any time after the
 first falling edge of SCLK in the frame.
 
+The outputs are registered. SPI_DIV is read when a frame starts, and CS_N
+stays high for SPI_DIV + 1 clocks or more between frames. MISO is sampled at
+the clock edge that raises SCLK, and MOSI is low from the last falling edge of
+SCLK on. A DATA frame lasts 49 SPI_DIV clocks with CS_N low.
+
+.. table:: Frame start
+
+   ====== ===========================================================================
+   Frame  CS_N falls at
+   ====== ===========================================================================
+   START  Edge w + 2, where edge w completes the write that sets ENABLE, or two
+          clocks after ECG_STATUS.IDLE is set if ENABLE is set while STOP is sent
+   DATA   Edge e + 4 for an arrival at edge e, or SPI_DIV + 1 clocks after the
+          previous CS_N rise if that is later
+   STOP   Edge w + 3, where edge w completes the write that clears ENABLE, or
+          SPI_DIV + 1 clocks after the CS_N rise of a frame in progress if that is
+          later
+   ====== ===========================================================================
+
+Falling edges of ``i_ecg_drdy_n`` count from the edge at which CS_N rises at
+the end of START until ENABLE is cleared. Earlier and later edges are ignored,
+and after reset the line must be sampled high before a falling edge counts.
+
 Sample timing
 ~~~~~~~~~~~~~
 
@@ -420,8 +443,34 @@ not announced within 1.5 fitted periods of the previous expected arrival is
 missing, and is counted as MISSING. An overrun or missing sample still takes
 its index, so the indices follow the ADC's own sample clock. Such a sample
 reaches the detector with the previous value and a missing flag, and its
-arrival is not used by the clock fit. Missing samples are detected only while
-the fit is valid.
+arrival is not used by the clock fit. Missing samples are detected from the
+first fit line after an enable on.
+
+An arrival edge after that of the sample being read and three or more clocks
+before the CS_N rise that ends its DATA frame is an overrun. A later arrival
+edge starts the next DATA frame.
+
+The deadline rule is exact in arrival times. After every timed sample that
+has a fit, the clock fit reports its line to the front end: the index n, the
+fitted time Y_n in scanner LSBs with 16 fraction bits, and the fitted period
+P. The deadline of index k is
+
+``D_k = floor((Y_n + (k - n) * P + floor(P / 2)) / 2^16)``,
+
+which is 1.5 fitted periods after the expected arrival of index k - 1. Index
+k is taken by the first arrival whose time is at or before D_k. If local time
+passes D_k without one, index k is missing, and the missing sample carries D_k
+in place of an arrival time. The front end uses a line from at most 18 clocks
+after the clock fit reports it, and keeps the latest line until the next
+enable, also when the fit window has run empty during a gap. A sample that
+the ADC leaves out before the first line has reached the front end is not
+detected, so the later samples take one index less.
+
+SAMPLES counts DATA frames read, and SAMPLES, MISSING and OVERRUN count when
+the sample leaves the front end. The counters are cleared only by reset.
+
+Clock fit
+~~~~~~~~~
 
 The clock fit is the linear-regression estimate of the offset between two
 free-running clocks (DSL synchronization thesis, section 3.2.6.3), applied to
@@ -432,8 +481,63 @@ newest sample and removing the oldest. Each sample leaves with its fitted
 time, the fit line evaluated at its index, in scanner LSBs. The fit is valid
 from the second timed sample on, and the first sample leaves with its own
 arrival time. The fitted period is the slope in scanner LSBs per sample with
-16 fraction bits. The fixed-point widths, the error bound against a
-floating-point fit and the behaviour while the window fills are given below.
+16 fraction bits.
+
+The window of a sample with index k holds the timed samples at or before k
+whose index is above k - FIT_SPAN, FIT_SPAN = 8,192, and at most the latest
+FIT_WINDOW of them. A timed sample therefore leaves the window when 4,096
+newer ones have arrived or when the index has moved 8,192 past it, whichever
+comes first, and a gap of more than 8,192 indices empties the window. The span
+limit bounds the integer widths. The arrival times are unwrapped across the
+2^48 wrap, so successive timed samples must be less than 2^47 LSBs apart.
+
+With N samples in the window, indices x_i and unwrapped arrival times y_i, and
+the newest timed sample n with arrival y_n:
+
+``Dxx = N sum(x_i^2) - (sum x_i)^2`` and ``Dxy = N sum(x_i y_i) - sum(x_i) sum(y_i)``
+
+``P = floor((2^17 Dxy + Dxx) / (2 Dxx))``
+
+``A = 2^16 sum(y_i - y_n) - P sum(x_i - n)``
+
+``Y_n = 2^16 y_n + floor((2 A + N) / (2 N))``
+
+P is the slope rounded half up to 16 fraction bits, and Y_n the fitted time at
+index n in the same format, kept modulo 2^64. A negative Dxy gives P = 0 and P
+saturates at 2^48 - 1. These values are exact while Dxy is below 2^77, which
+holds for every period below 2^29 LSBs (a sample rate above 466 SPS), and while
+``|A|`` is below 2^70, which holds while Y_n is within 2^54 / N LSBs of
+2^16 y_n.
+
+.. table:: Fitted time and period of a sample with index k
+
+   ============================== ============================================ =========
+   Sample                         Stamp                                        Period
+   ============================== ============================================ =========
+   Timed, N >= 2                  ``floor((Y_k + 2^15) / 2^16) mod 2^48``      P
+   Timed, N = 1                   Its arrival time                             0
+   Untimed, after the first fit   ``floor((Y_n + (k - n) P + 2^15) / 2^16)``   P of n
+                                  with the line of the latest timed sample n
+                                  that had a fit
+   Untimed, before the first fit  Its arrival time (D_k if missing)            0
+   ============================== ============================================ =========
+
+The fit of a timed sample includes the sample itself, and an untimed sample
+follows the fit of the latest timed sample before it. ECG_STATUS.FIT_VALID
+shows whether the window of the latest sample to leave the clock fit held two
+or more samples. FIT_PERIOD, FIT_TIME and FIT_INDEX give the period, stamp and
+index of that sample.
+
+Against the real-valued least-squares line of the window of n, the stamp of
+index k is off by at most ``1/2 + (|xm - n| + 1 + (k - n)) / 2^17`` LSBs, where
+xm is the mean index of the window. This is 0.5625 + (k - n) / 2^17 LSBs in the
+worst case and about 0.516 LSBs for a full window without gaps. The measured
+worst case over 12,000 samples is 0.514 LSBs (``make test-one T=ecg_fit``).
+
+Every sample leaves the clock fit at most 400 clocks after it leaves the
+front end (347 clocks measured at the highest rate, ``make test-one
+T=ecg_fit``), and the line of a timed sample is reported one clock before the
+sample leaves.
 
 Lead-off
 ~~~~~~~~
@@ -446,6 +550,14 @@ samples neither count nor break a run. Each lead-off sets the LEAD_OFF
 interrupt status and is counted as LEADOFF, and ECG_STATUS.LEAD_OFF shows the
 state. While the lead is off the detector reports no R-wave.
 
+The runs count timed samples with the active settings of each sample, and
+overrun samples count as missing. The lead goes off at the timed sample that
+brings its rail run to LEADOFF_TIME and comes back at the one that brings its
+off-rail run to LEADOFF_RECOVER, and both runs restart at each change. The
+lead-off flag of a sample is the state after it, so the detector takes t_L
+from the stamp of the first sample with the flag set. Lead-off changes
+neither the indices nor the fit.
+
 Rates and reset
 ~~~~~~~~~~~~~~~
 
@@ -454,6 +566,14 @@ beat classifier, which lets tests compress ECG time. Clearing ENABLE stops the
 path after the STOP frame, and setting it again restarts the indices, the
 fit, the lead-off state and the detector. Reset does the same and leaves the
 SPI outputs idle.
+
+The rate holds when the sample period is at least 50 SPI_DIV + 1 clocks,
+otherwise samples are lost as overruns. Clearing ENABLE lets
+a DATA frame in progress end and its sample leave, and stops the missing
+deadlines at once. ECG_STATUS.IDLE is set once STOP has ended and CS_N has been
+high for SPI_DIV + 1 clocks. Setting ENABLE drops the samples still in the
+clock fit, and the fit line with them. The SPI outputs are idle from the first
+clock of reset, and no frame starts before ENABLE is set.
 
 R-wave detection
 ----------------

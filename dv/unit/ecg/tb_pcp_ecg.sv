@@ -139,6 +139,9 @@ module tb_pcp_ecg;
   logic [SPI_FRAME_W-1:0] frame_miso;
   logic [SPI_DIV_W-1:0] frame_div;
   longint unsigned data_frame_edges[$];
+  longint unsigned start_frame_edge = 0, stop_frame_edge = 0, previous_rise_edge = 0;
+  longint unsigned idle_edge = 0;
+  logic prev_idle = 1'b1;
 
   initial miso = 1'b0;
   logic reset_seen = 1'b0;
@@ -172,10 +175,15 @@ module tb_pcp_ecg;
       if (!prev_cs_n && cs_n) begin
         check(now_edge == frame_edge + frame_div * (2 * frame_bits + 1), $sformatf(
               "CS_N rise at edge %0d after %0d bits", now_edge, frame_bits));
+        previous_rise_edge = last_rise_edge;
         last_rise_edge = now_edge;
-        if (frame_bits == SPI_COMMAND_W && frame_mosi[7:0] == SPI_START) frames_start++;
-        else if (frame_bits == SPI_COMMAND_W && frame_mosi[7:0] == SPI_STOP) frames_stop++;
-        else if (frame_bits == SPI_FRAME_W && frame_mosi == '0) begin
+        if (frame_bits == SPI_COMMAND_W && frame_mosi[7:0] == SPI_START) begin
+          frames_start++;
+          start_frame_edge = frame_edge;
+        end else if (frame_bits == SPI_COMMAND_W && frame_mosi[7:0] == SPI_STOP) begin
+          frames_stop++;
+          stop_frame_edge = frame_edge;
+        end else if (frame_bits == SPI_FRAME_W && frame_mosi == '0) begin
           frames_data++;
           data_frame_edges.push_back(frame_edge);
         end else begin
@@ -187,6 +195,8 @@ module tb_pcp_ecg;
       // the outputs are registered, so they are idle from the first reset edge on
       check(cs_n && !sclk && !mosi, "SPI idle in reset");
     end
+    if (rst_n && idle && !prev_idle) idle_edge = now_edge;
+    prev_idle  = idle;
     reset_seen = !rst_n;
     prev_cs_n  = cs_n;
     prev_sclk  = sclk;
@@ -420,7 +430,7 @@ module tb_pcp_ecg;
   // plans
   task automatic plan_samples(int count, real period_clocks, int jitter, int skip_every,
                               int overrun_every, int rail_from, int rail_count, int rail_gap,
-                              int gap_from = 0, int gap_count = 0);
+                              int gap_from = 0, int gap_count = 0, int boundary_every = 0);
     longint unsigned origin;
     origin = edge_n + 40 + 2 * longint'(spi_div);
     n_plan = 0;
@@ -438,6 +448,16 @@ module tb_pcp_ecg;
       end
       if (skip_every > 0 && j > 16 && (j % skip_every) == 5) plan_kind[j] = PLAN_SKIP;
       if (j >= gap_from && j < gap_from + gap_count) plan_kind[j] = PLAN_SKIP;
+
+      // arrivals three and two clocks before CS_N rises at the end of the previous frame
+      if (boundary_every > 0 && j > 16 && plan_kind[j-1] == PLAN_TIMED) begin
+        if ((j % boundary_every) == 3) begin
+          plan_kind[j] = PLAN_OVERRUN;
+          plan_edge[j] = plan_edge[j-1] + FRAME_START_LATENCY + 49 * spi_div - 3;
+        end else if ((j % boundary_every) == boundary_every / 2) begin
+          plan_edge[j] = plan_edge[j-1] + FRAME_START_LATENCY + 49 * spi_div - 2;
+        end
+      end
       if (overrun_every > 0 && j > 16 && (j % overrun_every) == 7 &&
           plan_kind[j-1] == PLAN_TIMED) begin
         plan_kind[j] = PLAN_OVERRUN;
@@ -451,11 +471,16 @@ module tb_pcp_ecg;
     repeat (n) @(negedge clk);
   endtask
 
+  // the front end first sees a new ENABLE at the edge after the negedge that sets it
   task automatic start_path();
+    longint unsigned seen_edge;
+    int starts;
+    starts = frames_start;
     enable = 1'b1;
-    clocks(1);
-    enable = enable;
-    wait (frames_start > 0);
+    seen_edge = edge_n;
+    wait (frames_start > starts);
+    check(start_frame_edge == seen_edge + 1, $sformatf(
+          "START at edge %0d, ENABLE seen at edge %0d", start_frame_edge, seen_edge));
   endtask
 
   task automatic wait_samples(int count, int limit);
@@ -468,10 +493,24 @@ module tb_pcp_ecg;
   endtask
 
   task automatic stop_path();
+    longint unsigned seen_edge, expected;
+    int stops;
+    stops = frames_stop;
     enable = 1'b0;
-    wait (frames_stop > 0);
-    clocks(4 * int'(spi_div) + 4);
-    check(idle, "idle after STOP");
+    seen_edge = edge_n;
+    wait (frames_stop > stops);
+    expected = seen_edge + 2;
+    if (previous_rise_edge + spi_div + 1 > expected) expected = previous_rise_edge + spi_div + 1;
+    check(stop_frame_edge == expected, $sformatf(
+          "STOP at edge %0d, expected %0d (ENABLE cleared at %0d, previous frame ended at %0d)",
+          stop_frame_edge,
+          expected,
+          seen_edge,
+          previous_rise_edge
+          ));
+    clocks(int'(spi_div) + 3);
+    check(idle && idle_edge == last_rise_edge + spi_div + 1, $sformatf(
+          "IDLE at edge %0d, STOP ended at %0d", idle_edge, last_rise_edge));
   endtask
 
   // tests
@@ -533,6 +572,43 @@ module tb_pcp_ecg;
         stop_path();
         $display("rate: %0d samples, %0d exact, worst distance from the real fit %f LSB", fit_seen,
                  fit_exact, worst_error);
+      end
+
+      // a second enable restarts the indices, the fit and the lead-off state
+      "reenable": begin
+        settings.leadoff_level = 24'd1000;
+        settings.leadoff_time = 16'd4;
+        settings.leadoff_recover = 16'd50;
+        start_path();
+        plan_samples(samples, 200.0, 2, 0, 0, samples - 6, 6, 100);
+        wait_samples(samples, samples * 220 + 4000);
+        check(leadoff, "lead off before the restart");
+        stop_path();
+        clocks($urandom_range(0, 50));
+        raw_seen = 0;
+        fit_seen = 0;
+        window_reset();
+        line_valid = 0;
+        model_value = '0;
+        model_leadoff = 0;
+        model_rail_run = 0;
+        model_clear_run = 0;
+        start_path();
+        check(!leadoff, "lead-off cleared by the enable");
+        plan_samples(samples, 230.0, 2, 0, 0, 0, 0, 0);
+        wait_samples(samples, samples * 250 + 4000);
+        check(counts[ECG_COUNT_SAMPLES] == 32'(2 * samples), "SAMPLES counts both runs");
+        stop_path();
+      end
+
+      // arrivals at the end of a DATA frame, overrun or read
+      "boundary": begin
+        start_path();
+        plan_samples(samples, 400.0, 0, 0, 0, 0, 0, 0, 0, 0, 10);
+        wait_samples(samples, samples * 420 + 4000);
+        check(raw_overrun > 0, "overruns seen");
+        check(counts[ECG_COUNT_OVERRUN] == 32'(raw_overrun), "OVERRUN count");
+        stop_path();
       end
 
       // a gap longer than FIT_SPAN empties the window while missing samples go on

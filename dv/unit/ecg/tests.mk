@@ -42,3 +42,15 @@ ecg_rate_FILES := $(UECG)/ecg.f
 ecg_rate_TOP := tb_pcp_ecg
 ecg_rate_SEED := 1
 ecg_rate_ARGS := +test=rate +samples=9000 +div=1
+
+TESTS += ecg_boundary
+ecg_boundary_FILES := $(UECG)/ecg.f
+ecg_boundary_TOP := tb_pcp_ecg
+ecg_boundary_SEED := 1
+ecg_boundary_ARGS := +test=boundary +samples=200 +div=2
+
+TESTS += ecg_reenable
+ecg_reenable_FILES := $(UECG)/ecg.f
+ecg_reenable_TOP := tb_pcp_ecg
+ecg_reenable_SEED := 3
+ecg_reenable_ARGS := +test=reenable +samples=60 +div=3
