@@ -291,6 +291,139 @@ aligned to. Its value fields may be redefined by the filter's designer.
 The units that divide (the clock fit, the peak refinement and the classifier)
 each use an instance of the common sequential divider ``pcp_divider``.
 
+ECG front end
+~~~~~~~~~~~~~
+
+.. table:: pcp_ecg_frontend ports
+
+   ===================== ===== =============================== ==================================
+   Port                  Dir   Type                            Description
+   ===================== ===== =============================== ==================================
+   i_clk, i_rst_n        in
+   i_enable              in    logic                           ECG_CTRL.ENABLE
+   i_spi_div             in    logic [7:0]                     SPI_DIV
+   i_settings            in    r_settings_t                    Active R-wave class, lead-off fields
+   i_local_time          in    time_t
+   o_sclk, o_cs_n,       out   logic                           Registered; pcp_top gates them
+   o_mosi                                                      with the reset input
+   i_miso                in    logic
+   i_drdy_n              in    logic                           Asynchronous
+   i_line                in    fit_line_t                      Latest fit line
+   i_line_update         in    logic                           Pulse when the line changes
+   o_raw                 out   ecg_raw_t
+   o_raw_valid           out   logic                           Pulse, up to one per clock
+   o_restart             out   logic                           Pulse when an enable starts
+   o_leadoff             out   logic                           ECG_STATUS.LEAD_OFF
+   o_leadoff_event       out   logic                           Pulse at a lead-off entry
+   o_idle                out   logic                           ECG_STATUS.IDLE
+   o_counts              out   logic [3:0][31:0]               SAMPLES, MISSING, OVERRUN, LEADOFF
+   ===================== ===== =============================== ==================================
+
+The data-ready line passes a two-stage ``pcp_sync`` that resets low, so a line
+held low through reset gives no edge. A two-stage delay line of local time
+gives the time of the edge that the synchronizer saw two clocks earlier.
+
+The front end has three parts. A control state machine runs OFF, START, RUN,
+DRAIN and STOP. The SPI engine sends one frame at a time from a 24-bit shift
+register and a half-period counter loaded with SPI_DIV at the frame start. The
+timeline assigns indices. It holds one pending arrival, the next index and the
+deadline in 48.16. In each clock it either gives the index to the pending
+arrival (timed, or an overrun while a DATA frame is busy) or declares it
+missing once the delayed local time is past the deadline, and then adds P to
+the deadline. A line update rebuilds the deadline by adding P once per clock
+for each index between the line's index and the next one (at most 15, by
+assertion), and the timeline waits meanwhile, so no arrival is judged against
+a stale deadline.
+
+Assigned indices wait in a four-entry ``pcp_fifo`` for the value of their DATA
+frame. An untimed entry leaves at once with the last value, and a timed one
+when its frame has ended. The lead-off runs and the counters are updated as
+samples leave.
+
+Clock fit
+~~~~~~~~~
+
+.. table:: pcp_ecg_clockfit ports
+
+   ===================== ===== =============================== ==================================
+   Port                  Dir   Type                            Description
+   ===================== ===== =============================== ==================================
+   i_clk, i_rst_n        in
+   i_restart             in    logic                           Empties the unit
+   i_raw                 in    ecg_raw_t
+   i_raw_valid           in    logic                           Into a four-entry queue
+   o_sample              out   ecg_sample_t
+   o_sample_valid        out   logic                           Pulse
+   o_line                out   fit_line_t                      Latest fit line, to the front end
+   o_line_update         out   logic                           Pulse
+   o_fit_valid           out   logic                           ECG_STATUS.FIT_VALID
+   o_fit_period          out   logic [47:0]                    Of the latest sample
+   o_fit_time            out   time_t                          Of the latest sample
+   o_fit_index           out   logic [31:0]                    Of the latest sample
+   ===================== ===== =============================== ==================================
+
+The sums are kept around a moving origin, the index of the sample in the
+update stage, so the index terms stay small without any multiplication when
+the origin moves. With u = x - k for the sample with index k:
+
+.. table:: Window state
+
+   ============ ========= =====================================================
+   Quantity     Width     Notes
+   ============ ========= =====================================================
+   N            13        0 to 4,096
+   sum u        26 signed -4,096 x 8,191 to 0
+   sum u^2      39        Below 2^38
+   sum y        80        Unwrapped arrival time, modulo 2^80
+   sum u y      80        Modulo 2^80
+   dist         14        k minus the oldest index, below 8,192 between samples
+   ============ ========= =====================================================
+
+Moving the origin one index on is ``sum u -= N``, ``sum u^2 += 2 |sum u| + N``
+and ``sum u y -= sum y``. The y sums are kept modulo 2^80. Dxx and Dxy do not
+change under a shift of y, so they come out exact from the modular sums as
+long as they fit. The newest sample enters at u = 0 and leaves the u sums as
+they are. The oldest leaves at u = -dist, which takes dist^2 and dist * y from
+a multiplier.
+
+The arrival times and the low 16 index bits of the window are held in one
+``pcp_ram_1p`` of 4,096 x 64 bits, used as a ring. The slot that the newest
+sample takes holds the oldest when the window is full. After a removal the
+next slot is read for the new oldest index.
+
+A timed sample passes four stages, each with its own arithmetic and a
+register set towards the next, so four samples can be in the unit at once.
+
+.. table:: Stages
+
+   ========= ============================================================ ========
+   Stage     Work                                                         Clocks
+   ========= ============================================================ ========
+   Update    Move the origin, unwrap and add the newest, remove the        42
+             oldest (two 14-step products), write the slot
+   Moments   N sum u^2, (sum u)^2, N sum u y, -sum u sum y and N y_n on     97
+             one sequential multiplier, giving Dxx, Dxy and sum(y - y_n)
+   Slope     ``pcp_divider`` of 94 by 50 bits                              104
+   Intercept P sum u on the multiplier, ``pcp_divider`` of 72 by 14         104
+             bits, then the stamp
+   ========= ============================================================ ========
+
+The clock counts are the longest busy runs of each stage for one timed sample
+at a sample every 128 clocks, wait for the next stage included (``make
+test-one T=ecg_rate``, which prints them). Every stage is below 128 clocks, so
+the unit keeps up with the highest rate.
+
+The multiplier, ``pcp_ecg_multiplier``, takes one multiplier bit per clock
+into an 80-bit accumulator, so each clock has one 80-bit add. A sample
+without an arrival, or one with N below 2, passes every stage in a clock or
+two and follows the line that the intercept stage holds.
+
+Resources: the slot RAM maps onto four RM_IHPSG13_1P_4096x16 macros. The
+elaboration report of ``make elab`` (default build) holds 3,740 register bits
+in the clock fit and 787 in the front end. The 106-bit input queue of four
+entries and the 60-bit index queue of four entries are the largest arrays in
+flops.
+
 Output
 ------
 

@@ -513,6 +513,23 @@ module tb_pcp_ecg;
           "IDLE at edge %0d, STOP ended at %0d", idle_edge, last_rise_edge));
   endtask
 
+  // longest busy run of each clock-fit stage, for the record only
+  int stage_run  [4] = '{default: 0};
+  int stage_worst[4] = '{default: 0};
+  always @(negedge clk) begin
+    logic [3:0] busy;
+    busy = {
+      u_clockfit.offset_state_r != 0,
+      u_clockfit.slope_state_r != 0,
+      u_clockfit.moment_state_r != 0,
+      u_clockfit.update_state_r != 0
+    };
+    for (int stage = 0; stage < 4; stage++) begin
+      stage_run[stage] = busy[stage] ? stage_run[stage] + 1 : 0;
+      if (stage_run[stage] > stage_worst[stage]) stage_worst[stage] = stage_run[stage];
+    end
+  end
+
   // tests
   string test_name;
   int samples;
@@ -675,6 +692,8 @@ module tb_pcp_ecg;
 
     check(frame_errors == 0, "frames well formed");
     $display("longest time in the clock fit %0d clocks", worst_latency);
+    $display("longest stage runs: update %0d, moments %0d, slope %0d, intercept %0d clocks",
+             stage_worst[0], stage_worst[1], stage_worst[2], stage_worst[3]);
     finish(10);
   end
 
