@@ -15,15 +15,18 @@ Features not built
 
    * - Feature
      - State
-   * - ECG front end (SPI master, data-ready timestamps, clock-offset fit)
-     - Not built. The SPI outputs are held idle and BEAT_SOURCE = 1 gives no
-       R-waves.
    * - R-wave detector (band-pass, decimation, normalized cross-correlation)
-     - Not built. The detection target is therefore not measured.
+     - Not built. The detection target is therefore not measured, BEAT_SOURCE
+       = 1 gives no R-waves, and ECG_STATUS.TEMPLATE and the ECG counters
+       RWAVES, REFRACTORY and RELEARN read zero. The timed samples and the
+       lead-off state wait in ``pcp_top`` on ``ecg_sample``,
+       ``ecg_sample_valid`` and ``ecg_leadoff``.
    * - Adaptive RR band (histogram of the last 128 intervals, median walk)
      - Not built. BAND_MODE = 1 behaves as the fixed band.
-   * - Lead-off detection
-     - Not built, so no lead-off verdict is ever written.
+   * - Lead-off verdicts
+     - The front end detects lead-off (ECG_STATUS.LEAD_OFF, the LEAD_OFF
+       interrupt and the LEADOFF count), but no lead-off verdict is written
+       until the detector passes it to the classifier.
    * - Line and branch coverage, formal proofs, place and route
      - Not run yet.
 
@@ -89,6 +92,23 @@ Weaknesses
        (an assertion flags it). A beat record that carries an R-wave class
        commit and is dropped from a full queue also loses its epoch marker,
        so the formatter's epoch number then lags the commits.
+   * - ECG missing-sample deadlines
+     - The deadline of an index comes from the latest fit line, which reaches
+       the front end 1 to 18 clocks after the clock fit reports it, and up to
+       400 clocks after its sample left the front end. An arrival within that
+       many clocks of a deadline can be judged against the older line, and a
+       sample left out before the first line has arrived is not detected. The
+       unit tests keep arrivals clear of the deadlines.
+   * - Clock-fit limits
+     - The saturating paths (a negative Dxy, Dxy of 2^77 or more, a period of
+       2^48 or more, ``|A|`` of 2^70 or more) are not reached by any test. The
+       clock fit's multiplier adds 80 bits and its slope divider input adds 94
+       bits in one clock, and neither has been through synthesis timing.
+   * - Configuration mutants
+     - Rows M042 to M045 of ``dv/mutants/mutants.tsv`` point at lines of
+       ``pcp_config.sv`` and ``pcp_config_read.sv`` that the ECG registers
+       moved, so ``make mutants`` reports them as gone. No rows have been
+       drawn for the ECG units yet.
    * - Time marks
      - A time mark and the loss reports after it take at least three clocks,
        and marks are never skipped. A jump of local time by more than half the
