@@ -32,10 +32,10 @@ module pcp_ecg_frontend
     output logic     o_restart,
 
     // status and counters
-    output logic                              o_leadoff,
-    output logic                              o_leadoff_event,
-    output logic                              o_idle,
-    output logic [ECG_COUNT_RWAVES-1:0][31:0] o_counts
+    output logic                             o_leadoff,
+    output logic                             o_leadoff_event,
+    output logic                             o_idle,
+    output logic [FRONTEND_COUNTS-1:0][31:0] o_counts
 );
 
   localparam int ENTRY_W = $bits(slot_entry_t);
@@ -148,7 +148,7 @@ module pcp_ecg_frontend
   logic [RUN_W-1:0] clear_run_next;
   logic emit_timed;
   logic emit_untimed;
-  logic [ECG_COUNT_RWAVES-1:0][31:0] counts_r;
+  logic [FRONTEND_COUNTS-1:0][31:0] counts_r;
 
   function automatic logic time_after(time_t a, time_t b);
     time_t difference;

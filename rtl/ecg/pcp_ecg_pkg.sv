@@ -14,6 +14,7 @@ package pcp_ecg_pkg;
   localparam int QUEUE_DEPTH = 4;
   localparam int RUN_W = 16;
   localparam int CATCH_UP_W = 4;
+  localparam int FRONTEND_COUNTS = pcp_reg_pkg::ECG_COUNT_LEADOFF + 1;
 
   // clock fit
   localparam int FIT_WINDOW = 4096;

@@ -165,7 +165,7 @@ module pcp_top
   logic [ECG_PERIOD_W-1:0] ecg_fit_period;
   time_t ecg_fit_time;
   logic [ECG_INDEX_W-1:0] ecg_fit_index;
-  logic [ECG_COUNT_RWAVES-1:0][31:0] ecg_frontend_counts;
+  logic [FRONTEND_COUNTS-1:0][31:0] ecg_frontend_counts;
   logic [ECG_COUNTS-1:0][31:0] ecg_counts;
   // the timed samples and the lead-off state are taken by the R-wave detector
   /* verilator lint_off UNUSEDSIGNAL */
@@ -304,7 +304,7 @@ module pcp_top
   // RWAVES, REFRACTORY and RELEARN stay zero until the detector is in
   always_comb begin
     ecg_counts = '0;
-    ecg_counts[ECG_COUNT_RWAVES-1:0] = ecg_frontend_counts;
+    ecg_counts[FRONTEND_COUNTS-1:0] = ecg_frontend_counts;
   end
 
   // sectors

@@ -52,7 +52,7 @@ module tb_pcp_ecg;
   logic line_update;
   ecg_raw_t raw;
   logic raw_valid, restart, leadoff, leadoff_event, idle;
-  logic [ECG_COUNT_RWAVES-1:0][31:0] counts;
+  logic [FRONTEND_COUNTS-1:0][31:0] counts;
   ecg_sample_t sample;
   logic sample_valid;
   logic fit_valid;
@@ -430,7 +430,8 @@ module tb_pcp_ecg;
   // plans
   task automatic plan_samples(int count, real period_clocks, int jitter, int skip_every,
                               int overrun_every, int rail_from, int rail_count, int rail_gap,
-                              int gap_from = 0, int gap_count = 0, int boundary_every = 0);
+                              int gap_from = 0, int gap_count = 0, int boundary_every = 0,
+                              int keep_every = 0);
     longint unsigned origin;
     origin = edge_n + 40 + 2 * longint'(spi_div);
     n_plan = 0;
@@ -448,6 +449,7 @@ module tb_pcp_ecg;
       end
       if (skip_every > 0 && j > 16 && (j % skip_every) == 5) plan_kind[j] = PLAN_SKIP;
       if (j >= gap_from && j < gap_from + gap_count) plan_kind[j] = PLAN_SKIP;
+      if (keep_every > 0 && j > 16 && (j % keep_every) != 0) plan_kind[j] = PLAN_SKIP;
 
       // arrivals three and two clocks before CS_N rises at the end of the previous frame
       if (boundary_every > 0 && j > 16 && plan_kind[j-1] == PLAN_TIMED) begin
@@ -626,6 +628,18 @@ module tb_pcp_ecg;
         check(raw_overrun > 0, "overruns seen");
         check(counts[ECG_COUNT_OVERRUN] == 32'(raw_overrun), "OVERRUN count");
         stop_path();
+      end
+
+      // one sample in three, so the span limit bounds the window
+      "sparse": begin
+        start_path();
+        plan_samples(samples, 130.0, 2, 0, 0, 0, 0, 0, 0, 0, 0, 3);
+        wait_samples(samples, samples * 140 + 4000);
+        check(window_x.size() < FIT_WINDOW && window_x.size() > FIT_SPAN / 3 - 2, $sformatf(
+              "window of %0d samples held by the span", window_x.size()));
+        stop_path();
+        $display("sparse: %0d samples, %0d exact, worst distance from the real fit %f LSB",
+                 fit_seen, fit_exact, worst_error);
       end
 
       // a gap longer than FIT_SPAN empties the window while missing samples go on

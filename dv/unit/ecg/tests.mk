@@ -54,3 +54,9 @@ ecg_reenable_FILES := $(UECG)/ecg.f
 ecg_reenable_TOP := tb_pcp_ecg
 ecg_reenable_SEED := 3
 ecg_reenable_ARGS := +test=reenable +samples=60 +div=3
+
+TESTS += ecg_sparse
+ecg_sparse_FILES := $(UECG)/ecg.f
+ecg_sparse_TOP := tb_pcp_ecg
+ecg_sparse_SEED := 2
+ecg_sparse_ARGS := +test=sparse +samples=14000
