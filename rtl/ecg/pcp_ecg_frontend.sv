@@ -146,6 +146,10 @@ module pcp_ecg_frontend
   logic [RUN_W-1:0] clear_run_r;
   logic [RUN_W-1:0] rail_run_next;
   logic [RUN_W-1:0] clear_run_next;
+  logic leadoff_nxt;
+  logic leadoff_entry;
+  logic [RUN_W-1:0] rail_run_nxt;
+  logic [RUN_W-1:0] clear_run_nxt;
   logic emit_timed;
   logic emit_untimed;
   logic [FRONTEND_COUNTS-1:0][31:0] counts_r;
@@ -452,6 +456,37 @@ module pcp_ecg_frontend
   assign rail_run_next = (rail_run_r == '1) ? rail_run_r : rail_run_r + 1'b1;
   assign clear_run_next = (clear_run_r == '1) ? clear_run_r : clear_run_r + 1'b1;
 
+  always_comb begin
+    leadoff_nxt   = leadoff_r;
+    rail_run_nxt  = rail_run_r;
+    clear_run_nxt = clear_run_r;
+    leadoff_entry = 1'b0;
+    if (emit_timed) begin
+      if (!leadoff_r) begin
+        if (!at_rail) begin
+          rail_run_nxt = '0;
+        end else if (rail_run_next >= i_settings.leadoff_time) begin
+          leadoff_nxt   = 1'b1;
+          leadoff_entry = 1'b1;
+          rail_run_nxt  = '0;
+          clear_run_nxt = '0;
+        end else begin
+          rail_run_nxt = rail_run_next;
+        end
+      end else begin
+        if (at_rail) begin
+          clear_run_nxt = '0;
+        end else if (clear_run_next >= i_settings.leadoff_recover) begin
+          leadoff_nxt   = 1'b0;
+          rail_run_nxt  = '0;
+          clear_run_nxt = '0;
+        end else begin
+          clear_run_nxt = clear_run_next;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       data_ready_r    <= 1'b0;
@@ -480,37 +515,21 @@ module pcp_ecg_frontend
         leadoff_r    <= 1'b0;
         rail_run_r   <= '0;
         clear_run_r  <= '0;
-      end else if (emit_timed) begin
-        last_value_r <= head_value;
-        counts_r[ECG_COUNT_SAMPLES] <= counts_r[ECG_COUNT_SAMPLES] + 1'b1;
-        if (!leadoff_r) begin
-          if (!at_rail) begin
-            rail_run_r <= '0;
-          end else if (rail_run_next >= i_settings.leadoff_time) begin
-            leadoff_r                   <= 1'b1;
-            leadoff_event_r             <= 1'b1;
-            rail_run_r                  <= '0;
-            clear_run_r                 <= '0;
-            counts_r[ECG_COUNT_LEADOFF] <= counts_r[ECG_COUNT_LEADOFF] + 1'b1;
-          end else begin
-            rail_run_r <= rail_run_next;
-          end
-        end else begin
-          if (at_rail) begin
-            clear_run_r <= '0;
-          end else if (clear_run_next >= i_settings.leadoff_recover) begin
-            leadoff_r   <= 1'b0;
-            rail_run_r  <= '0;
-            clear_run_r <= '0;
-          end else begin
-            clear_run_r <= clear_run_next;
-          end
-        end
-      end else if (emit_untimed) begin
-        if (head.kind == KIND_OVERRUN) begin
+      end else begin
+        leadoff_r       <= leadoff_nxt;
+        leadoff_event_r <= leadoff_entry;
+        rail_run_r      <= rail_run_nxt;
+        clear_run_r     <= clear_run_nxt;
+        if (emit_timed) begin
+          last_value_r <= head_value;
+          counts_r[ECG_COUNT_SAMPLES] <= counts_r[ECG_COUNT_SAMPLES] + 1'b1;
+        end else if (emit_untimed && head.kind == KIND_OVERRUN) begin
           counts_r[ECG_COUNT_OVERRUN] <= counts_r[ECG_COUNT_OVERRUN] + 1'b1;
-        end else begin
+        end else if (emit_untimed) begin
           counts_r[ECG_COUNT_MISSING] <= counts_r[ECG_COUNT_MISSING] + 1'b1;
+        end
+        if (leadoff_entry) begin
+          counts_r[ECG_COUNT_LEADOFF] <= counts_r[ECG_COUNT_LEADOFF] + 1'b1;
         end
       end
 
@@ -520,15 +539,7 @@ module pcp_ecg_frontend
         raw_r.index   <= head.index;
         raw_r.arrival <= head.arrival;
         raw_r.missing <= !emit_timed;
-        raw_r.leadoff <= leadoff_r;
-        if (emit_timed) begin
-          if (!leadoff_r && at_rail && rail_run_next >= i_settings.leadoff_time) begin
-            raw_r.leadoff <= 1'b1;
-          end
-          if (leadoff_r && !at_rail && clear_run_next >= i_settings.leadoff_recover) begin
-            raw_r.leadoff <= 1'b0;
-          end
-        end
+        raw_r.leadoff <= leadoff_nxt;
       end
     end
   end

@@ -202,6 +202,12 @@ module tb_pcp_ecg;
     prev_sclk  = sclk;
   end
 
+  // the reference keeps the latest fit line, which samples without a fit of their own follow
+  bit line_valid = 0;
+  wide_t line_fixed, line_period;
+  longint unsigned line_index;
+  int fit_valid_lost = 0;
+
   // expected front-end output
   int raw_seen = 0;
   longint unsigned raw_edge[MAX_SAMPLES];
@@ -221,7 +227,9 @@ module tb_pcp_ecg;
     if (rst_n && leadoff_event) events++;
     if (rst_n && raw_valid) begin
       int index;
+      int model_events_before;
       index = raw_seen;
+      model_events_before = model_events;
       check(raw.index == ECG_INDEX_W'(index), $sformatf("index %0d, expected %0d", raw.index, index
             ));
       if (index < n_plan) begin
@@ -266,12 +274,32 @@ module tb_pcp_ecg;
           end
           default: begin
             check(raw.missing, $sformatf("missing sample %0d flagged", index));
+            // the deadline, 1.5 periods past the expected arrival of the index before
+            if (line_valid) begin
+              wide_t  deadline;
+              longint distance;
+              deadline = floor_div(
+                line_fixed + wide_t'(longint'(index) - longint'(line_index)) * line_period +
+                  line_period / 2,
+                2 ** 16
+              );
+              distance = longint'($signed(raw.arrival - time_t'(deadline)));
+              check(distance <= longint'(time_step >> 16) && distance >= -longint'(time_step >> 16),
+                    $sformatf(
+                    "missing sample %0d deadline %0d, expected about %0d",
+                    index,
+                    raw.arrival,
+                    deadline[TIME_W-1:0]
+                    ));
+            end
             check(raw.value == model_value, $sformatf("missing sample %0d keeps the value", index));
             raw_missing++;
           end
         endcase
-        check(raw.leadoff == model_leadoff, $sformatf(
+        check(raw.leadoff == model_leadoff && leadoff == model_leadoff, $sformatf(
               "sample %0d lead-off %0d", index, model_leadoff));
+        check(leadoff_event == (model_events != model_events_before), $sformatf(
+              "sample %0d lead-off event", index));
       end else begin
         // the adc has stopped, so every later index is missing
         check(raw.missing && raw.value == model_value, $sformatf(
@@ -319,12 +347,6 @@ module tb_pcp_ecg;
     sum_xx = 0;
     sum_xy = 0;
   endtask
-
-  // the reference keeps the latest fit line, which samples without a fit of their own follow
-  bit line_valid = 0;
-  wide_t line_fixed, line_period;
-  longint unsigned line_index;
-  int fit_valid_lost = 0;
 
   always @(negedge clk) begin
     if (rst_n && sample_valid) begin
