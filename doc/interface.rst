@@ -443,8 +443,10 @@ not announced within 1.5 fitted periods of the previous expected arrival is
 missing, and is counted as MISSING. An overrun or missing sample still takes
 its index, so the indices follow the ADC's own sample clock. Such a sample
 reaches the detector with the previous value and a missing flag, and its
-arrival is not used by the clock fit. Missing samples are detected from the
-first fit line after an enable on.
+arrival is not used by the clock fit. Missing samples are detected once the
+first fit line after an enable has reached the front end, and detection goes
+on when the fit window runs empty in a gap, so that the indices keep
+following the ADC's clock.
 
 An arrival edge after that of the sample being read and three or more clocks
 before the CS_N rise that ends its DATA frame is an overrun. A later arrival
@@ -462,7 +464,7 @@ k is taken by the first arrival whose time is at or before D_k. If local time
 passes D_k without one, index k is missing, and the missing sample carries D_k
 in place of an arrival time. The front end uses a line from at most 18 clocks
 after the clock fit reports it, and keeps the latest line until the next
-enable, also when the fit window has run empty during a gap. A sample that
+enable. A sample that
 the ADC leaves out before the first line has reached the front end is not
 detected, so the later samples take one index less.
 
@@ -514,13 +516,16 @@ holds for every period below 2^29 LSBs (a sample rate above 466 SPS), and while
    ============================== ============================================ =========
    Sample                         Stamp                                        Period
    ============================== ============================================ =========
-   Timed, N >= 2                  ``floor((Y_k + 2^15) / 2^16) mod 2^48``      P
+   Timed, N >= 2                  ``floor((Y_k + 2^15) / 2^16)``               P
    Timed, N = 1                   Its arrival time                             0
    Untimed, after the first fit   ``floor((Y_n + (k - n) P + 2^15) / 2^16)``   P of n
                                   with the line of the latest timed sample n
                                   that had a fit
    Untimed, before the first fit  Its arrival time (D_k if missing)            0
    ============================== ============================================ =========
+
+Stamps are modulo 2^48. While the window fills after an enable, N is the
+number of timed samples so far and the same rules apply.
 
 The fit of a timed sample includes the sample itself, and an untimed sample
 follows the fit of the latest timed sample before it. ECG_STATUS.FIT_VALID
@@ -536,8 +541,7 @@ worst case over 12,000 samples is 0.514 LSBs (``make test-one T=ecg_fit``),
 and 0.528 LSBs with one sample in three (``make test-one T=ecg_sparse``).
 
 Every sample leaves the clock fit at most 400 clocks after it leaves the
-front end (347 clocks measured at the highest rate, ``make test-one
-T=ecg_fit``), and the line of a timed sample is reported one clock before the
+front end (347 clocks measured, ``make test-one T=ecg_fit``), and the line of a timed sample is reported one clock before the
 sample leaves.
 
 Lead-off

@@ -421,7 +421,7 @@ two and follows the line that the intercept stage holds.
 Resources: the slot RAM maps onto four RM_IHPSG13_1P_4096x16 macros. The
 elaboration report of ``make elab`` (default build) holds 3,740 register bits
 in the clock fit and 787 in the front end. The 106-bit input queue of four
-entries and the 60-bit index queue of four entries are the largest arrays in
+entries and the 82-bit index queue of four entries are the largest arrays in
 flops.
 
 Output
