@@ -537,12 +537,13 @@ Against the real-valued least-squares line of the window of n, the stamp of
 index k is off by at most ``1/2 + (|xm - n| + 1 + (k - n)) / 2^17`` LSBs, where
 xm is the mean index of the window. This is 0.5625 + (k - n) / 2^17 LSBs in the
 worst case and about 0.516 LSBs for a full window without gaps. The measured
-worst case over 12,000 samples is 0.514 LSBs (``make test-one T=ecg_fit``),
+worst case over 12,000 samples is 0.513 LSBs (``make test-one T=ecg_fit``),
 and 0.528 LSBs with one sample in three (``make test-one T=ecg_sparse``).
 
-Every sample leaves the clock fit at most 400 clocks after it leaves the
-front end (347 clocks measured, ``make test-one T=ecg_fit``), and the line of a timed sample is reported one clock before the
-sample leaves.
+Samples leave the clock fit at least 128 clocks apart, each at most 600
+clocks after it left the front end (471 clocks measured, ``make test-one
+T=ecg_fit``). The line of a timed sample is reported before the sample
+leaves.
 
 Lead-off
 ~~~~~~~~

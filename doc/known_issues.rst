@@ -95,7 +95,7 @@ Weaknesses
    * - ECG missing-sample deadlines
      - The deadline of an index comes from the latest fit line, which reaches
        the front end 1 to 18 clocks after the clock fit reports it, and up to
-       400 clocks after its sample left the front end. An arrival within that
+       600 clocks after its sample left the front end. An arrival within that
        many clocks of a deadline can be judged against the older line, and a
        sample left out before the first line has arrived is not detected. The
        unit tests keep arrivals clear of the deadlines.

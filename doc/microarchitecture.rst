@@ -404,8 +404,8 @@ register set towards the next, so four samples can be in the unit at once.
    Moments   N sum u^2, (sum u)^2, N sum u y, -sum u sum y and N y_n on     97
              one sequential multiplier, giving Dxx, Dxy and sum(y - y_n)
    Slope     ``pcp_divider`` of 94 by 50 bits                              104
-   Intercept P sum u on the multiplier, ``pcp_divider`` of 72 by 14         104
-             bits, then the stamp
+   Intercept P sum u on the multiplier, ``pcp_divider`` of 72 by 14         126
+             bits, then the stamp and the output spacing
    ========= ============================================================ ========
 
 The clock counts are the longest busy runs of each stage for one timed sample
@@ -416,10 +416,14 @@ the unit keeps up with the highest rate.
 The multiplier, ``pcp_ecg_multiplier``, takes one multiplier bit per clock
 into an 80-bit accumulator, so each clock has one 80-bit add. A sample
 without an arrival, or one with N below 2, passes every stage in a clock or
-two and follows the line that the intercept stage holds.
+two and follows the line that the intercept stage holds. The front end can
+pass up to three samples in successive clocks when missing or overrun samples
+wait behind a read, and the clock fit's input queue takes them. Its output
+keeps the 128-clock spacing of the ECG path, so a burst waits in the
+intercept stage.
 
 Resources: the slot RAM maps onto four RM_IHPSG13_1P_4096x16 macros. The
-elaboration report of ``make elab`` (default build) holds 3,740 register bits
+elaboration report of ``make elab`` (default build) holds 3,747 register bits
 in the clock fit and 787 in the front end. The 106-bit input queue of four
 entries and the 82-bit index queue of four entries are the largest arrays in
 flops.

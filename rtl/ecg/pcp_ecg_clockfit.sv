@@ -25,6 +25,7 @@ module pcp_ecg_clockfit
 
   localparam int RAW_W = $bits(ecg_raw_t);
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int SPACING_W = $clog2(OUTPUT_SPACING);
   localparam logic [COUNT_W-1:0] WINDOW_FULL = COUNT_W'(FIT_WINDOW);
   localparam logic [DIST_W:0] SPAN_LIMIT = (DIST_W + 1)'(FIT_SPAN);
 
@@ -203,6 +204,8 @@ module pcp_ecg_clockfit
   logic [ECG_PERIOD_W-1:0] emit_period_r;
   logic emit_from_line_r;
   logic fit_valid_r;
+  logic emit_now;
+  logic [SPACING_W-1:0] spacing_r;
   ecg_sample_t sample_r;
   logic sample_valid_r;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -616,7 +619,7 @@ module pcp_ecg_clockfit
       offset_sv_r     <= '0;
       offset_period_r <= '0;
     end else begin
-      if (offset_state_r == I_EMIT) begin
+      if (emit_now) begin
         offset_full_r <= 1'b0;
       end
 
@@ -691,6 +694,19 @@ module pcp_ecg_clockfit
   );
 
   assign offset_unsigned = offset_r[SUM_W-1] ? -offset_r : offset_r;
+
+  // samples leave at least OUTPUT_SPACING clocks apart, as the detector expects
+  assign emit_now = (offset_state_r == I_EMIT) && (spacing_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!flush_n) begin
+      spacing_r <= '0;
+    end else if (emit_now) begin
+      spacing_r <= SPACING_W'(OUTPUT_SPACING - 1);
+    end else if (spacing_r != '0) begin
+      spacing_r <= spacing_r - 1'b1;
+    end
+  end
   assign emit_rounded = emit_fixed_r + FIX_W'(2 ** (ECG_PERIOD_FRAC_W - 1));
 
   always_ff @(posedge i_clk) begin
@@ -769,16 +785,18 @@ module pcp_ecg_clockfit
         end
 
         I_EMIT: begin
-          sample_valid_r <= 1'b1;
-          sample_r.value <= offset_sample_r.value;
-          sample_r.index <= offset_sample_r.index;
-          sample_r.stamp   <= emit_from_line_r ? emit_rounded[FIX_W-1:ECG_PERIOD_FRAC_W] :
+          if (emit_now) begin
+            sample_valid_r <= 1'b1;
+            sample_r.value <= offset_sample_r.value;
+            sample_r.index <= offset_sample_r.index;
+            sample_r.stamp   <= emit_from_line_r ? emit_rounded[FIX_W-1:ECG_PERIOD_FRAC_W] :
               offset_sample_r.arrival;
-          sample_r.period <= emit_period_r;
-          sample_r.missing <= offset_sample_r.missing;
-          sample_r.leadoff <= offset_sample_r.leadoff;
-          fit_valid_r <= (offset_count_r >= COUNT_W'(2));
-          offset_state_r <= I_IDLE;
+            sample_r.period <= emit_period_r;
+            sample_r.missing <= offset_sample_r.missing;
+            sample_r.leadoff <= offset_sample_r.leadoff;
+            fit_valid_r <= (offset_count_r >= COUNT_W'(2));
+            offset_state_r <= I_IDLE;
+          end
         end
 
         default: offset_state_r <= I_IDLE;
@@ -837,9 +855,10 @@ module pcp_ecg_clockfit
       slope_start |-> slope_dxx_r != '0 && slope_dxx_r[DXX_W-1:SLOPE_DEN_W-1] == '0)
   else $error("pcp_ecg_clockfit: Dxx zero or wider than the divider");
 
-  a_one_output :
-  assert property (@(posedge i_clk) disable iff (!flush_n) sample_valid_r |=> !sample_valid_r)
-  else $error("pcp_ecg_clockfit: output longer than one clock");
+  a_output_spacing :
+  assert property (@(posedge i_clk) disable iff (!flush_n)
+      sample_valid_r |=> !sample_valid_r [* OUTPUT_SPACING - 1])
+  else $error("pcp_ecg_clockfit: samples closer than OUTPUT_SPACING clocks");
 `endif
 
 endmodule

@@ -18,6 +18,7 @@ package pcp_ecg_pkg;
 
   // clock fit
   localparam int FIT_WINDOW = 4096;
+  localparam int OUTPUT_SPACING = 128;
   localparam int FIT_SPAN = 8192;
   localparam int SLOT_W = $clog2(FIT_WINDOW);
   localparam int COUNT_W = SLOT_W + 1;

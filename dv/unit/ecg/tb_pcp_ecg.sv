@@ -9,7 +9,7 @@ module tb_pcp_ecg;
   localparam int MAX_SAMPLES = 16384;
   localparam int DRDY_LOW_CLOCKS = 8;
   localparam int FRAME_START_LATENCY = 4;
-  localparam int FIT_LATENCY = 400;
+  localparam int FIT_LATENCY = 600;
 
   typedef enum int {
     PLAN_TIMED,
