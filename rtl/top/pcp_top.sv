@@ -167,12 +167,17 @@ module pcp_top
   logic [ECG_INDEX_W-1:0] ecg_fit_index;
   logic [FRONTEND_COUNTS-1:0][31:0] ecg_frontend_counts;
   logic [ECG_COUNTS-1:0][31:0] ecg_counts;
-  // the timed samples and the lead-off state are taken by the R-wave detector
-  /* verilator lint_off UNUSEDSIGNAL */
   ecg_sample_t ecg_sample;
   logic ecg_sample_valid;
   logic ecg_leadoff;
-  /* verilator lint_on UNUSEDSIGNAL */
+  ecg_filtered_t ecg_filtered;
+  logic ecg_filtered_valid;
+  logic ecg_rwave_valid;
+  time_t ecg_rwave_time;
+  logic ecg_leadoff_valid;
+  time_t ecg_leadoff_time;
+  logic ecg_template_valid;
+  logic [1:0][31:0] detector_counts;
 
   // counters
   logic [COINC_COUNTS-1:0][31:0] coinc_counts;
@@ -246,7 +251,7 @@ module pcp_top
       .i_ecg_leadoff      (ecg_leadoff),
       .i_ecg_leadoff_event(ecg_leadoff_event),
       .i_ecg_fit_valid    (ecg_fit_valid),
-      .i_ecg_template     (1'b0),
+      .i_ecg_template     (ecg_template_valid),
       .i_ecg_idle         (ecg_idle),
       .i_fit_period       (ecg_fit_period),
       .i_fit_time         (ecg_fit_time),
@@ -301,10 +306,37 @@ module pcp_top
       .o_fit_index   (ecg_fit_index)
   );
 
-  // RWAVES, REFRACTORY and RELEARN stay zero until the detector is in
+  pcp_rwave_filter u_rwave_filter (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_restart       (ecg_restart),
+      .i_sample        (ecg_sample),
+      .i_sample_valid  (ecg_sample_valid),
+      .o_filtered      (ecg_filtered),
+      .o_filtered_valid(ecg_filtered_valid)
+  );
+
+  pcp_rwave_detector u_rwave_detector (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_restart       (ecg_restart),
+      .i_filtered      (ecg_filtered),
+      .i_filtered_valid(ecg_filtered_valid),
+      .i_settings      (r_active),
+      .o_rwave_valid   (ecg_rwave_valid),
+      .o_rwave_time    (ecg_rwave_time),
+      .o_leadoff_valid (ecg_leadoff_valid),
+      .o_leadoff_time  (ecg_leadoff_time),
+      .o_template_valid(ecg_template_valid),
+      .o_counts        (detector_counts)
+  );
+
+  // ecg counters in register order
   always_comb begin
     ecg_counts = '0;
     ecg_counts[FRONTEND_COUNTS-1:0] = ecg_frontend_counts;
+    ecg_counts[ECG_COUNT_RWAVES] = detector_counts[0];
+    ecg_counts[ECG_COUNT_RELEARN] = detector_counts[1];
   end
 
   // sectors
