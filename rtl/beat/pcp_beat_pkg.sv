@@ -7,8 +7,14 @@ package pcp_beat_pkg;
   localparam int PRODUCT_W = COARSE_W + GATE_RECIP_W;
   localparam int RECIP_NUM_W = GATE_COUNT_W + GATE_RECIP_SHIFT;
   localparam int EVENT_QUEUE_DEPTH = 8;
+  localparam int RECORD_CW = $clog2(EVENT_QUEUE_DEPTH + 1);
   localparam int HALF_W = TIME_W / 2;
   localparam int TREE_W = 64;
+  localparam int HIST_CW = $clog2(RR_HISTORY + 1);
+  localparam int WALK_BINS = 4;
+  localparam int RR_SETTLE = 512;
+  localparam int PERCENT_W = 8;
+  localparam int BAND_NUM_W = COARSE_W + PERCENT_W;
   /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [HALF_W-1:0] half_t;
