@@ -2,18 +2,24 @@ module pcp_beat_classifier
   import pcp_pkg::*;
   import pcp_beat_pkg::*;
 (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic               i_rwave_valid,
-    input  time_t              i_rwave_time,
-    input  time_t              i_local_time,
-    input  logic        [31:0] i_commit_guard,
-    input  r_settings_t        i_r_active,
-    input  logic               i_r_pending_valid,
-    input  r_settings_t        i_r_pending,
-    output logic               o_r_applied,
-    output beat_event_t        o_event,
-    output logic               o_event_valid
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_trigger_valid,
+    input  time_t                       i_trigger_time,
+    input  logic                        i_ecg_rwave_valid,
+    input  time_t                       i_ecg_rwave_time,
+    input  logic                        i_leadoff_valid,
+    input  time_t                       i_leadoff_time,
+    input  time_t                       i_local_time,
+    input  logic        [         31:0] i_commit_guard,
+    input  r_settings_t                 i_r_active,
+    input  logic                        i_r_pending_valid,
+    input  r_settings_t                 i_r_pending,
+    input  logic        [RECORD_CW-1:0] i_record_count,
+    output logic                        o_r_applied,
+    output beat_event_t                 o_event,
+    output logic                        o_event_valid,
+    output logic        [         31:0] o_refractory_count
 );
 
   typedef enum logic [3:0] {
@@ -25,10 +31,14 @@ module pcp_beat_classifier
     STATE_SECOND,
     STATE_SEARCH,
     STATE_SEARCH_HIGH,
-    STATE_SEARCH_CHECK
+    STATE_SEARCH_CHECK,
+    STATE_LEADOFF_SUM,
+    STATE_LEADOFF_CLOSE
   } state_e;
 
   localparam int MISS_SPAN_W = COARSE_W + 1;
+  localparam int SETTLE_W = $clog2(RR_SETTLE + 1);
+  localparam int GAP_TOP_W = TIME_W - COARSE_SHIFT - COARSE_W;
   localparam half_t MARK_PERIOD_LOW = TIME_MARK_PERIOD[HALF_W-1:0];
   localparam half_t MARK_PERIOD_HIGH = TIME_MARK_PERIOD[TIME_W-1:HALF_W];
 
@@ -38,22 +48,54 @@ module pcp_beat_classifier
 
   state_e state_r, state_nxt;
 
-  // r-wave waiting for the sequencer
+  // arrival, one clock, then the refractory check
+  logic arrive_valid_r;
+  time_t arrive_time_r;
+  logic arrive_source_r;
+  logic arrive_pending_r;
+  logic [HALF_W-COARSE_SHIFT-1:0] arrive_low_r;
+  logic [HALF_W:0] arrive_low;
+  logic arrive_rwave;
+  time_t arrive_rwave_time;
+  logic arrive_borrow_r;
+  coarse_t arrive_refractory_r;
+  logic arrive_leadoff_r;
+  time_t arrive_leadoff_time_r;
+  half_t gap_high;
+  logic too_close_time;
+  logic too_close_clock;
+  logic take;
+  logic last_taken_valid_r;
+  time_t last_taken_r;
+  logic [SETTLE_W-1:0] settle_r;
+  logic [31:0] refractory_count_r;
+
+  // r-wave and lead-off waiting for the sequencer
   logic hold_valid_r, hold_valid_nxt;
-  time_t hold_time_r, hold_time_nxt;
+  time_t hold_time_r;
+  logic  hold_source_r;
+  logic  hold_pending_r;
+  logic leadoff_hold_r, leadoff_hold_nxt;
+  time_t leadoff_time_r;
+  logic  rwave_after_leadoff_r;
+  logic  leadoff_first;
 
   // open beat
   logic beat_open_r, beat_open_nxt;
   logic [BEAT_NUM_W-1:0] beat_num_r, beat_num_nxt;
   time_t beat_time_r, beat_time_nxt;
+  logic beat_source_r, beat_source_nxt;
+  time_t beat_start_r, beat_start_nxt;
+  coarse_t beat_gate_delay_r, beat_gate_delay_nxt;
   coarse_t beat_miss_limit_r, beat_miss_limit_nxt;
   time_t miss_event_r, miss_event_nxt;
   time_t miss_decide_r, miss_decide_nxt;
   logic last_valid_r, last_valid_nxt;
   time_t last_event_r, last_event_nxt;
 
-  // r-wave in progress
+  // r-wave or lead-off in progress
   time_t work_time_r, work_time_nxt;
+  logic work_source_r, work_source_nxt;
   half_t work_span_low_r, work_span_low_nxt;
   logic work_span_borrow_r, work_span_borrow_nxt;
   coarse_t work_gate_delay_r, work_gate_delay_nxt;
@@ -71,11 +113,14 @@ module pcp_beat_classifier
   logic [MISS_SPAN_W-1:0] work_decide_span_r, work_decide_span_nxt;
   logic [GATE_COUNT_W-1:0] work_gate_count_r, work_gate_count_nxt;
   logic [GATE_RECIP_W-1:0] work_recip_r, work_recip_nxt;
+  coarse_t work_low_r, work_low_nxt;
+  coarse_t work_high_r, work_high_nxt;
 
   // commit with no beat open
-  logic pending_seen_r, pending_seen_nxt;
+  logic pending_seen_r;
   logic applied_r, applied_nxt;
   logic commit_wait_r, commit_wait_nxt;
+  logic search_next_r, search_next_nxt;
   time_t commit_time_r, commit_time_nxt;
   time_t request_time_r, request_time_nxt;
   time_t mark_r, mark_nxt;
@@ -93,22 +138,21 @@ module pcp_beat_classifier
   logic step_carry_r, step_carry_nxt;
   half_t step_high_r, step_high_nxt;
 
-  // reciprocals
-  logic [GATE_RECIP_W-1:0] recip_active_r, recip_active_nxt;
-  logic [GATE_RECIP_W-1:0] recip_pending_r, recip_pending_nxt;
-  logic recip_active_valid_r, recip_active_valid_nxt;
-  logic recip_pending_valid_r, recip_pending_valid_nxt;
-  logic divide_running_r, divide_running_nxt;
-  logic divide_pending_r, divide_pending_nxt;
-  logic divide_start;
-  logic [RECIP_NUM_W-1:0] divide_num;
-  coarse_t divide_den;
-  logic divide_busy;
-  logic divide_done;
-  logic [RECIP_NUM_W-1:0] divide_quotient;
-  coarse_t divide_remainder;
-  logic divide_zero;
-  logic [GATE_RECIP_W-1:0] divide_recip;
+  // rr history, band limits and the reciprocal for the next beat
+  logic push;
+  logic [HIST_CW-1:0] history_count;
+  coarse_t median;
+  logic median_valid;
+  logic history_full_enough;
+  coarse_t band_low;
+  coarse_t band_high;
+  logic band_ready;
+  logic [GATE_RECIP_W-1:0] recip;
+  logic recip_ready;
+  logic active_adaptive;
+  logic next_adaptive;
+  coarse_t expected;
+  logic expected_valid;
 
   // event output
   beat_event_t event_r, event_nxt;
@@ -116,8 +160,10 @@ module pcp_beat_classifier
   logic r_applied_r, r_applied_nxt;
 
   logic pending_live;
-  logic pending_rise;
-  logic recip_ready;
+  logic use_pending;
+  logic room;
+  logic settled;
+  logic prepared;
   r_settings_t next_settings;
   time_t rr_span;
   coarse_t rr_coarse;
@@ -126,16 +172,132 @@ module pcp_beat_classifier
   time_t guard_gap;
   logic search_done;
 
+  // arrival from the active source; a lead-off counts only with the detector selected
+  assign arrive_rwave = i_r_active.beat_source ? i_ecg_rwave_valid : i_trigger_valid;
+  assign arrive_rwave_time = i_r_active.beat_source ? i_ecg_rwave_time : i_trigger_time;
+  assign arrive_low = {1'b0, arrive_rwave_time[HALF_W-1:0]} - {1'b0, last_taken_r[HALF_W-1:0]};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arrive_valid_r <= 1'b0;
+      arrive_time_r <= '0;
+      arrive_source_r <= 1'b0;
+      arrive_pending_r <= 1'b0;
+      arrive_low_r <= '0;
+      arrive_borrow_r <= 1'b0;
+      arrive_refractory_r <= '0;
+      arrive_leadoff_r <= 1'b0;
+      arrive_leadoff_time_r <= '0;
+    end else begin
+      arrive_valid_r <= arrive_rwave;
+      arrive_time_r <= arrive_rwave_time;
+      arrive_source_r <= i_r_active.beat_source;
+      arrive_pending_r <= pending_live;
+      arrive_borrow_r <= arrive_low[HALF_W];
+      arrive_low_r <= arrive_low[HALF_W-1:COARSE_SHIFT];
+      arrive_refractory_r <= i_r_active.refractory;
+      arrive_leadoff_r <= i_r_active.beat_source && i_leadoff_valid;
+      arrive_leadoff_time_r <= i_leadoff_time;
+    end
+  end
+
+  // refractory rules
+  // The low half of the gap is taken against the last r-wave before this
+  // clock's; an r-wave right behind a taken one fails the clock rule anyway.
+  assign gap_high = arrive_time_r[TIME_W-1:HALF_W] - last_taken_r[TIME_W-1:HALF_W] -
+      half_t'(arrive_borrow_r);
+  assign too_close_time = last_taken_valid_r && (gap_high[HALF_W-1:HALF_W-GAP_TOP_W] == '0) &&
+      ({gap_high[HALF_W-GAP_TOP_W-1:0], arrive_low_r} <
+       arrive_refractory_r);
+  assign too_close_clock = (settle_r < SETTLE_W'(RR_SETTLE));
+  assign take = arrive_valid_r && !too_close_time && !too_close_clock;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_taken_valid_r <= 1'b0;
+      last_taken_r <= '0;
+      settle_r <= SETTLE_W'(RR_SETTLE);
+      refractory_count_r <= '0;
+      hold_time_r <= '0;
+      hold_source_r <= 1'b0;
+      hold_pending_r <= 1'b0;
+      leadoff_time_r <= '0;
+      rwave_after_leadoff_r <= 1'b0;
+    end else begin
+      if (take) begin
+        last_taken_valid_r <= 1'b1;
+        last_taken_r <= arrive_time_r;
+        settle_r <= SETTLE_W'(1);
+        hold_time_r <= arrive_time_r;
+        hold_source_r <= arrive_source_r;
+        hold_pending_r <= arrive_pending_r;
+      end else if (too_close_clock) begin
+        settle_r <= settle_r + 1'b1;
+      end
+      // an r-wave taken behind a held lead-off waits for it
+      if (take) begin
+        rwave_after_leadoff_r <= leadoff_hold_r && leadoff_hold_nxt;
+      end else if (!leadoff_hold_nxt) begin
+        rwave_after_leadoff_r <= 1'b0;
+      end
+      if (arrive_valid_r && !take) begin
+        refractory_count_r <= refractory_count_r + 1'b1;
+      end
+      if (arrive_leadoff_r) begin
+        leadoff_time_r <= arrive_leadoff_time_r;
+      end
+    end
+  end
+
+  // the rr history and what the next r-wave needs from it
+  pcp_beat_history u_history (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_push        (push),
+      .i_rr          (work_rr_r),
+      .o_count       (history_count),
+      .o_median      (median),
+      .o_median_valid(median_valid)
+  );
+
+  assign history_full_enough = (history_count >= HIST_CW'(RR_ADAPT_MIN));
   assign pending_live = i_r_pending_valid && !applied_r;
-  assign pending_rise = i_r_pending_valid && !pending_seen_r;
-  assign recip_ready = recip_active_valid_r && (!pending_live || recip_pending_valid_r);
-  assign next_settings = pending_live ? i_r_pending : i_r_active;
+  assign room = ({1'b0, i_record_count} + (RECORD_CW + 1)'(event_valid_r)) <
+      (RECORD_CW + 1)'(EVENT_QUEUE_DEPTH);
+  // a commit requested after the held r-wave arrived waits for the next boundary
+  assign use_pending = i_r_pending_valid && room && !(hold_valid_r && !hold_pending_r);
+  assign next_settings = use_pending ? i_r_pending : i_r_active;
+  assign active_adaptive = i_r_active.band_mode && history_full_enough;
+  assign next_adaptive = next_settings.band_mode && history_full_enough;
+  assign expected = next_adaptive ? median : next_settings.rr_nominal;
+  assign expected_valid = !next_adaptive || median_valid;
+
+  pcp_beat_band u_band (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_median        (median),
+      .i_median_valid  (median_valid),
+      .i_below         (i_r_active.band_below),
+      .i_above         (i_r_active.band_above),
+      .i_gate_count    (next_settings.gate_count),
+      .i_expected      (expected),
+      .i_expected_valid(expected_valid),
+      .o_band_low      (band_low),
+      .o_band_high     (band_high),
+      .o_band_ready    (band_ready),
+      .o_recip         (recip),
+      .o_recip_ready   (recip_ready)
+  );
+
+  // the clock after a commit applies, the banks are still being copied
+  assign settled = !(applied_r && i_r_pending_valid);
+  assign prepared = recip_ready && (!active_adaptive || band_ready) && settled;
 
   // rr of the closed beat
   assign rr_span = work_span_r;
   assign rr_coarse = (|rr_span[TIME_W-1:COARSE_SHIFT+COARSE_W]) ? '1 :
       rr_span[COARSE_SHIFT+COARSE_W-1:COARSE_SHIFT];
-  assign rr_in_band = (rr_coarse >= i_r_active.rr_low) && (rr_coarse <= i_r_active.rr_high);
+  assign rr_in_band = (rr_coarse >= work_low_r) && (rr_coarse <= work_high_r);
   assign rr_beyond_limit = !at_least(
       TREE_W'(coarse_span({1'b0, beat_miss_limit_r})), TREE_W'(rr_span)
   );
@@ -149,67 +311,25 @@ module pcp_beat_classifier
   // third clock. Local time moves far less than a mark period in that time.
   assign mark_move = (mark_moved_r == '0) && earlier(mark_r, i_local_time);
 
-  // reciprocal divider
-  always_comb begin
-    divide_start = 1'b0;
-    divide_num = '0;
-    divide_den = '0;
-    divide_pending_nxt = divide_pending_r;
-    divide_running_nxt = divide_running_r;
-    if (divide_done) begin
-      divide_running_nxt = 1'b0;
-    end
-    if (!divide_running_r && !divide_busy) begin
-      if (!recip_active_valid_r) begin
-        divide_start = 1'b1;
-        divide_pending_nxt = 1'b0;
-        divide_num = {i_r_active.gate_count, {GATE_RECIP_SHIFT{1'b0}}};
-        divide_den = i_r_active.rr_nominal;
-      end else if (pending_live && !recip_pending_valid_r) begin
-        divide_start = 1'b1;
-        divide_pending_nxt = 1'b1;
-        divide_num = {i_r_pending.gate_count, {GATE_RECIP_SHIFT{1'b0}}};
-        divide_den = i_r_pending.rr_nominal;
-      end
-    end
-    if (divide_start) begin
-      divide_running_nxt = 1'b1;
-    end
-  end
-
-  pcp_divider #(
-      .NUM_W(RECIP_NUM_W),
-      .DEN_W(COARSE_W)
-  ) u_divider (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_start    (divide_start),
-      .i_num      (divide_num),
-      .i_den      (divide_den),
-      .o_busy     (divide_busy),
-      .o_done     (divide_done),
-      .o_quotient (divide_quotient),
-      .o_remainder(divide_remainder),
-      .o_div_zero (divide_zero)
-  );
-
-  // a zero or illegal nominal rr saturates the reciprocal
-  assign divide_recip = (divide_zero || (|divide_quotient[RECIP_NUM_W-1:GATE_RECIP_W])) ? '1 :
-      divide_quotient[GATE_RECIP_W-1:0];
+  assign leadoff_first = leadoff_hold_r && (!hold_valid_r || rwave_after_leadoff_r);
 
   always_comb begin
     state_nxt = state_r;
     hold_valid_nxt = hold_valid_r;
-    hold_time_nxt = hold_time_r;
+    leadoff_hold_nxt = leadoff_hold_r;
     beat_open_nxt = beat_open_r;
     beat_num_nxt = beat_num_r;
     beat_time_nxt = beat_time_r;
+    beat_source_nxt = beat_source_r;
+    beat_start_nxt = beat_start_r;
+    beat_gate_delay_nxt = beat_gate_delay_r;
     beat_miss_limit_nxt = beat_miss_limit_r;
     miss_event_nxt = miss_event_r;
     miss_decide_nxt = miss_decide_r;
     last_valid_nxt = last_valid_r;
     last_event_nxt = last_event_r;
     work_time_nxt = work_time_r;
+    work_source_nxt = work_source_r;
     work_span_low_nxt = work_span_low_r;
     work_span_borrow_nxt = work_span_borrow_r;
     work_gate_delay_nxt = work_gate_delay_r;
@@ -227,9 +347,11 @@ module pcp_beat_classifier
     work_decide_span_nxt = work_decide_span_r;
     work_gate_count_nxt = work_gate_count_r;
     work_recip_nxt = work_recip_r;
-    pending_seen_nxt = i_r_pending_valid;
+    work_low_nxt = work_low_r;
+    work_high_nxt = work_high_r;
     applied_nxt = applied_r && i_r_pending_valid;
     commit_wait_nxt = commit_wait_r;
+    search_next_nxt = search_next_r;
     commit_time_nxt = commit_time_r;
     request_time_nxt = request_time_r;
     mark_nxt = mark_move ? mark_step_r : mark_r;
@@ -239,50 +361,45 @@ module pcp_beat_classifier
     step_low_nxt = step_low_r;
     step_carry_nxt = step_carry_r;
     step_high_nxt = step_high_r;
-    recip_active_nxt = recip_active_r;
-    recip_pending_nxt = recip_pending_r;
-    recip_active_valid_nxt = recip_active_valid_r;
-    recip_pending_valid_nxt = recip_pending_valid_r && i_r_pending_valid;
     event_nxt = event_r;
     event_valid_nxt = 1'b0;
     r_applied_nxt = 1'b0;
+    push = 1'b0;
 
-    if (divide_done) begin
-      if (divide_pending_r) begin
-        recip_pending_nxt = divide_recip;
-        recip_pending_valid_nxt = pending_live;
-      end else begin
-        recip_active_nxt = divide_recip;
-        recip_active_valid_nxt = 1'b1;
-      end
-    end
-
-    if (i_rwave_valid) begin
-      hold_valid_nxt = 1'b1;
-      hold_time_nxt  = i_rwave_time;
+    // a request is timed from the local time at which it was taken
+    if (i_r_pending_valid && !pending_seen_r) begin
+      request_time_nxt = local_prev_r;
     end
 
     unique case (state_r)
       STATE_IDLE: begin
-        if (hold_valid_r && recip_ready) begin
-          // take the r-wave and the settings of the beat it starts
-          if (!i_rwave_valid) begin
+        if (hold_valid_r && !leadoff_first) begin
+          if (prepared) begin
+            // take the r-wave, the band of the history so far and the
+            // settings of the beat it starts
             hold_valid_nxt = 1'b0;
+            work_time_nxt = hold_time_r;
+            work_source_nxt = hold_source_r;
+            {work_span_borrow_nxt, work_span_low_nxt} = {1'b0, hold_time_r[HALF_W-1:0]} -
+                {1'b0, beat_time_r[HALF_W-1:0]};
+            work_gate_delay_nxt = next_settings.gate_delay;
+            work_detect_latency_nxt = next_settings.detect_latency;
+            work_apply_nxt = pending_live && use_pending;
+            work_miss_limit_nxt = next_settings.missed_limit;
+            work_gate_count_nxt = next_settings.gate_count;
+            work_recip_nxt = recip;
+            work_low_nxt = active_adaptive ? band_low : i_r_active.rr_low;
+            work_high_nxt = active_adaptive ? band_high : i_r_active.rr_high;
+            commit_wait_nxt = 1'b0;
+            state_nxt = STATE_SPAN;
           end
-          work_time_nxt = hold_time_r;
-          {work_span_borrow_nxt, work_span_low_nxt} = {1'b0, hold_time_r[HALF_W-1:0]} -
-              {1'b0, beat_time_r[HALF_W-1:0]};
-          work_gate_delay_nxt = next_settings.gate_delay;
-          work_detect_latency_nxt = next_settings.detect_latency;
-          work_apply_nxt = pending_live;
-          work_miss_limit_nxt = next_settings.missed_limit;
-          work_gate_count_nxt = next_settings.gate_count;
-          work_recip_nxt = pending_live ? recip_pending_r : recip_active_r;
-          commit_wait_nxt = 1'b0;
-          state_nxt = STATE_SPAN;
-        end else if (beat_open_r && recip_ready && earlier_or_equal(
-                miss_decide_r, i_local_time
-            )) begin
+        end else if (leadoff_hold_r) begin
+          leadoff_hold_nxt = 1'b0;
+          if (beat_open_r) begin
+            work_time_nxt = leadoff_time_r;
+            state_nxt = STATE_LEADOFF_SUM;
+          end
+        end else if (beat_open_r && earlier_or_equal(miss_decide_r, i_local_time)) begin
           event_nxt = '0;
           event_nxt.kind = BEAT_EVENT_MISSED;
           event_nxt.r_time = beat_time_r;
@@ -290,25 +407,30 @@ module pcp_beat_classifier
           event_nxt.close_valid = 1'b1;
           event_nxt.verdict = VERDICT_MISSED;
           event_nxt.closed_beat = beat_num_r;
-          event_nxt.commit = pending_live;
+          event_nxt.commit = pending_live && room;
           event_valid_nxt = 1'b1;
-          r_applied_nxt = pending_live;
+          r_applied_nxt = pending_live && room;
+          request_time_nxt = local_prev_r;
           beat_open_nxt = 1'b0;
           last_event_nxt = miss_event_r;
-        end else if (commit_wait_r && recip_ready && earlier_or_equal(
-                commit_time_r, i_local_time
-            )) begin
-          event_nxt = '0;
-          event_nxt.kind = BEAT_EVENT_COMMIT;
-          event_nxt.r_time = commit_time_r;
-          event_nxt.start = commit_time_r;
-          event_nxt.commit = 1'b1;
-          event_valid_nxt = 1'b1;
-          r_applied_nxt = 1'b1;
-          commit_wait_nxt = 1'b0;
-        end else if (pending_rise && !beat_open_r && !hold_valid_r && !i_rwave_valid) begin
+        end else if (commit_wait_r && earlier_or_equal(commit_time_r, i_local_time)) begin
+          if (room) begin
+            event_nxt = '0;
+            event_nxt.kind = BEAT_EVENT_COMMIT;
+            event_nxt.r_time = commit_time_r;
+            event_nxt.start = commit_time_r;
+            event_nxt.commit = 1'b1;
+            event_valid_nxt = 1'b1;
+            r_applied_nxt = 1'b1;
+            commit_wait_nxt = 1'b0;
+          end else begin
+            // no room for the record: the commit moves to the next mark
+            commit_wait_nxt = 1'b0;
+            search_next_nxt = 1'b1;
+            state_nxt = STATE_SEARCH;
+          end
+        end else if (pending_live && !beat_open_r && !commit_wait_r) begin
           // start at the first mark at or after the local time of the request
-          request_time_nxt = local_prev_r;
           commit_time_nxt = mark_r;
           state_nxt = STATE_SEARCH;
         end
@@ -330,12 +452,18 @@ module pcp_beat_classifier
       end
 
       STATE_SEARCH_CHECK: begin
-        if (search_done) begin
+        if (search_done && !search_next_r) begin
           commit_wait_nxt = 1'b1;
           state_nxt = STATE_IDLE;
         end else begin
           commit_time_nxt = {step_high_r, step_low_r};
-          state_nxt = STATE_SEARCH;
+          if (search_next_r) begin
+            search_next_nxt = 1'b0;
+            commit_wait_nxt = 1'b1;
+            state_nxt = STATE_IDLE;
+          end else begin
+            state_nxt = STATE_SEARCH;
+          end
         end
       end
 
@@ -393,11 +521,16 @@ module pcp_beat_classifier
           event_nxt.gate_recip = work_recip_r;
           event_valid_nxt = 1'b1;
           r_applied_nxt = work_apply_r;
+          // an interval enters the history only between r-waves of one source
+          push = work_close_r && (work_source_r == beat_source_r);
           state_nxt = STATE_IDLE;
         end
         beat_open_nxt = 1'b1;
         beat_num_nxt = beat_num_r + 1'b1;
         beat_time_nxt = work_time_r;
+        beat_source_nxt = work_source_r;
+        beat_start_nxt = work_start_r;
+        beat_gate_delay_nxt = work_gate_delay_r;
         beat_miss_limit_nxt = work_miss_limit_r;
         miss_event_nxt = work_start_r + coarse_span({1'b0, work_miss_limit_r});
         miss_decide_nxt = work_time_r + coarse_span(work_decide_span_r);
@@ -417,15 +550,46 @@ module pcp_beat_classifier
         state_nxt = STATE_IDLE;
       end
 
+      STATE_LEADOFF_SUM: begin
+        work_sum_nxt = work_time_r + coarse_span({1'b0, beat_gate_delay_r});
+        state_nxt = STATE_LEADOFF_CLOSE;
+      end
+
+      STATE_LEADOFF_CLOSE: begin
+        // closed no earlier than the start of the beat
+        work_start_nxt = earlier(work_sum_r, beat_start_r) ? beat_start_r : work_sum_r;
+        event_nxt = '0;
+        event_nxt.kind = BEAT_EVENT_MISSED;
+        event_nxt.r_time = beat_time_r;
+        event_nxt.start = work_start_nxt;
+        event_nxt.close_valid = 1'b1;
+        event_nxt.verdict = VERDICT_LEAD_OFF;
+        event_nxt.closed_beat = beat_num_r;
+        event_nxt.commit = pending_live && room;
+        event_valid_nxt = 1'b1;
+        r_applied_nxt = pending_live && room;
+        request_time_nxt = local_prev_r;
+        beat_open_nxt = 1'b0;
+        last_valid_nxt = 1'b1;
+        last_event_nxt = work_start_nxt;
+        state_nxt = STATE_IDLE;
+      end
+
       default: begin
         state_nxt = STATE_IDLE;
       end
     endcase
 
+    // arrivals after the sequencer's step
+    if (take) begin
+      hold_valid_nxt = 1'b1;
+    end
+    if (arrive_leadoff_r) begin
+      leadoff_hold_nxt = 1'b1;
+    end
+
     if (r_applied_nxt) begin
       applied_nxt = 1'b1;
-      recip_active_nxt = recip_pending_r;
-      recip_pending_valid_nxt = 1'b0;
     end
   end
 
@@ -433,16 +597,20 @@ module pcp_beat_classifier
     if (!i_rst_n) begin
       state_r <= STATE_IDLE;
       hold_valid_r <= 1'b0;
-      hold_time_r <= '0;
+      leadoff_hold_r <= 1'b0;
       beat_open_r <= 1'b0;
       beat_num_r <= '0;
       beat_time_r <= '0;
+      beat_source_r <= 1'b0;
+      beat_start_r <= '0;
+      beat_gate_delay_r <= '0;
       beat_miss_limit_r <= '0;
       miss_event_r <= '0;
       miss_decide_r <= '0;
       last_valid_r <= 1'b0;
       last_event_r <= '0;
       work_time_r <= '0;
+      work_source_r <= 1'b0;
       work_span_low_r <= '0;
       work_span_borrow_r <= 1'b0;
       work_gate_delay_r <= '0;
@@ -460,9 +628,12 @@ module pcp_beat_classifier
       work_decide_span_r <= '0;
       work_gate_count_r <= '0;
       work_recip_r <= '0;
+      work_low_r <= '0;
+      work_high_r <= '0;
       pending_seen_r <= 1'b0;
       applied_r <= 1'b0;
       commit_wait_r <= 1'b0;
+      search_next_r <= 1'b0;
       commit_time_r <= '0;
       request_time_r <= '0;
       mark_r <= TIME_MARK_PERIOD;
@@ -476,28 +647,26 @@ module pcp_beat_classifier
       step_carry_r <= 1'b0;
       step_high_r <= '0;
       local_prev_r <= '0;
-      recip_active_r <= '0;
-      recip_pending_r <= '0;
-      recip_active_valid_r <= 1'b0;
-      recip_pending_valid_r <= 1'b0;
-      divide_running_r <= 1'b0;
-      divide_pending_r <= 1'b0;
       event_r <= '0;
       event_valid_r <= 1'b0;
       r_applied_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       hold_valid_r <= hold_valid_nxt;
-      hold_time_r <= hold_time_nxt;
+      leadoff_hold_r <= leadoff_hold_nxt;
       beat_open_r <= beat_open_nxt;
       beat_num_r <= beat_num_nxt;
       beat_time_r <= beat_time_nxt;
+      beat_source_r <= beat_source_nxt;
+      beat_start_r <= beat_start_nxt;
+      beat_gate_delay_r <= beat_gate_delay_nxt;
       beat_miss_limit_r <= beat_miss_limit_nxt;
       miss_event_r <= miss_event_nxt;
       miss_decide_r <= miss_decide_nxt;
       last_valid_r <= last_valid_nxt;
       last_event_r <= last_event_nxt;
       work_time_r <= work_time_nxt;
+      work_source_r <= work_source_nxt;
       work_span_low_r <= work_span_low_nxt;
       work_span_borrow_r <= work_span_borrow_nxt;
       work_gate_delay_r <= work_gate_delay_nxt;
@@ -515,9 +684,12 @@ module pcp_beat_classifier
       work_decide_span_r <= work_decide_span_nxt;
       work_gate_count_r <= work_gate_count_nxt;
       work_recip_r <= work_recip_nxt;
-      pending_seen_r <= pending_seen_nxt;
+      work_low_r <= work_low_nxt;
+      work_high_r <= work_high_nxt;
+      pending_seen_r <= i_r_pending_valid;
       applied_r <= applied_nxt;
       commit_wait_r <= commit_wait_nxt;
+      search_next_r <= search_next_nxt;
       commit_time_r <= commit_time_nxt;
       request_time_r <= request_time_nxt;
       mark_r <= mark_nxt;
@@ -534,12 +706,6 @@ module pcp_beat_classifier
       step_carry_r <= step_carry_nxt;
       step_high_r <= step_high_nxt;
       local_prev_r <= i_local_time;
-      recip_active_r <= recip_active_nxt;
-      recip_pending_r <= recip_pending_nxt;
-      recip_active_valid_r <= recip_active_valid_nxt;
-      recip_pending_valid_r <= recip_pending_valid_nxt;
-      divide_running_r <= divide_running_nxt;
-      divide_pending_r <= divide_pending_nxt;
       event_r <= event_nxt;
       event_valid_r <= event_valid_nxt;
       r_applied_r <= r_applied_nxt;
@@ -549,29 +715,43 @@ module pcp_beat_classifier
   assign o_event = event_r;
   assign o_event_valid = event_valid_r;
   assign o_r_applied = r_applied_r;
+  assign o_refractory_count = refractory_count_r;
 
-  // the remainder and the band and source settings are not needed here
+  // the detector settings are the detector's own
   logic unused_bits;
-  assign unused_bits = ^{divide_remainder, next_settings.beat_source,
-                         next_settings.trigger_latency, next_settings.band_mode,
-                         next_settings.rr_low, next_settings.rr_high,
-                         next_settings.rr_nominal, next_settings.band_below,
-                         next_settings.band_above, next_settings.refractory,
-                         next_settings.detect_threshold, next_settings.detect_adapt,
-                         next_settings.learn_threshold, next_settings.leadoff_level,
-                         next_settings.leadoff_time, next_settings.leadoff_recover};
+  assign unused_bits = ^{arrive_low[COARSE_SHIFT-1:0], next_settings.beat_source, next_settings.trigger_latency,
+                         next_settings.band_mode, next_settings.rr_low, next_settings.rr_high,
+                         next_settings.band_below, next_settings.band_above,
+                         next_settings.refractory, next_settings.detect_threshold,
+                         next_settings.detect_adapt, next_settings.learn_threshold,
+                         next_settings.leadoff_level, next_settings.leadoff_time,
+                         next_settings.leadoff_recover, i_r_active.trigger_latency,
+                         i_r_active.gate_delay, i_r_active.gate_count, i_r_active.rr_nominal,
+                         i_r_active.missed_limit, i_r_active.detect_latency,
+                         i_r_active.detect_threshold, i_r_active.detect_adapt,
+                         i_r_active.learn_threshold, i_r_active.leadoff_level,
+                         i_r_active.leadoff_time, i_r_active.leadoff_recover};
 
 `ifndef SYNTHESIS
 
+  // taken r-waves are RR_SETTLE clocks apart, far more than one takes to finish
   a_rwave_not_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rwave_valid && hold_valid_r |-> state_r == STATE_IDLE && recip_ready)
-  else $error("pcp_beat_classifier: r-wave arrived while the previous one waits");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !hold_valid_r)
+  else $error("pcp_beat_classifier: r-wave taken while the previous one waits");
+
+  a_leadoff_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arrive_leadoff_r |-> !leadoff_hold_r)
+  else $error("pcp_beat_classifier: lead-off while the previous one waits");
 
   a_applied_with_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_r_applied |-> o_event_valid && o_event.commit)
   else $error("pcp_beat_classifier: commit applied without an event");
+
+  a_commit_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_event_valid && o_event.commit |-> i_record_count < RECORD_CW'(EVENT_QUEUE_DEPTH))
+  else $error("pcp_beat_classifier: commit record with no room in the queue");
 `endif
 
 endmodule

@@ -10,12 +10,13 @@ module pcp_gate_tagger
 ) (
     input  logic                                                 i_clk,
     input  logic                                                 i_rst_n,
-    input  item_t                                                i_items      [LANES],
+    input  item_t                                                i_items       [LANES],
     input  logic        [      LANES-1:0]                        i_valid,
     output logic                                                 o_ready,
     input  beat_event_t                                          i_event,
     input  logic                                                 i_event_valid,
-    output item_t                                                o_items      [LANES],
+    output logic        [  RECORD_CW-1:0]                        o_record_count,
+    output item_t                                                o_items       [LANES],
     output logic        [      LANES-1:0]                        o_valid,
     input  logic                                                 i_ready,
     output logic        [BEAT_COUNTS-1:0][           31:0]       o_counts,
@@ -51,7 +52,7 @@ module pcp_gate_tagger
   logic event_pop;
   logic event_empty;
   beat_event_t head;
-  logic [$clog2(EVENT_QUEUE_DEPTH+1)-1:0] event_count;
+  logic [RECORD_CW-1:0] event_count;
   logic event_drop;
 
   // order stage
@@ -189,7 +190,7 @@ module pcp_gate_tagger
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic unused_bits;
-  assign unused_bits = ^{pair_count, event_count};
+  assign unused_bits = ^{pair_count};
 
   // input pairs
   assign pair_push = i_valid[0] && !pair_full;
@@ -216,8 +217,13 @@ module pcp_gate_tagger
   assign pair_valid1 = pair_data[2*ITEM_W];
 
   // beat record queue
-  assign event_push = i_event_valid && !event_full;
-  assign event_drop = i_event_valid && event_full;
+  // The last entry is kept for a record that carries a commit, and the
+  // classifier applies a commit only when the queue has room for it, so the
+  // epoch marker of an applied commit always reaches the stream.
+  assign event_push = i_event_valid &&
+      ((event_count < RECORD_CW'(EVENT_QUEUE_DEPTH - 1)) || (i_event.commit && !event_full));
+  assign event_drop = i_event_valid && !event_push;
+  assign o_record_count = event_count;
 
   pcp_fifo #(
       .WIDTH(EVENT_W),
@@ -316,15 +322,17 @@ module pcp_gate_tagger
               increment_t'(head.close_valid && (head.verdict != VERDICT_ACCEPTED));
         end
         BEAT_EVENT_MISSED: begin
+          // a missed or lead-off close
           build[0].item.kind = ITEM_VERDICT;
           build[0].item.beat = head.closed_beat;
-          build[0].item.code = {2'b00, VERDICT_MISSED};
+          build[0].item.code = {2'b00, head.verdict};
           build[0].update = 1'b1;
           build[0].next.has_start = 1'b1;
           build[0].next.start = head.start;
-          build[0].close_verdict = VERDICT_MISSED;
+          build[0].close_verdict = head.verdict;
           build_count = INSERT_CW'(1);
-          order_increments[BEAT_COUNT_MISSED] = 2'd1;
+          order_increments[BEAT_COUNT_MISSED] = increment_t'(head.verdict != VERDICT_LEAD_OFF);
+          order_increments[BEAT_COUNT_LEADOFF] = increment_t'(head.verdict == VERDICT_LEAD_OFF);
         end
         default: begin
           build_count = '0;
@@ -623,6 +631,17 @@ module pcp_gate_tagger
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !(s0_valid_r[0] && s0_r[0].update && s0_valid_r[1] && s0_r[1].update))
   else $error("pcp_gate_tagger: two region updates in one clock");
+
+  a_commit_record_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event_valid && i_event.commit |->
+                   event_push)
+  else $error("pcp_gate_tagger: record with a commit dropped");
+
+  a_close_verdict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_event_valid && (i_event.kind == BEAT_EVENT_MISSED) |->
+                   (i_event.verdict == VERDICT_MISSED) || (i_event.verdict == VERDICT_LEAD_OFF))
+  else $error("pcp_gate_tagger: close record without a missed or lead-off verdict");
 
   a_record_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) event_pop |-> !event_empty)

@@ -99,7 +99,7 @@ package pcp_reg_pkg;
   localparam int COINC_COUNT_DELAYEDS = 4;
 
   localparam reg_addr_t REG_BEAT_COUNT_BASE = 18'h0_0840;
-  localparam int BEAT_COUNTS = 10;
+  localparam int BEAT_COUNTS = 11;
   localparam int BEAT_COUNT_LATE_RWAVE = 0;
   localparam int BEAT_COUNT_RWAVE_DROPPED = 1;
   localparam int BEAT_COUNT_NOBEAT_PROMPTS = 2;
@@ -110,6 +110,7 @@ package pcp_reg_pkg;
   localparam int BEAT_COUNT_ACCEPTED = 7;
   localparam int BEAT_COUNT_REJECTED = 8;
   localparam int BEAT_COUNT_MISSED = 9;
+  localparam int BEAT_COUNT_LEADOFF = 10;
 
   localparam reg_addr_t REG_OUTPUT_COUNT_BASE = 18'h0_0880;
   localparam int OUTPUT_COUNTS = 6;

@@ -127,10 +127,10 @@ module pcp_top
   // beats
   logic trigger_valid;
   time_t trigger_time;
-  logic rwave_valid;
-  time_t rwave_time;
   beat_event_t beat_event;
   logic beat_event_valid;
+  logic [pcp_beat_pkg::RECORD_CW-1:0] beat_record_count;
+  logic [31:0] refractory_count;
 
   // host memory writer
   logic dma_enable;
@@ -331,7 +331,7 @@ module pcp_top
       .o_counts      (coinc_counts)
   );
 
-  // beat source: the external trigger, or nothing while the ECG detector is absent
+  // beat sources: the external trigger, and the ECG detector once it is connected
   pcp_trigger u_trigger (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -342,39 +342,47 @@ module pcp_top
       .o_rwave_time     (trigger_time)
   );
 
-  assign rwave_valid = trigger_valid && !r_active.beat_source;
-  assign rwave_time  = trigger_time;
-
   pcp_beat_classifier u_beat_classifier (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_rwave_valid    (rwave_valid),
-      .i_rwave_time     (rwave_time),
-      .i_local_time     (local_time),
-      .i_commit_guard   (commit_guard),
-      .i_r_active       (r_active),
-      .i_r_pending_valid(r_pending_valid),
-      .i_r_pending      (r_pending),
-      .o_r_applied      (r_applied),
-      .o_event          (beat_event),
-      .o_event_valid    (beat_event_valid)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_trigger_valid   (trigger_valid),
+      .i_trigger_time    (trigger_time),
+      .i_ecg_rwave_valid (1'b0),
+      .i_ecg_rwave_time  ('0),
+      .i_leadoff_valid   (1'b0),
+      .i_leadoff_time    ('0),
+      .i_local_time      (local_time),
+      .i_commit_guard    (commit_guard),
+      .i_r_active        (r_active),
+      .i_r_pending_valid (r_pending_valid),
+      .i_r_pending       (r_pending),
+      .i_record_count    (beat_record_count),
+      .o_r_applied       (r_applied),
+      .o_event           (beat_event),
+      .o_event_valid     (beat_event_valid),
+      .o_refractory_count(refractory_count)
   );
+
+  // the refractory count joins the ECG counters of the configuration unit
+  logic unused_refractory;
+  assign unused_refractory = ^refractory_count;
 
   pcp_gate_tagger #(
       .MAX_GATES(MAX_GATES)
   ) u_gate_tagger (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_items      (coinc_items),
-      .i_valid      (coinc_valid),
-      .o_ready      (tagger_ready),
-      .i_event      (beat_event),
-      .i_event_valid(beat_event_valid),
-      .o_items      (tagger_items),
-      .o_valid      (tagger_valid),
-      .i_ready      (fmt_ready),
-      .o_counts     (beat_counts),
-      .o_gate_counts(gate_counts)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_items       (coinc_items),
+      .i_valid       (coinc_valid),
+      .o_ready       (tagger_ready),
+      .i_event       (beat_event),
+      .i_event_valid (beat_event_valid),
+      .o_record_count(beat_record_count),
+      .o_items       (tagger_items),
+      .o_valid       (tagger_valid),
+      .i_ready       (fmt_ready),
+      .o_counts      (beat_counts),
+      .o_gate_counts (gate_counts)
   );
 
   // list-mode output
@@ -451,10 +459,6 @@ module pcp_top
   assert property (@(posedge i_clk) !i_rst_n |-> o_sector_tready == '0 && !o_apb_pready &&
                     !o_axi_awvalid && !o_axi_wvalid && !o_axi_bready && !o_irq)
   else $error("pcp_top: an output is active during reset");
-
-  a_no_rwave_from_ecg :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_active.beat_source |-> !rwave_valid)
-  else $error("pcp_top: R-wave while the ECG detector is selected");
 `endif
 
 endmodule

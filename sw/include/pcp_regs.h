@@ -107,7 +107,7 @@
 
 /* beat counters */
 #define PCP_REG_BEAT_COUNT_BASE           0x00840u
-#define PCP_BEAT_COUNTS                   10u
+#define PCP_BEAT_COUNTS                   11u
 #define PCP_BEAT_COUNT_LATE_RWAVE         0u
 #define PCP_BEAT_COUNT_RWAVE_DROPPED      1u
 #define PCP_BEAT_COUNT_NOBEAT_PROMPTS     2u
@@ -118,6 +118,7 @@
 #define PCP_BEAT_COUNT_ACCEPTED           7u
 #define PCP_BEAT_COUNT_REJECTED           8u
 #define PCP_BEAT_COUNT_MISSED             9u
+#define PCP_BEAT_COUNT_LEADOFF            10u
 #define PCP_REG_BEAT_COUNT(counter)       (PCP_REG_BEAT_COUNT_BASE + 4u * (counter))
 
 /* output counters */

@@ -1,6 +1,7 @@
 module tb_pcp_gate_tagger #(
     // 0 random beats with backpressure and reset, 1 flagged mark before a beat
-    // start, 2 order at one event time, 3 late records, 4 queue overflow
+    // start, 2 order at one event time, 3 late records, 4 queue overflow and
+    // the entry kept for a commit record
     parameter int unsigned SCENARIO = 0,
     parameter int unsigned N_BEATS  = 30
 );
@@ -17,6 +18,7 @@ module tb_pcp_gate_tagger #(
   logic in_ready;
   beat_event_t ev;
   logic ev_valid;
+  logic [3:0] record_count;
   item_t out_items[LANES];
   logic [LANES-1:0] out_valid;
   logic out_ready;
@@ -35,18 +37,19 @@ module tb_pcp_gate_tagger #(
   pcp_gate_tagger #(
       .MAX_GATES(MAX_GATES)
   ) dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_items      (in_items),
-      .i_valid      (in_valid),
-      .o_ready      (in_ready),
-      .i_event      (ev),
-      .i_event_valid(ev_valid),
-      .o_items      (out_items),
-      .o_valid      (out_valid),
-      .i_ready      (out_ready),
-      .o_counts     (counts),
-      .o_gate_counts(gate_counts)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_items       (in_items),
+      .i_valid       (in_valid),
+      .o_ready       (in_ready),
+      .i_event       (ev),
+      .i_event_valid (ev_valid),
+      .o_record_count(record_count),
+      .o_items       (out_items),
+      .o_valid       (out_valid),
+      .i_ready       (out_ready),
+      .o_counts      (counts),
+      .o_gate_counts (gate_counts)
   );
 
   function automatic logic [33:0] reciprocal(int unsigned gates, int unsigned nominal);
@@ -180,20 +183,23 @@ module tb_pcp_gate_tagger #(
         else m_counts[BEAT_COUNT_REJECTED]++;
       end
     end else if (e.kind == BEAT_EVENT_MISSED) begin
+      // a missed or lead-off close; both count as rejected per gate
       it = '0;
       it.kind = ITEM_VERDICT;
       it.beat = e.closed_beat;
-      it.code = 4'(VERDICT_MISSED);
+      it.code = 4'(e.verdict);
       expected.push_back(it);
       close_current(0);
       cur = '{has_start: 1, is_beat: 0, start: e.start, default: 0};
-      m_counts[BEAT_COUNT_MISSED]++;
+      if (e.verdict == VERDICT_LEAD_OFF) m_counts[BEAT_COUNT_LEADOFF]++;
+      else m_counts[BEAT_COUNT_MISSED]++;
     end
     if (e.commit) expected.push_back(epoch_item(2));
   endtask
 
+  // the last queue entry is kept for a record with a commit
   task automatic model_event(beat_event_t e);
-    if (queue.size() == 8) begin
+    if (queue.size() >= (e.commit ? 8 : 7)) begin
       m_counts[BEAT_COUNT_RWAVE_DROPPED]++;
       drops_pending++;
     end else begin
@@ -400,7 +406,9 @@ module tb_pcp_gate_tagger #(
     @(posedge clk);
     ev_valid <= 1'b0;
     model_event(e);
-    repeat (2) @(posedge clk);
+    repeat (4) @(posedge clk);
+    check(record_count == 4'(queue.size()), $sformatf(
+          "record count %0d, model %0d", record_count, queue.size()));
   endtask
 
   function automatic beat_event_t rwave_event(time_t x, bit close, verdict_e verdict,
@@ -426,13 +434,13 @@ module tb_pcp_gate_tagger #(
     return e;
   endfunction
 
-  function automatic beat_event_t missed_event(time_t m, bit commit_flag = 0);
+  function automatic beat_event_t missed_event(time_t m, bit commit_flag = 0, bit leadoff = 0);
     beat_event_t e;
     e = '0;
     e.kind = BEAT_EVENT_MISSED;
     e.start = m;
     e.close_valid = 1;
-    e.verdict = VERDICT_MISSED;
+    e.verdict = leadoff ? VERDICT_LEAD_OFF : VERDICT_MISSED;
     e.closed_beat = beat_num;
     e.commit = commit_flag;
     return e;
@@ -480,7 +488,7 @@ module tb_pcp_gate_tagger #(
       pick = $urandom_range(99);
       x = cursor + time_t'($urandom_range(200, 4000) * COARSE);
       if (beat_open && pick < 12) begin
-        push_event(missed_event(x, $urandom_range(99) < 30));
+        push_event(missed_event(x, $urandom_range(99) < 30, $urandom_range(99) < 40));
         beat_open = 0;
         traffic_to(x + time_t'(500 * COARSE));
       end else if (!beat_open && pick < 20) begin
@@ -602,15 +610,17 @@ module tb_pcp_gate_tagger #(
         random_beats(N_BEATS / 3);
       end
       4: begin
-        // ten records with no items: two are dropped and reported after the next mark
+        // eleven records with no items: the eighth finds seven queued and is
+        // dropped, the ninth carries a commit and takes the kept entry, the
+        // tenth and eleventh are dropped; the drops are reported after the next mark
         x = cursor;
-        for (int i = 0; i < 10; i++) begin
+        for (int i = 0; i < 11; i++) begin
           x = x + time_t'(700 * COARSE);
-          push_event(rwave_event(x, i != 0, VERDICT_ACCEPTED));
+          push_event(rwave_event(x, i != 0, VERDICT_ACCEPTED, i == 8));
         end
         beat_open = 1;
         traffic_to(x + time_t'(5000 * COARSE));
-        check(m_counts[BEAT_COUNT_RWAVE_DROPPED] == 2, "model did not drop two records");
+        check(m_counts[BEAT_COUNT_RWAVE_DROPPED] == 3, "model did not drop three records");
         random_beats(N_BEATS / 3);
       end
       default: begin

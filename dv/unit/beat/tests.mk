@@ -47,6 +47,52 @@ beat_gate_delay_shorten_SEED := 1
 beat_gate_delay_shorten_ARGS := -G SCENARIO=2
 beat_gate_delay_shorten_RANDINIT :=
 
+# adaptive band over 320 beats; the local time step puts 2048 coarse
+# units in a clock, so cardiac intervals of a second take about 1,900 clocks
+BEAT_CARDIAC_STEP := -G TIME_STEP=8796093022208
+
+TESTS += beat_adaptive_band
+beat_adaptive_band_FILES := $(UB)/classifier.f
+beat_adaptive_band_TOP := tb_pcp_beat_classifier
+beat_adaptive_band_SEED := 1
+beat_adaptive_band_ARGS := -G SCENARIO=3 -G N_BEATS=320 $(BEAT_CARDIAC_STEP)
+beat_adaptive_band_RANDINIT :=
+
+TESTS += beat_adaptive_band_2
+beat_adaptive_band_2_FILES := $(UB)/classifier.f
+beat_adaptive_band_2_TOP := tb_pcp_beat_classifier
+beat_adaptive_band_2_SEED := 2
+beat_adaptive_band_2_ARGS := -G SCENARIO=3 -G N_BEATS=320 $(BEAT_CARDIAC_STEP)
+beat_adaptive_band_2_RANDINIT := pcp_beat_classifier
+
+TESTS += beat_leadoff
+beat_leadoff_FILES := $(UB)/classifier.f
+beat_leadoff_TOP := tb_pcp_beat_classifier
+beat_leadoff_SEED := 1
+beat_leadoff_ARGS := -G SCENARIO=4 -G N_BEATS=60 $(BEAT_CARDIAC_STEP)
+beat_leadoff_RANDINIT :=
+
+TESTS += beat_source_switch
+beat_source_switch_FILES := $(UB)/classifier.f
+beat_source_switch_TOP := tb_pcp_beat_classifier
+beat_source_switch_SEED := 1
+beat_source_switch_ARGS := -G SCENARIO=5 -G N_BEATS=60 $(BEAT_CARDIAC_STEP)
+beat_source_switch_RANDINIT :=
+
+TESTS += beat_refractory
+beat_refractory_FILES := $(UB)/classifier.f
+beat_refractory_TOP := tb_pcp_beat_classifier
+beat_refractory_SEED := 1
+beat_refractory_ARGS := -G SCENARIO=6
+beat_refractory_RANDINIT :=
+
+TESTS += beat_commit_room
+beat_commit_room_FILES := $(UB)/classifier.f
+beat_commit_room_TOP := tb_pcp_beat_classifier
+beat_commit_room_SEED := 1
+beat_commit_room_ARGS := -G SCENARIO=7
+beat_commit_room_RANDINIT :=
+
 # gate tagger
 TESTS += beat_gate_codes
 beat_gate_codes_FILES := $(UB)/tagger.f

@@ -113,6 +113,7 @@ module tb_pcp_header_check;
     expect_value("BEAT_COUNT_ACCEPTED", 64'(BEAT_COUNT_ACCEPTED));
     expect_value("BEAT_COUNT_REJECTED", 64'(BEAT_COUNT_REJECTED));
     expect_value("BEAT_COUNT_MISSED", 64'(BEAT_COUNT_MISSED));
+    expect_value("BEAT_COUNT_LEADOFF", 64'(BEAT_COUNT_LEADOFF));
     expect_value("REG_OUTPUT_COUNT_BASE", 64'(REG_OUTPUT_COUNT_BASE));
     expect_value("OUTPUT_COUNTS", 64'(OUTPUT_COUNTS));
     expect_value("OUTPUT_COUNT_PROMPTS", 64'(OUTPUT_COUNT_PROMPTS));
