@@ -53,7 +53,7 @@ module pcp_beat_history
   count_t count_r;
   logic add_valid_r;
   bin_t add_bin_r;
-  bin_t leaving;
+  bin_t leaving_r;
 
   // median walk
   logic walking_r;
@@ -107,8 +107,8 @@ module pcp_beat_history
     end
   end
 
-  // the oldest bin leaves in the clock before the new one enters
-  assign leaving = ring_r[write_r];
+  // the oldest bin leaves in the clock before the new one enters; it is read
+  // a clock ahead, since the ring only moves when a bin enters
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -119,11 +119,13 @@ module pcp_beat_history
       count_r <= '0;
       add_valid_r <= 1'b0;
       add_bin_r <= '0;
+      leaving_r <= '0;
     end else begin
+      leaving_r   <= ring_r[write_r];
       add_valid_r <= step3_valid_r;
       add_bin_r   <= step3_bin_r;
       if (step3_valid_r && (count_r == count_t'(RR_HISTORY))) begin
-        hist_r[leaving] <= hist_r[leaving] - 1'b1;
+        hist_r[leaving_r] <= hist_r[leaving_r] - 1'b1;
       end
       if (add_valid_r) begin
         hist_r[add_bin_r] <= hist_r[add_bin_r] + 1'b1;

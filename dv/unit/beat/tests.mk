@@ -47,6 +47,14 @@ beat_gate_delay_shorten_SEED := 1
 beat_gate_delay_shorten_ARGS := -G SCENARIO=2
 beat_gate_delay_shorten_RANDINIT :=
 
+# rr history: bins at every bin edge and at random values, median after each
+TESTS += beat_history_bins
+beat_history_bins_FILES := $(UB)/history.f
+beat_history_bins_TOP := tb_pcp_beat_history
+beat_history_bins_SEED := 1
+beat_history_bins_ARGS :=
+beat_history_bins_RANDINIT :=
+
 # adaptive band over 320 beats; the local time step puts 2048 coarse
 # units in a clock, so cardiac intervals of a second take about 1,900 clocks
 BEAT_CARDIAC_STEP := -G TIME_STEP=8796093022208
