@@ -491,8 +491,10 @@ after its time, and GATE_DELAY must be larger than DETECT_LATENCY.
 Both sources pass the same refractory rule. An R-wave whose time is less than
 ``REFRACTORY * 2^16`` after the last R-wave that the classifier took, or that
 reaches the classifier fewer than RR_SETTLE = 512 clocks after it, is ignored
-and counted as REFRACTORY. The active source is read when an R-wave arrives,
-and an R-wave of the other source is ignored without a count.
+and counted as REFRACTORY. Both rules use the active REFRACTORY and are
+measured from the last R-wave taken, not from one ignored. The active source
+is read when an R-wave arrives, and an R-wave of the other source is ignored
+without a count.
 
 Beat classification
 ~~~~~~~~~~~~~~~~~~~
@@ -512,16 +514,20 @@ intervals and their histogram of RR_BINS = 256 bins. An interval of RR
 coarse units falls in bin ``min(255, floor(RR / 30518))`` (30,518 coarse
 units are 8.000 ms). The interval of a verdict enters the history when both
 of its R-waves came from the same source. An interval that spans a missed
-beat, a lead-off or a change of source never enters, because no verdict with
-an RR is given across them. When the history is full the oldest interval
-leaves it. With n intervals held, the median bin is the smallest b for which
+beat or a lead-off never enters, because no verdict with an RR is given
+across them, and one that spans a change of source is classified but does
+not enter. When the history is full the oldest interval leaves it. With n intervals held, the median bin is the smallest b for which
 the intervals in bins 0 to b number at least ``floor((n + 1) / 2)``, and the
 median is ``M = b * 30518 + 15259`` coarse units. With BELOW and ABOVE the two
 fields of BAND_PERCENT (ABOVE = 0 stands for BELOW), the adaptive band is
 ``B_LOW = floor(M * (100 - BELOW) / 100)`` and
 ``B_HIGH = floor(M * (100 + ABOVE) / 100)``. R-wave n is classified with the
 band of the history as it stood before its own interval entered, and its
-interval then enters. Reset empties the history. A commit does not change it.
+interval then enters. The gate reciprocal of the beat that R-wave n starts
+(see Gates) takes BAND_MODE and RR_NOMINAL from the settings of that beat, and
+its expected RR is M when those settings are in adaptive mode with at least
+RR_ADAPT_MIN intervals held. Reset empties the history. A commit does not
+change it.
 
 Each beat keeps the MISSED_LIMIT and DETECT_LATENCY in force when it starts.
 If no R-wave follows R-wave n within ``MISSED_LIMIT * 2^16`` of t_Rn, beat n
@@ -531,7 +537,7 @@ miss is decided once local time reaches
 is not taken for a miss. An R-wave later than the limit closes the open beat
 as missed first, and then starts its own beat without a verdict. After a miss,
 and before the first R-wave, no beat is open. A beat start is never placed
-before the previous beat start or miss close.
+before the previous beat start or the previous missed-beat or lead-off close.
 
 Lead-off. With BEAT_SOURCE = 1, a lead-off reported by the ECG front end at
 time t_L (see ECG acquisition) closes the open beat n with the LEAD_OFF
@@ -573,10 +579,19 @@ previous beat, as stated under Gates.
 
 An R-wave that reaches the tagger after an item that the record should have
 preceded is inserted at once, with the late flag set in its R-wave word, and
-counted as LATE_RWAVE. A missed-beat close that arrives late is inserted at
-once without a flag or a count. The tagger queues up to 8 beat records; a record that
-finds the queue full is dropped and counted as RWAVE_DROPPED, and reported as
-a loss after the next time mark.
+counted as LATE_RWAVE. A missed-beat or lead-off close that arrives late is
+inserted at once without a flag or a count.
+
+The tagger queues up to 8 beat records, and the last entry is kept for a
+record that carries an R-wave class commit. Any other record that finds 7
+records queued is dropped and counted as RWAVE_DROPPED, and reported as a loss
+after the next time mark. A record that carries a commit is never dropped,
+because an R-wave class commit is applied only at a beat boundary whose record
+finds room in the queue. Otherwise the record goes without the commit and the
+commit stays pending. It then applies at the next R-wave, or, with no beat
+open, at the next time mark after the one that found no room, or at the first
+time mark at least COMMIT_GUARD after the local time of a missed-beat or
+lead-off close that found no room.
 
 When a time-mark commit, a time mark and an R-wave fall on the same event time,
 the list-mode order is: time mark, its epoch marker, R-wave, verdict, R-wave
@@ -885,9 +900,10 @@ outside 1 to 255, is refused the same way.
    ======================= ========================================================================
 
 Sector counters of sectors the build lacks, and gate counters above MAX_GATES,
-read as zero. BEATS, ACCEPTED, REJECTED and MISSED count beat records as they
-enter the stream, and REJECTED does not include missed beats. The per-gate
-counts of a missed beat go to the rejected columns.
+read as zero. BEATS, ACCEPTED, REJECTED, MISSED and LEADOFF count beat records
+as they enter the stream, and REJECTED does not include missed or lead-off
+beats. The per-gate counts of a missed or lead-off beat go to the rejected
+columns.
 
 Crystal tables
 ~~~~~~~~~~~~~~

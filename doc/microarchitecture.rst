@@ -183,28 +183,59 @@ Beat source and gate tagger
    o_rwave_time          out   time_t
    ===================== ===== =============================== ==================================
 
-.. table:: pcp_beat_classifier ports
+.. table:: pcp_beat_classifier ports (the R-wave source ports are listed under ECG path)
 
    ===================== ===== =============================== ==================================
    Port                  Dir   Type                            Description
    ===================== ===== =============================== ==================================
    i_clk, i_rst_n        in
-   i_rwave_valid         in    logic                           From the selected source
-   i_rwave_time          in    time_t
    i_local_time          in    time_t
    i_commit_guard        in    logic [31:0]
    i_r_active            in    r_settings_t
    i_r_pending_valid     in    logic
    i_r_pending           in    r_settings_t
+   i_record_count        in    logic [3:0]                     Records in the tagger's queue
    o_r_applied           out   logic                           Pulse; config copies pending to active
    o_event               out   beat_event_t
    o_event_valid         out   logic                           Pulse, no backpressure
+   o_refractory_count    out   logic [31:0]                    ECG counter 5, REFRACTORY
    ===================== ===== =============================== ==================================
 
-The classifier computes each beat's reciprocal with ``pcp_divider``. It has
-about a quarter second between R-waves and a 48-clock divide, so it computes
-the reciprocal of the pending settings as soon as they change and of the
-active ones at reset.
+Each R-wave input is registered with the active BEAT_SOURCE and the low half
+of its distance from the last R-wave taken. In the next clock both refractory
+rules are checked. The clock rule uses a counter of clocks since the last
+R-wave taken that stops at RR_SETTLE. An R-wave that passes is held for the
+sequencer, which takes one R-wave, lead-off or missed-beat decision at a time
+in a few clocks. Because taken R-waves are at least RR_SETTLE clocks apart and
+the sequencer never waits that long, one hold register is enough. A lead-off
+has a hold register of its own and is served in arrival order with the
+R-wave.
+
+A closed beat is a ``beat_event_t`` of kind MISSED whose verdict is MISSED or
+LEAD_OFF. The tagger writes that verdict and counts it as MISSED or LEADOFF.
+
+The RR history is kept in ``pcp_beat_history``. The bin index of an interval
+is its estimate ``(RR * 140,736) >> 32``, corrected down by one when the
+estimate times 30,518 exceeds RR. It is checked on both sides of every bin
+edge and at random values by ``make test-one T=beat_history_bins``. The last 128 bins are a ring
+and the 256 counts of 8 bits are flops (1,024 and 2,048 bits). A new interval
+takes three clocks for its bin, one to remove the bin that leaves and one to
+add its own. The median walk then reads four bins a clock and adds them in
+the next clock to a running count, and stops at the first bin where the count
+reaches ``floor((n + 1) / 2)``. The median is ready at most 73 clocks after
+the interval is pushed, with the median in the last bin (measured by
+``make test-one T=beat_history_bins``).
+
+``pcp_beat_band`` holds the band limits for the active settings and the gate
+reciprocal for the settings of the next beat, each with the inputs it was
+computed from. When the inputs change (a new median, a commit request or an
+applied commit), the limits are divided again by 100 on one ``pcp_divider``
+and the reciprocal on another. The classifier takes an R-wave only when both
+match their inputs. Both are ready at most 142 clocks after an interval is
+pushed (measured by ``make test-one T=beat_adaptive_band``), well within
+RR_SETTLE. The reciprocal uses the pending settings when a commit
+is pending that the R-wave will apply, and the active settings when the
+tagger's queue has no room for the commit's record.
 
 .. table:: pcp_gate_tagger ports (parameter MAX_GATES)
 
@@ -217,16 +248,21 @@ active ones at reset.
    o_ready               out   logic
    i_event               in    beat_event_t
    i_event_valid         in    logic                           Pushed into an 8-entry queue
+   o_record_count        out   logic [3:0]                     Records queued, to the classifier
    o_items               out   item_t [LANES]
    o_valid               out   logic [1:0]
    i_ready               in    logic
-   o_counts              out   logic [9:0][31:0]               Beat counters, register order
+   o_counts              out   logic [10:0][31:0]              Beat counters, register order
    o_gate_counts         out   logic [MAX_GATES-1:0][3:0][31:0]
    ===================== ===== =============================== ==================================
 
 The tagger emits the EPOCH item of the time-mark class after every flagged
 time mark, and the EPOCH item of the R-wave class where the classifier's event
-carries the commit. Its per-gate counts are kept in ``pcp_gate_counts``, fed by
+carries the commit. The last entry of its record queue is kept for a record
+that carries a commit, and the classifier applies a commit only when the
+queue count, plus its own record still in flight, leaves room for it. A
+record with a commit is therefore never dropped, and the formatter's epoch
+number stays equal to the count of applied commits. Its per-gate counts are kept in ``pcp_gate_counts``, fed by
 registered events, so every count reaches its register one clock after the
 coincidence passes.
 
