@@ -4,12 +4,14 @@ module tb_pcp_beat_classifier #(
     // 7 full record queue
     parameter int unsigned SCENARIO = 0,
     parameter int unsigned N_BEATS = 40,
-    // local time per clock, 16.16; above the register's range to compress cardiac time
-    parameter longint unsigned TIME_STEP = 64'hFFFF_0000
+    // local time per clock is the register's largest step shifted left by this,
+    // to compress cardiac time
+    parameter int unsigned STEP_SHIFT = 0
 );
   import pcp_pkg::*;
   import pcp_tb_pkg::*;
 
+  localparam longint unsigned TIME_STEP = 64'hFFFF_0000 << STEP_SHIFT;
   localparam longint unsigned MARK = 250_000_000;
   localparam int unsigned GUARD = 2_500_000;
   localparam int unsigned SETTLE = 512;
@@ -100,6 +102,22 @@ module tb_pcp_beat_classifier #(
   } model_event_t;
 
   model_event_t expected[$];
+
+  function automatic model_event_t empty_event();
+    model_event_t e;
+    e.kind = BEAT_EVENT_RWAVE;
+    e.r_time = '0;
+    e.start = '0;
+    e.beat = 0;
+    e.close_valid = 0;
+    e.verdict = VERDICT_ACCEPTED;
+    e.closed_beat = 0;
+    e.rr = '0;
+    e.commit = 0;
+    e.gate_count = 0;
+    e.recip = '0;
+    return e;
+  endfunction
   r_settings_t m_active, m_pending;
   bit m_pend, m_open, m_have_last, m_wait_t, m_full;
   bit m_src;
@@ -172,7 +190,7 @@ module tb_pcp_beat_classifier #(
     bit apply;
     apply = m_pend && !m_full;
     if (m_pend && m_full) n_deferred++;
-    e = '{default: 0};
+    e = empty_event();
     e.kind = BEAT_EVENT_MISSED;
     e.start = start;
     e.close_valid = 1;
@@ -215,7 +233,7 @@ module tb_pcp_beat_classifier #(
     if (m_pend && m_full) n_deferred++;
     nxt = apply ? m_pending : m_active;
     m = median();
-    e = '{default: 0};
+    e = empty_event();
     e.kind = BEAT_EVENT_RWAVE;
     e.r_time = t;
     e.beat = m_num + 1;
@@ -314,7 +332,7 @@ module tb_pcp_beat_classifier #(
           n_deferred++;
         end else begin
           model_event_t e;
-          e = '{default: 0};
+          e = empty_event();
           e.kind = BEAT_EVENT_COMMIT;
           e.r_time = m_t;
           e.start = m_t;

@@ -55,9 +55,9 @@ beat_history_bins_SEED := 1
 beat_history_bins_ARGS :=
 beat_history_bins_RANDINIT :=
 
-# adaptive band over 320 beats; the local time step puts 2048 coarse
+# adaptive band over 320 beats; the local time step puts about 2048 coarse
 # units in a clock, so cardiac intervals of a second take about 1,900 clocks
-BEAT_CARDIAC_STEP := -G TIME_STEP=8796093022208
+BEAT_CARDIAC_STEP := -G STEP_SHIFT=11
 
 TESTS += beat_adaptive_band
 beat_adaptive_band_FILES := $(UB)/classifier.f
