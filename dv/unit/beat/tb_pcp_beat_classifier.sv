@@ -451,6 +451,15 @@ module tb_pcp_beat_classifier #(
     trigger_valid <= 1'b0;
   endtask
 
+  // a trigger at a time measured from the last r-wave that the model took
+  task automatic pulse_trigger_after_taken(int unsigned clocks, time_t offset);
+    repeat (clocks) @(posedge clk);
+    trigger_valid <= 1'b1;
+    trigger_time  <= m_taken_time + offset;
+    @(posedge clk);
+    trigger_valid <= 1'b0;
+  endtask
+
   task automatic pulse_ecg(int unsigned clocks, time_t detect = 0);
     repeat (clocks) @(posedge clk);
     ecg_valid <= 1'b1;
@@ -710,9 +719,9 @@ module tb_pcp_beat_classifier #(
                    )) : 1000.0 + real'($urandom_range(800)), 1);
           cardiac_beats(6, 1);
         end
-        // a lead-off right after the beat start closes at the start
+        // a lead-off timed before the r-wave closes the beat at its start
         rwave_ms(rhythm, 1);
-        pulse_leadoff(2);
+        pulse_leadoff(2, span(ms(20)));
         rwave_ms(2200.0, 1);
         cardiac_beats(10, 1);
         wait_clocks(12000);
@@ -768,9 +777,18 @@ module tb_pcp_beat_classifier #(
         rwave_after(300);
         rwave_after(350);
         rwave_after(1000);
+        // the time rule at its edge: one LSB short of REFRACTORY is ignored
+        pulse_trigger_after_taken(700, span(600) - 1);
+        pulse_trigger_after_taken(100, span(600));
+        rwave_after(1000);
         s.refractory = 1;
         commit(s);
         rwave_after(1000);
+        // the clock rule at its edge: 511 clocks apart is ignored, 512 taken
+        rwave_after(1000);
+        rwave_after(SETTLE - 2);
+        rwave_after(1000);
+        rwave_after(SETTLE - 1);
         for (int i = 0; i < N_BEATS; i++) begin
           rwave_after($urandom_range(100, 1400), $urandom_range(50));
         end
