@@ -211,20 +211,26 @@ the sequencer never waits that long, one hold register is enough. A lead-off
 has a hold register of its own and is served in arrival order with the
 R-wave.
 
+Whether an R-wave applies a pending R-wave class commit is decided by the
+pending state in the clock in which it reaches the classifier. A trigger
+R-wave arrives three clocks after the input edge k at which ``i_rtrig`` is
+first sampled high, so a commit whose request completes at edge k, k+1 or
+k+2 is applied at that R-wave.
+
 A closed beat is a ``beat_event_t`` of kind MISSED whose verdict is MISSED or
 LEAD_OFF. The tagger writes that verdict and counts it as MISSED or LEADOFF.
 
 The RR history is kept in ``pcp_beat_history``. The bin index of an interval
 is its estimate ``(RR * 140,736) >> 32``, corrected down by one when the
 estimate times 30,518 exceeds RR. It is checked on both sides of every bin
-edge and at random values by ``make test-one T=beat_history_bins``. The last 128 bins are a ring
-and the 256 counts of 8 bits are flops (1,024 and 2,048 bits). A new interval
-takes three clocks for its bin, one to remove the bin that leaves and one to
-add its own. The median walk then reads four bins a clock and adds them in
-the next clock to a running count, and stops at the first bin where the count
-reaches ``floor((n + 1) / 2)``. The median is ready at most 73 clocks after
-the interval is pushed, with the median in the last bin (measured by
-``make test-one T=beat_history_bins``).
+edge and at random values by ``make test-one T=beat_history_bins``. The last
+128 bins are a ring and the 256 counts of 8 bits are flops (1,024 and 2,048
+bits). A new interval takes three clocks for its bin, one to remove the bin
+that leaves and one to add its own. The median walk then reads four bins a
+clock and adds them in the next clock to a running count, and stops at the
+first bin where the count reaches ``floor((n + 1) / 2)``. The median is ready
+at most 73 clocks after the interval is pushed, with the median in the last
+bin (measured by ``make test-one T=beat_history_bins``).
 
 ``pcp_beat_band`` holds the band limits for the active settings and the gate
 reciprocal for the settings of the next beat, each with the inputs it was
@@ -233,9 +239,9 @@ applied commit), the limits are divided again by 100 on one ``pcp_divider``
 and the reciprocal on another. The classifier takes an R-wave only when both
 match their inputs. Both are ready at most 142 clocks after an interval is
 pushed (measured by ``make test-one T=beat_adaptive_band``), well within
-RR_SETTLE. The reciprocal uses the pending settings when a commit
-is pending that the R-wave will apply, and the active settings when the
-tagger's queue has no room for the commit's record.
+RR_SETTLE. The reciprocal uses the pending settings when a commit is pending
+that the R-wave will apply, and the active settings when the tagger's queue
+has no room for the commit's record.
 
 .. table:: pcp_gate_tagger ports (parameter MAX_GATES)
 
