@@ -68,6 +68,7 @@ module pcp_beat_classifier
   logic last_taken_valid_r;
   time_t last_taken_r;
   logic [SETTLE_W-1:0] settle_r;
+  logic ignored_r;
   logic [31:0] refractory_count_r;
 
   // r-wave and lead-off waiting for the sequencer
@@ -217,6 +218,7 @@ module pcp_beat_classifier
       last_taken_valid_r <= 1'b0;
       last_taken_r <= '0;
       settle_r <= SETTLE_W'(RR_SETTLE);
+      ignored_r <= 1'b0;
       refractory_count_r <= '0;
       hold_time_r <= '0;
       hold_source_r <= 1'b0;
@@ -240,7 +242,9 @@ module pcp_beat_classifier
       end else if (!leadoff_hold_nxt) begin
         rwave_after_leadoff_r <= 1'b0;
       end
-      if (arrive_valid_r && !take) begin
+      // counted a clock after the check, which fills its own clock
+      ignored_r <= arrive_valid_r && !take;
+      if (ignored_r) begin
         refractory_count_r <= refractory_count_r + 1'b1;
       end
       if (arrive_leadoff_r) begin
