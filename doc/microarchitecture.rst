@@ -245,22 +245,22 @@ has no room for the commit's record.
 
 .. table:: pcp_gate_tagger ports (parameter MAX_GATES)
 
-   ===================== ===== =============================== ==================================
-   Port                  Dir   Type                            Description
-   ===================== ===== =============================== ==================================
+   ===================== ===== ================================= ==================================
+   Port                  Dir   Type                              Description
+   ===================== ===== ================================= ==================================
    i_clk, i_rst_n        in
    i_items               in    item_t [LANES]
    i_valid               in    logic [1:0]
    o_ready               out   logic
    i_event               in    beat_event_t
-   i_event_valid         in    logic                           Pushed into an 8-entry queue
-   o_record_count        out   logic [3:0]                     Records queued, to the classifier
+   i_event_valid         in    logic                             Pushed into an 8-entry queue
+   o_record_count        out   logic [3:0]                       Records queued, to the classifier
    o_items               out   item_t [LANES]
    o_valid               out   logic [1:0]
    i_ready               in    logic
-   o_counts              out   logic [10:0][31:0]              Beat counters, register order
+   o_counts              out   logic [10:0][31:0]                Beat counters, register order
    o_gate_counts         out   logic [MAX_GATES-1:0][3:0][31:0]
-   ===================== ===== =============================== ==================================
+   ===================== ===== ================================= ==================================
 
 The tagger emits the EPOCH item of the time-mark class after every flagged
 time mark, and the EPOCH item of the R-wave class where the classifier's event
