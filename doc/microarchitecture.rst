@@ -201,9 +201,10 @@ Beat source and gate tagger
    o_refractory_count    out   logic [31:0]                    ECG counter 5, REFRACTORY
    ===================== ===== =============================== ==================================
 
-Each R-wave input is registered with the active BEAT_SOURCE and the low half
-of its distance from the last R-wave taken. In the next clock both refractory
-rules are checked. The clock rule uses a counter of clocks since the last
+In ``pcp_beat_arrival`` each R-wave input is registered with the active
+BEAT_SOURCE and the low half of its distance from the last R-wave taken. In
+the next clock both refractory rules are checked, and an R-wave that fails
+one is counted a clock later. The clock rule uses a counter of clocks since the last
 R-wave taken that stops at RR_SETTLE. An R-wave that passes is held for the
 sequencer, which takes one R-wave, lead-off or missed-beat decision at a time
 in a few clocks. Because taken R-waves are at least RR_SETTLE clocks apart and

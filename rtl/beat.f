@@ -1,5 +1,6 @@
 beat/pcp_beat_pkg.sv
 beat/pcp_trigger.sv
+beat/pcp_beat_arrival.sv
 beat/pcp_beat_history.sv
 beat/pcp_beat_band.sv
 beat/pcp_beat_classifier.sv

@@ -37,8 +37,6 @@ module pcp_beat_classifier
   } state_e;
 
   localparam int MISS_SPAN_W = COARSE_W + 1;
-  localparam int SETTLE_W = $clog2(RR_SETTLE + 1);
-  localparam int GAP_TOP_W = TIME_W - COARSE_SHIFT - COARSE_W;
   localparam half_t MARK_PERIOD_LOW = TIME_MARK_PERIOD[HALF_W-1:0];
   localparam half_t MARK_PERIOD_HIGH = TIME_MARK_PERIOD[TIME_W-1:HALF_W];
 
@@ -48,28 +46,13 @@ module pcp_beat_classifier
 
   state_e state_r, state_nxt;
 
-  // arrival, one clock, then the refractory check
-  logic arrive_valid_r;
-  time_t arrive_time_r;
-  logic arrive_source_r;
-  logic arrive_pending_r;
-  logic [HALF_W-COARSE_SHIFT-1:0] arrive_low_r;
-  logic [HALF_W:0] arrive_low;
-  logic arrive_rwave;
-  time_t arrive_rwave_time;
-  logic arrive_borrow_r;
-  coarse_t arrive_refractory_r;
-  logic arrive_leadoff_r;
-  time_t arrive_leadoff_time_r;
-  half_t gap_high;
-  logic too_close_time;
-  logic too_close_clock;
-  logic take;
-  logic last_taken_valid_r;
-  time_t last_taken_r;
-  logic [SETTLE_W-1:0] settle_r;
-  logic ignored_r;
-  logic [31:0] refractory_count_r;
+  // r-waves past the refractory rules, and lead-offs
+  logic  take;
+  time_t arrive_time;
+  logic  arrive_source;
+  logic  arrive_pending;
+  logic  arrive_leadoff;
+  time_t arrive_leadoff_time;
 
   // r-wave and lead-off waiting for the sequencer
   logic hold_valid_r, hold_valid_nxt;
@@ -173,53 +156,29 @@ module pcp_beat_classifier
   time_t guard_gap;
   logic search_done;
 
-  // arrival from the active source; a lead-off counts only with the detector selected
-  assign arrive_rwave = i_r_active.beat_source ? i_ecg_rwave_valid : i_trigger_valid;
-  assign arrive_rwave_time = i_r_active.beat_source ? i_ecg_rwave_time : i_trigger_time;
-  assign arrive_low = {1'b0, arrive_rwave_time[HALF_W-1:0]} - {1'b0, last_taken_r[HALF_W-1:0]};
+  pcp_beat_arrival u_arrival (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_trigger_valid   (i_trigger_valid),
+      .i_trigger_time    (i_trigger_time),
+      .i_ecg_rwave_valid (i_ecg_rwave_valid),
+      .i_ecg_rwave_time  (i_ecg_rwave_time),
+      .i_leadoff_valid   (i_leadoff_valid),
+      .i_leadoff_time    (i_leadoff_time),
+      .i_beat_source     (i_r_active.beat_source),
+      .i_refractory      (i_r_active.refractory),
+      .i_pending         (pending_live),
+      .o_rwave_valid     (take),
+      .o_rwave_time      (arrive_time),
+      .o_rwave_source    (arrive_source),
+      .o_rwave_pending   (arrive_pending),
+      .o_leadoff_valid   (arrive_leadoff),
+      .o_leadoff_time    (arrive_leadoff_time),
+      .o_refractory_count(o_refractory_count)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      arrive_valid_r <= 1'b0;
-      arrive_time_r <= '0;
-      arrive_source_r <= 1'b0;
-      arrive_pending_r <= 1'b0;
-      arrive_low_r <= '0;
-      arrive_borrow_r <= 1'b0;
-      arrive_refractory_r <= '0;
-      arrive_leadoff_r <= 1'b0;
-      arrive_leadoff_time_r <= '0;
-    end else begin
-      arrive_valid_r <= arrive_rwave;
-      arrive_time_r <= arrive_rwave_time;
-      arrive_source_r <= i_r_active.beat_source;
-      arrive_pending_r <= pending_live;
-      arrive_borrow_r <= arrive_low[HALF_W];
-      arrive_low_r <= arrive_low[HALF_W-1:COARSE_SHIFT];
-      arrive_refractory_r <= i_r_active.refractory;
-      arrive_leadoff_r <= i_r_active.beat_source && i_leadoff_valid;
-      arrive_leadoff_time_r <= i_leadoff_time;
-    end
-  end
-
-  // refractory rules
-  // The low half of the gap is taken against the last r-wave before this
-  // clock's; an r-wave right behind a taken one fails the clock rule anyway.
-  assign gap_high = arrive_time_r[TIME_W-1:HALF_W] - last_taken_r[TIME_W-1:HALF_W] -
-      half_t'(arrive_borrow_r);
-  assign too_close_time = last_taken_valid_r && (gap_high[HALF_W-1:HALF_W-GAP_TOP_W] == '0) &&
-      ({gap_high[HALF_W-GAP_TOP_W-1:0], arrive_low_r} <
-       arrive_refractory_r);
-  assign too_close_clock = (settle_r < SETTLE_W'(RR_SETTLE));
-  assign take = arrive_valid_r && !too_close_time && !too_close_clock;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_taken_valid_r <= 1'b0;
-      last_taken_r <= '0;
-      settle_r <= SETTLE_W'(RR_SETTLE);
-      ignored_r <= 1'b0;
-      refractory_count_r <= '0;
       hold_time_r <= '0;
       hold_source_r <= 1'b0;
       hold_pending_r <= 1'b0;
@@ -227,14 +186,9 @@ module pcp_beat_classifier
       rwave_after_leadoff_r <= 1'b0;
     end else begin
       if (take) begin
-        last_taken_valid_r <= 1'b1;
-        last_taken_r <= arrive_time_r;
-        settle_r <= SETTLE_W'(1);
-        hold_time_r <= arrive_time_r;
-        hold_source_r <= arrive_source_r;
-        hold_pending_r <= arrive_pending_r;
-      end else if (too_close_clock) begin
-        settle_r <= settle_r + 1'b1;
+        hold_time_r <= arrive_time;
+        hold_source_r <= arrive_source;
+        hold_pending_r <= arrive_pending;
       end
       // an r-wave taken behind a held lead-off waits for it
       if (take) begin
@@ -242,13 +196,8 @@ module pcp_beat_classifier
       end else if (!leadoff_hold_nxt) begin
         rwave_after_leadoff_r <= 1'b0;
       end
-      // counted a clock after the check, which fills its own clock
-      ignored_r <= arrive_valid_r && !take;
-      if (ignored_r) begin
-        refractory_count_r <= refractory_count_r + 1'b1;
-      end
-      if (arrive_leadoff_r) begin
-        leadoff_time_r <= arrive_leadoff_time_r;
+      if (arrive_leadoff) begin
+        leadoff_time_r <= arrive_leadoff_time;
       end
     end
   end
@@ -588,7 +537,7 @@ module pcp_beat_classifier
     if (take) begin
       hold_valid_nxt = 1'b1;
     end
-    if (arrive_leadoff_r) begin
+    if (arrive_leadoff) begin
       leadoff_hold_nxt = 1'b1;
     end
 
@@ -719,11 +668,10 @@ module pcp_beat_classifier
   assign o_event = event_r;
   assign o_event_valid = event_valid_r;
   assign o_r_applied = r_applied_r;
-  assign o_refractory_count = refractory_count_r;
 
   // the detector settings are the detector's own
   logic unused_bits;
-  assign unused_bits = ^{arrive_low[COARSE_SHIFT-1:0], next_settings.beat_source, next_settings.trigger_latency,
+  assign unused_bits = ^{next_settings.beat_source, next_settings.trigger_latency,
                          next_settings.band_mode, next_settings.rr_low, next_settings.rr_high,
                          next_settings.band_below, next_settings.band_above,
                          next_settings.refractory, next_settings.detect_threshold,
@@ -744,7 +692,7 @@ module pcp_beat_classifier
   else $error("pcp_beat_classifier: r-wave taken while the previous one waits");
 
   a_leadoff_not_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) arrive_leadoff_r |-> !leadoff_hold_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arrive_leadoff |-> !leadoff_hold_r)
   else $error("pcp_beat_classifier: lead-off while the previous one waits");
 
   a_applied_with_event :
