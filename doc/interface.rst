@@ -510,16 +510,17 @@ R-wave n closes the open beat n-1, if any, with a verdict. Its RR interval is
 RR_ADAPT_MIN = 16 intervals, the band is ``[RR_LOW, RR_HIGH]``.
 
 Adaptive band. The classifier keeps a history of the last RR_HISTORY = 128
-intervals and their histogram of RR_BINS = 256 bins. An interval of RR
-coarse units falls in bin ``min(255, floor(RR / 30518))`` (30,518 coarse
-units are 8.000 ms). The interval of a verdict enters the history when both
-of its R-waves came from the same source. An interval that spans a missed
-beat or a lead-off never enters, because no verdict with an RR is given
-across them, and one that spans a change of source is classified but does
-not enter. When the history is full the oldest interval leaves it. With n intervals held, the median bin is the smallest b for which
-the intervals in bins 0 to b number at least ``floor((n + 1) / 2)``, and the
-median is ``M = b * 30518 + 15259`` coarse units. With BELOW and ABOVE the two
-fields of BAND_PERCENT (ABOVE = 0 stands for BELOW), the adaptive band is
+intervals and their histogram of RR_BINS = 256 bins. An interval of RR coarse
+units falls in bin ``min(255, floor(RR / 30518))`` (30,518 coarse units are
+8.000 ms). The interval of a verdict enters the history when both of its
+R-waves came from the same source. An interval that spans a missed beat or a
+lead-off never enters, because no verdict with an RR is given across them, and
+one that spans a change of source is classified but does not enter. When the
+history is full the oldest interval leaves it. With n intervals held, the
+median bin is the smallest b for which the intervals in bins 0 to b number at
+least ``floor((n + 1) / 2)``, and the median is ``M = b * 30518 + 15259``
+coarse units. With BELOW and ABOVE the two fields of BAND_PERCENT (ABOVE = 0
+stands for BELOW), the adaptive band is
 ``B_LOW = floor(M * (100 - BELOW) / 100)`` and
 ``B_HIGH = floor(M * (100 + ABOVE) / 100)``. R-wave n is classified with the
 band of the history as it stood before its own interval entered, and its
