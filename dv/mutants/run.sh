@@ -49,9 +49,15 @@ run_one() {
   fi
   cp -a rtl "$dir/rtl"
   cur=$(sed -n "${line}p" "$dir/$file")
+  # a line that moved keeps its row when its text is still unique in the file
   if [[ $cur != "$old" ]]; then
-    echo gone >"$dir/result"
-    return
+    mapfile -t at < <(OLD=$old awk '$0 == ENVIRON["OLD"] { print NR }' "$dir/$file")
+    if [[ ${#at[@]} -ne 1 ]]; then
+      echo gone >"$dir/result"
+      return
+    fi
+    line=${at[0]}
+    echo "$line" >"$dir/moved"
   fi
   NEW=$new N=$line awk 'NR == ENVIRON["N"] { print ENVIRON["NEW"]; next } { print }' \
     "$dir/$file" >"$dir/mutated" && mv "$dir/mutated" "$dir/$file"
@@ -111,10 +117,11 @@ for row in "${rows[@]}"; do
       ;;
     gone)
       gone=$((gone + 1))
-      res="gone: line $line no longer reads as drawn"
+      res="gone: the drawn line is no longer in the file"
       ;;
     *) notbuilt=$((notbuilt + 1)) ;;
   esac
+  [[ -f $out/$id/moved ]] && res="$res (line moved to $(cat "$out/$id/moved"))"
   printf '%-6s %-44s %s\n' "$id" "$file:$line" "$res"
 done
 [[ $gone -gt 0 ]] && echo "$gone rows gone (their line changed; draw new ones)"

@@ -336,6 +336,7 @@ module pcp_top
     ecg_counts = '0;
     ecg_counts[FRONTEND_COUNTS-1:0] = ecg_frontend_counts;
     ecg_counts[ECG_COUNT_RWAVES] = detector_counts[0];
+    ecg_counts[ECG_COUNT_REFRACTORY] = refractory_count;
     ecg_counts[ECG_COUNT_RELEARN] = detector_counts[1];
   end
 
@@ -458,10 +459,10 @@ module pcp_top
       .i_rst_n           (i_rst_n),
       .i_trigger_valid   (trigger_valid),
       .i_trigger_time    (trigger_time),
-      .i_ecg_rwave_valid (1'b0),
-      .i_ecg_rwave_time  ('0),
-      .i_leadoff_valid   (1'b0),
-      .i_leadoff_time    ('0),
+      .i_ecg_rwave_valid (ecg_rwave_valid),
+      .i_ecg_rwave_time  (ecg_rwave_time),
+      .i_leadoff_valid   (ecg_leadoff_valid),
+      .i_leadoff_time    (ecg_leadoff_time),
       .i_local_time      (local_time),
       .i_commit_guard    (commit_guard),
       .i_r_active        (r_active),
@@ -474,9 +475,6 @@ module pcp_top
       .o_refractory_count(refractory_count)
   );
 
-  // the refractory count joins the ECG counters of the configuration unit
-  logic unused_refractory;
-  assign unused_refractory = ^refractory_count;
 
   pcp_gate_tagger #(
       .MAX_GATES(MAX_GATES)
