@@ -23,12 +23,17 @@ module pcp_divider #(
   logic [DEN_W-1:0] rem_q, rem_nxt;
   logic [DEN_W-1:0] den_q, den_nxt;
   logic [DEN_W:0] trial;
-  logic [DEN_W-1:0] diff;
+  // bit DEN_W of a difference that fits is always clear
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DEN_W+1:0] diff;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic fits;
 
+  // the borrow of the one subtraction decides the step, so no compare chain
+  // runs beside it
   assign trial = {rem_q, quo_q[NUM_W-1]};
-  assign diff  = trial[DEN_W-1:0] - den_q;
-  assign fits  = (trial >= {1'b0, den_q});
+  assign diff  = {1'b0, trial} - {2'b00, den_q};
+  assign fits  = !diff[DEN_W+1];
 
   always_comb begin
     busy_nxt     = busy_q;
@@ -39,7 +44,7 @@ module pcp_divider #(
     rem_nxt      = rem_q;
     den_nxt      = den_q;
     if (busy_q) begin
-      rem_nxt   = fits ? diff : trial[DEN_W-1:0];
+      rem_nxt   = fits ? diff[DEN_W-1:0] : trial[DEN_W-1:0];
       quo_nxt   = {quo_q[NUM_W-2:0], fits};
       steps_nxt = steps_q - 1'b1;
       if (steps_q == CW'(1)) begin
