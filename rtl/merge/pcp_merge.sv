@@ -340,7 +340,7 @@ module pcp_merge
       // the next mark is ready a clock ahead, so a take only loads it
       if (mark_take) begin
         mark_r      <= mark_next_r;
-        mark_last_r <= mark_next_r - 1'b1;
+        mark_last_r <= mark_last_r + TIME_MARK_PERIOD;
         mark_next_r <= mark_next_r + TIME_MARK_PERIOD;
       end
     end
@@ -701,6 +701,10 @@ module pcp_merge
       frontier_r, o_frontier
   ))
   else $error("pcp_merge: rejoin time behind the frontier");
+
+  a_mark_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_last_r == mark_r - 1'b1)
+  else $error("pcp_merge: mark_last_r is not the stamp before the mark");
 `endif
 
 endmodule
