@@ -695,6 +695,22 @@ module pcp_dma_writer
   assign accept_end = accept_carry ? (accept_base_r[RING_W-1:RING_BLOCK_W] == ring_last_block_r) :
       (accept_base_r[RING_W-1:RING_BLOCK_W] == ring_size_r[RING_W-1:RING_BLOCK_W]);
 
+  // The step of excess_direct_r is added as a carry select. The high part is
+  // incremented from the register alone, so the step only ripples through its
+  // own bits, where a plain sum missed the clock by a carry chain of 33 bits.
+  localparam int EXCESS_STEP_W = 5;
+  logic [EXCESS_STEP_W-1:0] excess_step_low;
+  logic excess_step_carry;
+  logic [RING_W-EXCESS_STEP_W:0] excess_high_up;
+  logic [RING_W:0] excess_stepped;
+
+  assign {excess_step_carry, excess_step_low} = {1'b0, excess_direct_r[EXCESS_STEP_W-1:0]} +
+      {1'b0, accepted_prev_r, 3'b000};
+  assign excess_high_up = excess_direct_r[RING_W:EXCESS_STEP_W] + 1'b1;
+  assign excess_stepped = {
+    excess_step_carry ? excess_high_up : excess_direct_r[RING_W:EXCESS_STEP_W], excess_step_low
+  };
+
   pcp_dma_distance u_fill (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -760,7 +776,7 @@ module pcp_dma_writer
       excess_direct_nxt = excess_at_end_r[accept_low[3]];
       excess_wrap_nxt   = (RING_W + 1)'(accept_low) + (RING_W + 1)'(LIMIT_COINC);
     end else begin
-      excess_direct_nxt = excess_direct_r + {1'b0, accept_step};
+      excess_direct_nxt = excess_stepped;
       excess_wrap_nxt   = excess_wrap_r + {1'b0, accept_step};
     end
     accepted_nxt = new_count + 2'(pad);
