@@ -6,11 +6,16 @@ shift 4
 name=$(basename "$out")
 rm -rf "$out" && mkdir -p "$out"
 
-fail() { echo "synth $name: FAILED: $* ($out)" >&2; exit 2; }
+# the first line of status is met, missed or failed, the reason follows
+fail() {
+  printf 'failed\n%s\n' "$*" > "$out/status"
+  echo "synth $name: FAILED: $* ($out)" >&2
+  exit 2
+}
 
 if ! gatesyn tools/synth.tcl "$out" "$top" "$sdc" "$list" "$@" > "$out/synth.log" 2>&1; then
   grep -E '^ERROR|^Warning' "$out/synth.log" | head -40 >&2
-  fail "synthesis stopped, see synth.log"
+  fail "synthesis stopped: $(grep -m1 '^ERROR' "$out/synth.log" | cut -c1-300)"
 fi
 
 # a constraint that was not applied leaves paths untimed
@@ -36,21 +41,33 @@ wns=$(awk '/^worst slack/ { print $3 }' "$out/wns.rpt")
 failing=$(grep -c '^Endpoint .*, slack -' "$out/failing.rpt")
 estimate=$(grep -o 'the clock of .*, by an estimate' "$out/synth.log" | sed 's/, by an estimate//')
 
-# a pin's unit is its scope down to the first instance (u_*)
-unit='function unit(pin,   n, part, i, path) {
-  sub(/\/[^\/]*$/, "", pin); n = split(pin, part, ".")
-  for (i = 1; i < n; i++) { path = path (i > 1 ? "." : "") part[i]; if (part[i] ~ /^u_/) break }
-  return (n > 1) ? path : "(top)"
+grep -q '^Endpoint ' "$out/endpoints.rpt" || fail "no endpoint in endpoints.rpt"
+grep -q '^=== ' "$out/modules.rpt" || fail "no module in modules.rpt"
+endpoints=$(grep -c '^Endpoint ' "$out/endpoints.rpt")
+
+# A pin's unit is the kept module instance that holds it (the first of two or
+# more levels), "(top)" for the cells of the top module and "(ports)" for the
+# output ports. Indexes of generate loops are folded, so the sectors add up
+# to one unit.
+unit='function unit(pin,   n, part) {
+  n = split(pin, part, "/")
+  if (n > 2) { sub(/^\\/, "", part[1]); gsub(/\[[0-9]+\]/, "[*]", part[1]); return part[1] }
+  return (n == 2) ? "(top)" : "(ports)"
 }'
 
 # worst paths, with the cells between launch and capture as depth
-awk "$unit"'
-  function flush() { if (end != "") printf "%d\t%s\t%d\t%s\t%s\t%s\t%s\n", rank, slack, depth, unit(start), start, unit(end), end }
-  /^Endpoint / { flush(); rank++; end = $2; sub(/,$/, "", end); slack = $4; depth = 0; next }
-  /^Startpoint / { start = $2; sub(/,$/, "", start); if (start ~ /\//) depth = -1; next }
-  / -> .*\(/ { depth++ }
-  END { flush() }' "$out/paths.rpt" > "$out/worst_paths.tsv"
+paths() {
+  awk "$unit"'
+    function flush() { if (end != "") printf "%s\t%s\t%d\t%s\t%s\t%s\t%s\n", rank, slack, depth, unit(start), start, unit(end), end }
+    /^Endpoint / { flush(); rank++; end = $2; sub(/,$/, "", end); slack = $4; depth = 0; next }
+    /^Startpoint / { start = $2; sub(/,$/, "", start); if (start ~ /\//) depth = -1; next }
+    / -> .*\(/ { depth++ }
+    END { flush() }' "$1"
+}
+paths "$out/paths.rpt" > "$out/worst_paths.tsv"
+paths "$out/unit_paths.rpt" > "$out/unit_paths.tsv"
 test -s "$out/worst_paths.tsv" || fail "no paths read from paths.rpt"
+test -s "$out/unit_paths.tsv" || fail "no paths read from unit_paths.rpt"
 
 # failing endpoints by unit
 awk "$unit"'
@@ -60,6 +77,28 @@ awk "$unit"'
     count[u]++
   }
   END { for (u in count) printf "%d\t%s\t%s\n", count[u], u, worst[u] }' "$out/failing.rpt" | sort -rn > "$out/failing_units.tsv"
+
+# figures by unit: cells and area of each kept module (modules.rpt), its
+# instances in the top module of the netlist, its endpoints, and its worst path
+awk -v top="$top" "$unit"'
+  FILENAME == ARGV[1] && /^=== / { module = $2; next }
+  FILENAME == ARGV[1] && $NF == "cells" && module != "" { cells[module] = $1; area[module] = $2; module = ""; next }
+  FILENAME == ARGV[2] && $1 == "module" { name = $2; sub(/\(.*/, "", name); inside = (name == top); next }
+  FILENAME == ARGV[2] && inside && /^  [^ ]+ [^ ]+ +\($/ && ($1 in cells) {
+    u = unit($2 "/x/y"); count[u]++; unit_cells[u] += cells[$1]; unit_area[u] += area[$1]; next
+  }
+  FILENAME == ARGV[3] && /^Endpoint / {
+    pin = $2; sub(/,$/, "", pin); u = unit(pin); ends[u]++; if ($4 + 0 < 0) failing[u]++; next
+  }
+  FILENAME == ARGV[4] {
+    u = $6; if (!(u in slack) || $2 + 0 < slack[u] + 0) { slack[u] = $2; depth[u] = $3; from[u] = $5; to[u] = $7 }
+  }
+  END {
+    unit_cells["(top)"] = cells[top]; unit_area["(top)"] = area[top]; count["(top)"] = 1
+    for (u in ends) if (!(u in count)) count[u] = 0
+    for (u in count) printf "%s\t%d\t%s\t%s\t%d\t%d\t%s\t%s\t%s\t%s\n", u, count[u], unit_cells[u] + 0, sprintf("%.0f", unit_area[u]), ends[u], failing[u], slack[u], depth[u], from[u], to[u]
+  }' "$out/modules.rpt" "$out/$top.v" "$out/endpoints.rpt" "$out/unit_paths.tsv" | sort > "$out/units.tsv"
+test -s "$out/units.tsv" || fail "no unit figures"
 
 # exit 0 when the clock is met, 1 when it is missed, 2 when synthesis or a report failed
 verdict=met
@@ -72,7 +111,7 @@ if grep -q 'FLOW-042' "$out/synth.log"; then verdict="out of reach, relaxed by s
   echo "cells       $cells ($registers registers)"
   echo "area        $area um2"
   echo "worst slack $wns ns"
-  echo "failing     $failing endpoints"
+  echo "endpoints   $endpoints timed, $failing failing"
   echo "clock       $verdict"
   echo "estimate    $estimate"
   echo
@@ -81,7 +120,11 @@ if grep -q 'FLOW-042' "$out/synth.log"; then verdict="out of reach, relaxed by s
   echo
   printf 'failing\tend unit\tworst slack\tworst end\tits start\n'
   cat "$out/failing_units.tsv"
+  echo
+  printf 'unit\tinstances\tcells\tarea\tendpoints\tfailing\tworst slack\tdepth\tstart\tend\n'
+  cat "$out/units.tsv"
 } > "$out/summary.txt"
 
+printf '%s\n%s\n' "$( ((status == 0)) && echo met || echo missed)" "$verdict" > "$out/status"
 echo "synth $name: $cells cells, area $area um2, worst slack $wns ns, $failing failing endpoints, clock $verdict"
 exit $status

@@ -1,7 +1,12 @@
 # arguments OUT_DIR TOP SDC FILE_LIST [NAME=VALUE ..]; libraries, LEF files,
-# black boxes, barred cells and threads come from the environment (tools/tools.mk)
+# black boxes, barred cells and threads come from the environment (tools/tools.mk),
+# and so do the modules kept as units (SYNTH_KEEP) and the units left out
+# (SYNTH_BOXES)
 lassign $argv out top sdc file_list
 set params [lrange $argv 4 end]
+foreach name {SYNTH_KEEP SYNTH_BOXES} {
+  if {![info exists env($name)]} { set env($name) {} }
+}
 
 # file lists
 set sources {}
@@ -36,14 +41,32 @@ read_lef {*}$env(SYNTH_LEFS)
 set_dont_use $env(SYNTH_DONT_USE)
 set_thread_count $env(SYNTH_THREADS)
 
+# parameters that the top does not declare are dropped, so one build setting
+# serves every unit
+proc declares {name} {
+  global sources top
+  foreach path $sources {
+    set channel [open $path]
+    set text [read $channel]
+    close $channel
+    if {[regexp "module\\s+$top\\M(.*?)\\mendmodule" $text match body]} {
+      return [regexp "parameter\\s+(\\w+\\s+)*$name\\M" $body]
+    }
+  }
+  return 0
+}
+
 # design
 set options [list -top $top]
-foreach param $params { lappend options -parameter $param }
+foreach param $params {
+  if {[declares [lindex [split $param =] 0]]} { lappend options -parameter $param }
+}
 foreach dir $includes { lappend options -include $dir }
 foreach name $defines { lappend options -define $name }
-foreach box $env(SYNTH_BLACKBOXES) { lappend options -blackbox $box }
+foreach box [concat $env(SYNTH_BLACKBOXES) $env(SYNTH_BOXES)] { lappend options -blackbox $box }
 read_rtl {*}$options {*}$sources
 set_design_rules -same_polarity
+if {[llength $env(SYNTH_KEEP)]} { set_keep_hierarchy {*}$env(SYNTH_KEEP) }
 # arrays over 4,096 bits belong in SRAM macros (pcp_ram_1p), as in the layout flow
 set_memory_limit 4096
 read_sdc $sdc
@@ -58,3 +81,28 @@ report_checks -path_count 10 -as_given > $out/paths.rpt
 report_checks -path_count 1000000 -format end -slack_max 0 -as_given > $out/failing.rpt
 report_worst_slack -as_given > $out/wns.rpt
 report_check_types > $out/limits.rpt
+report_cell_usage > $out/modules.rpt
+
+# every endpoint with its slack, and the worst path into each unit
+report_checks -path_count 100000000 -format end -as_given > $out/endpoints.rpt
+proc unit_of {pin} {
+  set parts [split $pin /]
+  if {[llength $parts] > 2} { return [lindex $parts 0] }
+  if {[llength $parts] == 2} { return "(top)" }
+  return "(ports)"
+}
+set worst [dict create]
+set channel [open $out/endpoints.rpt]
+while {[gets $channel line] >= 0} {
+  if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+)} $line match pin slack]} { continue }
+  set unit [unit_of $pin]
+  if {![dict exists $worst $unit] || $slack < [lindex [dict get $worst $unit] 1]} {
+    dict set worst $unit [list $pin $slack]
+  }
+}
+close $channel
+set channel [open $out/unit_paths.rpt w]
+close $channel
+dict for {unit entry} $worst {
+  report_checks -to [list [lindex $entry 0]] -as_given >> $out/unit_paths.rpt
+}

@@ -6,6 +6,12 @@ SIM_FLAGS    := --timescale 1ns/1ps
 SIM_STATUS    = --status $(1) --status-ended
 SIM_RANDINIT  = --two-state=random:$(1) --two-state-module $(2)
 
+# testbenches under Verilator, with assertions and timing
+# The C++ is built without optimization: at the default -Os the top-level bench
+# took over 20 CPU minutes to compile, and the tests run in far less.
+VERILATOR_BUILD := verilator --binary --timing --assert --timescale 1ns/1ps --quiet-exit \
+                   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
 # lint
 VERILATOR_LINT := verilator --lint-only -Wall --quiet
 SLANG_LINT     := slang -q -Werror
@@ -44,5 +50,6 @@ export SYNTH_LEFS := $(SYNTH_PDK)/sg13g2_stdcell/lef/sg13g2_tech.lef \
 export SYNTH_BLACKBOXES := $(SRAM_MACROS)
 # the cells that the layout flow's platform bars
 export SYNTH_DONT_USE := sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
-export SYNTH_THREADS := $(NPROC)
+# at most 4 threads, so that synthesis leaves room on a shared machine
+export SYNTH_THREADS := $(if $(filter 1 2 3,$(NPROC)),$(NPROC),4)
 SYNTH_RUN = tools/synth.sh $(1) $(2) $(3) $(4) $(5)
