@@ -32,13 +32,13 @@ KNOWN_FAIL :=
 include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/top/tests.mk)
 -include dv/known_failures.mk
 
-.PHONY: ci lint lint-common elab elab-common test test-one mutants clean format format-check
+.PHONY: ci lint lint-common elab elab-common test test-one test-verilator mutants clean format format-check
 # pattern targets stay off .PHONY, since make skips implicit rules for phony targets
 
 # test runs last so that its count is the closing line
 ci:
 	@failed=""; \
-	for step in lint elab mutants test; do \
+	for step in lint elab mutants test-verilator test; do \
 	  echo "=== make $$step"; \
 	  $(MAKE) $$step || failed="$$failed $$step"; \
 	done; \
@@ -115,19 +115,79 @@ test-one:
 	@tools/run_test.sh '$(T)' '$($(T)_FILES)' '$($(T)_TOP)' '$(or $($(T)_SEED),1)' '$($(T)_ARGS)' $($(T)_RANDINIT); \
 	rc=$$?; tools/summarize.sh --quiet "$(TEST_OUT)" "$(KNOWN_FAIL)" $(T); exit $$rc
 
+# top-level tests under Verilator, against the same model
+# Each set of -G parameters gets one build, shared by the tests that use it.
+VERILATOR_TESTS := top_smoke top_random top_throughput
+VERILATOR_KNOWN_FAIL :=
+-include dv/top/verilator.mk
+VL_OUT := $(BUILD)/verilator
+VL_WAIVERS := $(CURDIR)/dv/top/verilator_waivers.vlt
+VL_JOBS := $(if $(filter 1 2 3,$(NPROC)),$(NPROC),4)
+vl_params = $(filter -G%,$($(1)_ARGS))
+vl_binary = $(VL_OUT)/$(subst =,_,$(subst $(eval) ,,$($(1)_TOP)$(subst -G,.,$(call vl_params,$(1)))))/V$($(1)_TOP)
+vl_binaries = $(sort $(foreach t,$(VERILATOR_TESTS),$(call vl_binary,$(t))))
+vl_first = $(firstword $(foreach t,$(VERILATOR_TESTS),$(if $(filter $(1),$(call vl_binary,$(t))),$(t))))
+
+test-verilator:
+	@rm -rf $(VL_OUT)/tests; mkdir -p $(VL_OUT)/tests
+	@$(MAKE) -k -j2 $(addprefix run-vl-,$(VERILATOR_TESTS)) || true
+	@tools/summarize.sh "$(VL_OUT)/tests" "$(VERILATOR_KNOWN_FAIL)" $(VERILATOR_TESTS)
+
+.SECONDEXPANSION:
+run-vl-%: $$(call vl_binary,$$*)
+	@TEST_OUT=$(VL_OUT)/tests tools/run_verilator_test.sh '$*' '$<' '$(or $($*_SEED),1)' \
+	  '$(filter-out -G%,$($*_ARGS))' || true
+
+# a build that fails leaves no binary, so its tests fail as build failures
+define vl_build
+$(call vl_binary,$(1)): FORCE
+	@mkdir -p $$(@D); echo "verilator build $$(notdir $$(@D))"
+	@$(VERILATOR_BUILD) -j $(VL_JOBS) $(call vl_params,$(1)) $(VL_WAIVERS) -F $($(1)_FILES) --top-module $($(1)_TOP) \
+	  -Mdir $$(@D) -o $$(@F) > $$(@D).log 2>&1 \
+	  || { rm -f $$@; tail -20 $$(@D).log >&2; echo "verilator build $$(notdir $$(@D)): FAILED" >&2; }
+endef
+$(foreach b,$(vl_binaries),$(eval $(call vl_build,$(call vl_first,$(b)))))
+
+.PHONY: FORCE
+FORCE:
+
 # mutants
 mutants:
 	@dv/mutants/run.sh dv/mutants/mutants.tsv
 
 # synthesis
-.PHONY: synth
+# The units are the modules that pcp_top instantiates. make synth keeps each as
+# a module of the whole design and breaks the figures down by instance, and
+# make synth-units synthesizes each alone. Units in SYNTH_BOXED stay out of the
+# whole design as black boxes, and unit runs in SYNTH_KNOWN_FAIL are expected
+# to fail; syn/known_failures.mk gives the reasons.
+SYNTH_UNITS := ${shell awk '/^ *pcp_[a-z0-9_]+ +(u_|.[(])/ { print $$1 }' $(RTL_DIR)/top/pcp_top.sv | sort -u}
+SYNTH_BOXED :=
+SYNTH_KNOWN_FAIL :=
+-include syn/known_failures.mk
+
+.PHONY: synth synth-units
 synth:
 	@test -f $(DESIGN_F) || { echo "synth: $(DESIGN_F) is missing" >&2; exit 1; }
+	@test -n "$(SYNTH_UNITS)" || { echo "synth: no units found in pcp_top" >&2; exit 1; }
 	@failed=""; \
 	$(foreach b,$(BUILDS),echo "synth $(TOP) ($(b): $(PARAMS_$(b)))"; \
+	  SYNTH_KEEP="$(filter-out $(SYNTH_BOXED),$(SYNTH_UNITS))" SYNTH_BOXES="$(SYNTH_BOXED)" \
 	  $(call SYNTH_RUN,$(BUILD)/synth/$(b),$(TOP),syn/$(TOP).sdc,$(DESIGN_F),$(PARAMS_$(b))) \
-	  || failed="$$failed $(b)";) \
+	  || failed="$$failed $(b)"; \
+	  tools/synth_table.sh --units $(BUILD)/synth/$(b) "$(SYNTH_BOXED)";) \
 	if [[ -n "$$failed" ]]; then echo "synth: FAILED:$$failed" >&2; exit 1; fi
+
+synth-units:
+	@test -n "$(SYNTH_UNITS)" || { echo "synth-units: no units found in pcp_top" >&2; exit 1; }
+	@failed=""; \
+	$(foreach b,$(BUILDS),$(foreach u,$(SYNTH_UNITS),echo "synth $(u) ($(b): $(PARAMS_$(b)))"; \
+	  $(call SYNTH_RUN,$(BUILD)/synth/units/$(b)/$(u),$(u),syn/pcp_unit.sdc,$(DESIGN_F),$(PARAMS_$(b))) \
+	  || failed="$$failed $(b)/$(u)";)) \
+	$(foreach b,$(BUILDS),tools/synth_table.sh --alone $(BUILD)/synth/units/$(b) "$(SYNTH_KNOWN_FAIL)" $(SYNTH_UNITS) \
+	  || failed="$$failed $(b)";) \
+	if [[ -n "$$failed" ]]; then echo "synth-units: runs that failed:$$failed" >&2; fi; \
+	for b in $(BUILDS); do grep -q '^FAIL' $(BUILD)/synth/units/$$b/units.txt && exit 1; done; exit 0
 
 # format and clean
 FORMAT_FILES = $(shell git ls-files '*.sv' 2>/dev/null)
