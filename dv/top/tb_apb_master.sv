@@ -43,6 +43,13 @@ module tb_apb_master (
     o_pprot = 0;
   end
 
+  bit release_psel = 0;
+
+  always @(negedge i_clk) begin
+    if (release_psel) o_psel <= 1'b0;
+    release_psel = 0;
+  end
+
   // one transfer: setup in the next cycle, then access until PREADY
   task automatic transfer(input bit write, input logic [17:0] addr, input logic [31:0] data,
                           input logic [3:0] strb, output logic [31:0] rdata, output bit err);
@@ -62,6 +69,7 @@ module tb_apb_master (
     table_link = table_access && table_sector < tb_top.N_SECTORS;
     tready_low = 0;
     if (table_access) tb_top.links.table_access = 1;
+    release_psel = 0;
     o_psel <= 1'b1;
     o_penable <= 1'b0;
     o_pwrite <= write;
@@ -107,8 +115,12 @@ module tb_apb_master (
         if (waits > 64) break;
       end
     end
-    o_psel <= 1'b0;
+    // PSEL is released at the next falling edge unless another transfer has
+    // started by then, which cancels the release. A second write of PSEL in the same step as the next
+    // transfer's setup would leave its value to the order in which the simulator
+    // commits the two, and Verilator can commit the release last.
     o_penable <= 1'b0;
+    release_psel = 1;
 
     // link hold of an accepted table access
     // the hold may outlast the transfer, so the link is watched for two more clocks
