@@ -34,20 +34,24 @@ module tb_apb_master (
   longint reads;
 
   initial begin
-    o_psel = 0;
     o_penable = 0;
-    o_pwrite = 0;
-    o_paddr = 0;
-    o_pwdata = 0;
-    o_pstrb = 0;
-    o_pprot = 0;
+    o_pwrite  = 0;
+    o_paddr   = 0;
+    o_pwdata  = 0;
+    o_pstrb   = 0;
+    o_pprot   = 0;
   end
 
-  bit release_psel = 0;
+  // PSEL follows psel_want at each falling edge, so the bus sees it from the
+  // next rising edge on, as if it had been set there
+  bit psel_want = 0;
 
-  always @(negedge i_clk) begin
-    if (release_psel) o_psel <= 1'b0;
-    release_psel = 0;
+  initial begin
+    o_psel = 1'b0;
+    forever begin
+      @(negedge i_clk);
+      o_psel <= psel_want;
+    end
   end
 
   // one transfer: setup in the next cycle, then access until PREADY
@@ -69,14 +73,13 @@ module tb_apb_master (
     table_link = table_access && table_sector < tb_top.N_SECTORS;
     tready_low = 0;
     if (table_access) tb_top.links.table_access = 1;
-    release_psel = 0;
-    o_psel <= 1'b1;
+    psel_want = 1;
     o_penable <= 1'b0;
-    o_pwrite <= write;
-    o_paddr <= addr;
-    o_pwdata <= data;
-    o_pstrb <= strb;
-    o_pprot <= 3'($urandom_range(7));
+    o_pwrite  <= write;
+    o_paddr   <= addr;
+    o_pwdata  <= data;
+    o_pstrb   <= strb;
+    o_pprot   <= 3'($urandom_range(7));
 
     // the link is watched from the setup phase on, half a clock early, where every
     // simulator sees the settled values
@@ -115,12 +118,11 @@ module tb_apb_master (
         if (waits > 64) break;
       end
     end
-    // PSEL is released at the next falling edge unless another transfer has
-    // started by then, which cancels the release. A second write of PSEL in the same step as the next
-    // transfer's setup would leave its value to the order in which the simulator
-    // commits the two, and Verilator can commit the release last.
+    // The next transfer may set psel_want again in this same step. PSEL itself
+    // is written only at the falling edge: two writes of it in one step were
+    // committed in the wrong order by Verilator.
+    psel_want = 0;
     o_penable <= 1'b0;
-    release_psel = 1;
 
     // link hold of an accepted table access
     // the hold may outlast the transfer, so the link is watched for two more clocks
