@@ -38,11 +38,13 @@ Failing tests and unmet targets
      - Reason
    * - Synthesis of the whole design (``make synth``)
      - Stops at the register arrays of the coincidence unit, which are above
-       the 4,096-bit limit for flops. The coincidence unit's match, update
-       and emit stages are also deeper than one 15.6 ns stage at the slow
-       corner. A rework that splits the arrays and pipelines the stages was
-       started but is not part of this release, so no timing of the whole
-       design is recorded.
+       the 4,096-bit limit for flops, so ``make synth`` leaves pcp_coinc out
+       as a black box and times the rest. Paths into and out of the
+       coincidence unit are then timed only in the unit runs of its
+       neighbours (``make synth-units``), and no cell count, area or slack of
+       the coincidence unit is measured. Its match, update and emit stages
+       are also deeper than one 15.6 ns stage at the slow corner. The figures
+       of the other units are in ``syn/README.rst``.
    * - Coincidence input rate
      - 1.346 singles per clock at W = 8 ns with every pair passing, where the
        output of two pairs per clock is the limit, and 1.638 at 1 ns
@@ -71,11 +73,11 @@ Weaknesses
 
    * - Area
      - Weakness
-   * - Top-level testbench under Verilator
-     - Reads of FOV_MASK rows 1 to 15 and of the per-sector counters return
-       zero under Verilator while the simulator used by ``make test`` returns
-       the right values, so the top-level tests do not yet pass there. Not yet
-       diagnosed.
+   * - Top-level tests under Verilator
+     - Only top_smoke, top_random and top_throughput run there
+       (``make test-verilator``). The bench is built without C++
+       optimization to keep the build within minutes, and the other top-level
+       tests have not been run under Verilator.
    * - Timing-dependent losses
      - HOLD_CLOSED, late R-waves and dropped beat records are not predicted by
        the model. The tests check that their counters equal their loss words.
