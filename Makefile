@@ -117,7 +117,7 @@ test-one:
 
 # top-level tests under Verilator, against the same model
 # Each set of -G parameters gets one build, shared by the tests that use it.
-VERILATOR_TESTS := top_smoke top_random top_throughput
+VERILATOR_TESTS := top_smoke top_random top_throughput top_registers
 VERILATOR_KNOWN_FAIL :=
 -include dv/top/verilator.mk
 VL_OUT := $(BUILD)/verilator

@@ -74,7 +74,7 @@ Weaknesses
    * - Area
      - Weakness
    * - Top-level tests under Verilator
-     - Only top_smoke, top_random and top_throughput run there
+     - Only top_smoke, top_random, top_throughput and top_registers run there
        (``make test-verilator``). The bench is built without C++
        optimization to keep the build within minutes, and the other top-level
        tests have not been run under Verilator.
