@@ -31,8 +31,8 @@ if [[ $mode == --units ]]; then
 fi
 
 [[ $mode == --alone ]] || { echo "usage: $0 --units DIR BOXED | --alone DIR KNOWN UNIT..." >&2; exit 2; }
-failed=0
 {
+  failed=0
   printf "%-6s $row" "" unit "" cells "area um2" endpoints failing slack depth "worst path"
   for unit in "$@"; do
     run=$dir/$unit
@@ -57,5 +57,6 @@ failed=0
     fi
     printf '%-6s %s\n' "$verdict" "$line"
   done
+  exit "$failed"
 } | tee "$dir/units.txt"
-exit $failed
+exit "${PIPESTATUS[0]}"
