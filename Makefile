@@ -117,9 +117,9 @@ test-one:
 
 # top-level tests under Verilator, against the same model
 # Each set of -G parameters gets one build, shared by the tests that use it.
+# A test that fails only there goes in VERILATOR_KNOWN_FAIL in
+# dv/known_failures.mk, with its reason.
 VERILATOR_TESTS := top_smoke top_random top_throughput top_registers
-VERILATOR_KNOWN_FAIL :=
--include dv/top/verilator.mk
 VL_OUT := $(BUILD)/verilator
 VL_WAIVERS := $(CURDIR)/dv/top/verilator_waivers.vlt
 VL_JOBS := $(if $(filter 1 2 3,$(NPROC)),$(NPROC),4)
@@ -184,10 +184,11 @@ synth-units:
 	$(foreach b,$(BUILDS),$(foreach u,$(SYNTH_UNITS),echo "synth $(u) ($(b): $(PARAMS_$(b)))"; \
 	  $(call SYNTH_RUN,$(BUILD)/synth/units/$(b)/$(u),$(u),syn/pcp_unit.sdc,$(DESIGN_F),$(PARAMS_$(b))) \
 	  || failed="$$failed $(b)/$(u)";)) \
+	status=0; \
 	$(foreach b,$(BUILDS),tools/synth_table.sh --alone $(BUILD)/synth/units/$(b) "$(SYNTH_KNOWN_FAIL)" $(SYNTH_UNITS) \
-	  || failed="$$failed $(b)";) \
-	if [[ -n "$$failed" ]]; then echo "synth-units: runs that failed:$$failed" >&2; fi; \
-	for b in $(BUILDS); do grep -q '^FAIL' $(BUILD)/synth/units/$$b/units.txt && exit 1; done; exit 0
+	  || status=1;) \
+	if [[ -n "$$failed" ]]; then echo "synth-units: missed the clock or stopped:$$failed" >&2; fi; \
+	exit $$status
 
 # format and clean
 FORMAT_FILES = $(shell git ls-files '*.sv' 2>/dev/null)
