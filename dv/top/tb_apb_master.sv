@@ -34,13 +34,24 @@ module tb_apb_master (
   longint reads;
 
   initial begin
-    o_psel = 0;
     o_penable = 0;
-    o_pwrite = 0;
-    o_paddr = 0;
-    o_pwdata = 0;
-    o_pstrb = 0;
-    o_pprot = 0;
+    o_pwrite  = 0;
+    o_paddr   = 0;
+    o_pwdata  = 0;
+    o_pstrb   = 0;
+    o_pprot   = 0;
+  end
+
+  // PSEL follows psel_want at each falling edge, so the bus sees it from the
+  // next rising edge on, as if it had been set there
+  bit psel_want = 0;
+
+  initial begin
+    o_psel = 1'b0;
+    forever begin
+      @(negedge i_clk);
+      o_psel <= psel_want;
+    end
   end
 
   // one transfer: setup in the next cycle, then access until PREADY
@@ -62,13 +73,13 @@ module tb_apb_master (
     table_link = table_access && table_sector < tb_top.N_SECTORS;
     tready_low = 0;
     if (table_access) tb_top.links.table_access = 1;
-    o_psel <= 1'b1;
+    psel_want = 1;
     o_penable <= 1'b0;
-    o_pwrite <= write;
-    o_paddr <= addr;
-    o_pwdata <= data;
-    o_pstrb <= strb;
-    o_pprot <= 3'($urandom_range(7));
+    o_pwrite  <= write;
+    o_paddr   <= addr;
+    o_pwdata  <= data;
+    o_pstrb   <= strb;
+    o_pprot   <= 3'($urandom_range(7));
 
     // the link is watched from the setup phase on, half a clock early, where every
     // simulator sees the settled values
@@ -107,7 +118,10 @@ module tb_apb_master (
         if (waits > 64) break;
       end
     end
-    o_psel <= 1'b0;
+    // The next transfer may set psel_want again in this same step. PSEL itself
+    // is written only at the falling edge: two writes of it in one step were
+    // committed in the wrong order by Verilator.
+    psel_want = 0;
     o_penable <= 1'b0;
 
     // link hold of an accepted table access
