@@ -17,8 +17,13 @@ module pcp_tb_clk #(
     o_rst_n <= 1'b1;
   end
 
-  // 64 MHz
-  always #7.8125 o_clk = ~o_clk;
+  // 64 MHz; the half periods differ by 1 ps because a 7.8125 ns delay rounds
+  // to 7.813 ns at 1 ps precision, which ran the clock 64 ppm slow against
+  // models that keep real time
+  always begin
+    #7.812 o_clk = 1'b1;
+    #7.813 o_clk = 1'b0;
+  end
 
   always @(posedge o_clk) begin
     cycles++;
