@@ -6,6 +6,18 @@ package pcp_model_pkg;
   localparam longint MARK_PERIOD = 64'd250_000_000;
   localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
 
+  // beat counters of the specification, LEADOFF included
+  localparam int MODEL_BEAT_COUNTS = 11;
+  localparam int MODEL_BEAT_COUNT_LEADOFF = 10;
+  localparam int RR_SETTLE = 512;
+  // trigger arrivals this close to RR_SETTLE apart are decided by the design's RWAVE words
+  localparam int SETTLE_SLACK = 16;
+
+  // sources of beat events
+  localparam int EVENT_TRIGGER = 0;
+  localparam int EVENT_ECG = 1;
+  localparam int EVENT_LEADOFF = 2;
+
   // stream item kinds of the model
   localparam int ITEM_P = 0;
   localparam int ITEM_D = 1;
@@ -49,7 +61,17 @@ package pcp_model_pkg;
     logic [23:0] rr_nominal;
     logic [23:0] missed_limit;
     logic [23:0] detect_latency;
+    logic        band_mode;
+    logic [7:0]  band_below;
+    logic [7:0]  band_above;
+    logic [23:0] refractory;
   } model_r_t;
+
+  typedef struct packed {
+    logic [63:0] edge_n;
+    logic [63:0] stamp;
+    logic [1:0]  source;
+  } model_beat_event_t;
 
   // a single as it leaves the sorter, times unwrapped to 64 bits
   typedef struct packed {
@@ -80,6 +102,7 @@ package pcp_model_pkg;
     logic [31:0] number;
     logic [5:0]  gates;
     logic [63:0] recip;
+    logic [23:0] gate_delay;
     logic [1:0]  verdict;
     logic        closed;
   } model_beat_span_t;
@@ -142,6 +165,10 @@ package pcp_model_pkg;
     settings.rr_nominal = RR_NOMINAL_RESET[23:0];
     settings.missed_limit = MISSED_LIMIT_RESET[23:0];
     settings.detect_latency = DETECT_LATENCY_RESET[23:0];
+    settings.band_mode = BAND_MODE_RESET[0];
+    settings.band_below = BAND_PERCENT_RESET[7:0];
+    settings.band_above = BAND_PERCENT_RESET[15:8];
+    settings.refractory = REFRACTORY_RESET[23:0];
     return settings;
   endfunction
 
@@ -157,6 +184,8 @@ package pcp_model_pkg;
     model_beat_t beats[MAX_SECTORS][$];
     model_apb_t apb[$];
     longint rtrig[$];
+    model_beat_event_t ecg_events[$];
+    bit design_rwave[logic [47:0]];
     int rejoin_beat[MAX_SECTORS][$];
     logic [47:0] rejoin_time[MAX_SECTORS][$];
     bit stale_at_end[MAX_SECTORS];
@@ -181,13 +210,20 @@ package pcp_model_pkg;
     model_item_t stream[$];
     logic [63:0] expected[$];
     longint sector_count[MAX_SECTORS][SECTOR_COUNTS];
+    longint drop_edges[MAX_SECTORS][INGRESS_LOSS_CAUSES][$];
     longint horizon_end[MAX_SECTORS];
     longint frontier_end;
     longint window_full;
     longint delay_full;
     longint prompts;
     longint delayeds;
-    longint beat_count[BEAT_COUNTS];
+    longint beat_count[MODEL_BEAT_COUNTS];
+    longint refractory_count;
+    longint leadoff_entries;
+    int settle_decided;
+    int rr_history[$];
+    longint band_low_used[$];
+    longint band_high_used[$];
     longint gate_total[MAX_GATES][GATE_COUNTS];
     logic [15:0] late_commit;
     longint epoch_final;
@@ -213,6 +249,8 @@ package pcp_model_pkg;
       end
       apb.delete();
       rtrig.delete();
+      ecg_events.delete();
+      design_rwave.delete();
       step_edge.delete();
       step_value.delete();
       end_edge = 0;
@@ -243,6 +281,28 @@ package pcp_model_pkg;
 
     function void add_rtrig(longint edge_n);
       rtrig.push_back(edge_n);
+    endfunction
+
+    // R-waves of the ECG detector and lead-offs, with the edge they reach the classifier
+    function void add_ecg_rwave(longint edge_n, longint stamp);
+      model_beat_event_t event_in;
+      event_in.edge_n = edge_n;
+      event_in.stamp = stamp;
+      event_in.source = EVENT_ECG;
+      ecg_events.push_back(event_in);
+    endfunction
+
+    function void add_leadoff(longint edge_n, longint stamp);
+      model_beat_event_t event_in;
+      event_in.edge_n = edge_n;
+      event_in.stamp = stamp;
+      event_in.source = EVENT_LEADOFF;
+      ecg_events.push_back(event_in);
+    endfunction
+
+    // R-wave times the design wrote, for trigger arrivals next to RR_SETTLE
+    function void add_design_rwave(logic [47:0] stamp);
+      design_rwave[stamp] = 1;
     endfunction
 
     function void add_rejoin_beat(int sector, int beat_index);
@@ -352,6 +412,12 @@ package pcp_model_pkg;
           REG_RR_NOMINAL: r_shadow.rr_nominal = data[23:0];
           REG_MISSED_LIMIT: r_shadow.missed_limit = data[23:0];
           REG_DETECT_LATENCY: r_shadow.detect_latency = data[23:0];
+          REG_BAND_MODE: r_shadow.band_mode = data[0];
+          REG_BAND_PERCENT: begin
+            r_shadow.band_below = data[7:0];
+            r_shadow.band_above = data[15:8];
+          end
+          REG_REFRACTORY: r_shadow.refractory = data[23:0];
           REG_COMMIT: begin
             if (data[COMMIT_TIME_MARK_BIT]) begin
               tm_epoch.push_back(tm_shadow);
@@ -431,6 +497,7 @@ package pcp_model_pkg;
       arrival = 0;
       tag_floor = 0;
       for (int c = 0; c < SECTOR_COUNTS; c++) sector_count[sector][c] = 0;
+      for (int c = 0; c < INGRESS_LOSS_CAUSES; c++) drop_edges[sector][c].delete();
       for (int i = 0; i < beats[sector].size(); i++) begin
         longint edge_n;
         longint now;
@@ -472,7 +539,7 @@ package pcp_model_pkg;
         reference = (horizon > now) ? horizon : now;
         kind = data[127:126];
         if (kind > 1) begin
-          sector_count[sector][SECTOR_COUNT_INVALID]++;
+          count_drop(sector, SECTOR_COUNT_INVALID, edge_n);
           continue;
         end
         if (kind == 1) begin
@@ -484,7 +551,7 @@ package pcp_model_pkg;
         end
         crystal = int'(data[79:64]);
         if (data[79:64] >= n_crystals) begin
-          sector_count[sector][SECTOR_COUNT_INVALID]++;
+          count_drop(sector, SECTOR_COUNT_INVALID, edge_n);
           continue;
         end
         stamp = unwrap(data[47:0], reference);
@@ -506,7 +573,7 @@ package pcp_model_pkg;
               settings.ts_range
           );
         if (distance > longint'(settings.ts_range) * 4096) begin
-          sector_count[sector][SECTOR_COUNT_RANGE]++;
+          count_drop(sector, SECTOR_COUNT_RANGE, edge_n);
           continue;
         end
 
@@ -532,8 +599,8 @@ package pcp_model_pkg;
           continue;
         end
         if (corrected <= horizon) begin
-          if (has_rejoin && corrected <= rejoin) sector_count[sector][SECTOR_COUNT_STALE_LATE]++;
-          else sector_count[sector][SECTOR_COUNT_LATE]++;
+          if (has_rejoin && corrected <= rejoin) count_drop(sector, SECTOR_COUNT_STALE_LATE, edge_n);
+          else count_drop(sector, SECTOR_COUNT_LATE, edge_n);
           update_disorder(horizon, latest, sorter);
           continue;
         end
@@ -570,6 +637,20 @@ package pcp_model_pkg;
       horizon_end[sector] = horizon;
     endfunction
 
+
+    function void count_drop(int sector, int cause, longint edge_n);
+      sector_count[sector][cause]++;
+      drop_edges[sector][cause].push_back(edge_n);
+    endfunction
+
+    // drops of one cause at beats accepted before an edge
+    function longint drops_before(int sector, int cause, longint edge_n);
+      longint count;
+      count = 0;
+      for (int i = 0; i < drop_edges[sector][cause].size(); i++)
+        if (drop_edges[sector][cause][i] < edge_n) count++;
+      return count;
+    endfunction
 
     function void update_disorder(ref longint horizon, input longint latest, ref longint sorter[$]);
       longint term;
@@ -990,57 +1071,155 @@ package pcp_model_pkg;
     endfunction
 
     function void run_beats();
+      model_beat_event_t events[$];
       int active;
       int commit_index;
       bit open;
       longint open_r;
       longint open_x;
-      longint previous_x;
-      bit has_previous;
+      longint floor_x;
+      bit has_floor;
+      bit has_taken;
+      longint last_t;
+      longint last_edge;
+      int last_source;
       longint beat_number;
       spans.delete();
       records.delete();
       r_mark_applied.delete();
-      for (int c = 0; c < BEAT_COUNTS; c++) beat_count[c] = 0;
+      rr_history.delete();
+      band_low_used.delete();
+      band_high_used.delete();
+      for (int c = 0; c < MODEL_BEAT_COUNTS; c++) beat_count[c] = 0;
+      refractory_count = 0;
+      leadoff_entries = 0;
+      settle_decided = 0;
+
+      // events in arrival order; a trigger first sampled high at edge k arrives at k + 2,
+      // where its time L(k + 2) is taken
+      foreach (rtrig[i]) begin
+        model_beat_event_t trigger;
+        trigger.edge_n = rtrig[i] + 2;
+        trigger.stamp = 0;
+        trigger.source = EVENT_TRIGGER;
+        events.push_back(trigger);
+      end
+      foreach (ecg_events[i]) begin
+        int position;
+        position = events.size();
+        while (position > 0 && $signed(events[position-1].edge_n) > $signed(ecg_events[i].edge_n))
+          position--;
+        events.insert(position, ecg_events[i]);
+      end
+
       active = 0;
       commit_index = 0;
       open = 0;
-      has_previous = 0;
+      has_floor = 0;
+      has_taken = 0;
+      last_source = -1;
       beat_number = 0;
-      foreach (rtrig[i]) begin
+      foreach (events[i]) begin
+        longint edge_n;
         longint t_r;
+        int source;
         model_record_t record;
         bit applied;
-        t_r = rwave_time(rtrig[i], active);
+        longint median;
+        int held;
+        edge_n = longint'(events[i].edge_n);
+        source = int'(events[i].source);
 
-        // miss of the open beat; a commit requested before the decision applies there
-        if (open && t_r - open_r > longint'(r_epoch[active].missed_limit) * 65536) begin
-          close_missed(open_x, open_r, beat_number, active, commit_index);
+        // a miss that local time has already decided
+        if (open && local_time(edge_n) >= miss_decision(open_r, active)) begin
+          close_missed(open_x, open_r, beat_number, active, commit_index, floor_x);
+          has_floor = 1;
           open = 0;
-          t_r  = rwave_time(rtrig[i], active);
+        end
+
+        // lead-off: closes the open beat of the ECG source
+        if (source == EVENT_LEADOFF) begin
+          leadoff_entries++;
+          if (!open && commit_index < r_request.size() && r_request[commit_index] < edge_n &&
+              r_mark[commit_index] <= longint'(events[i].stamp))
+            apply_r_at_mark(commit_index, active);
+          if (open && r_epoch[active].beat_source) begin
+            close_leadoff(longint'(events[i].stamp), edge_n, beat_number, active, commit_index,
+                          floor_x);
+            has_floor = 1;
+            open = 0;
+          end
+          continue;
+        end
+
+        t_r = event_time(events[i], active);
+
+        // an r-wave of the active source later than the limit closes the open beat as missed
+        if (open && int'(r_epoch[active].beat_source) == source &&
+            t_r - open_r > longint'(r_epoch[active].missed_limit) * 65536) begin
+          close_missed(open_x, open_r, beat_number, active, commit_index, floor_x);
+          has_floor = 1;
+          open = 0;
+          t_r = event_time(events[i], active);
         end
 
         // a commit with no beat open applies at its mark unless this r-wave comes first
-        if (!open && commit_index < r_request.size() && r_request[commit_index] < rtrig[i] &&
+        if (!open && commit_index < r_request.size() && r_request[commit_index] < edge_n &&
             r_mark[commit_index] <= t_r) begin
           apply_r_at_mark(commit_index, active);
-          t_r = rwave_time(rtrig[i], active);
+          t_r = event_time(events[i], active);
         end
 
-        // the ECG detector of this release makes no r-waves, and the trigger is ignored
-        if (r_epoch[active].beat_source) continue;
+        // the other source is ignored without a count
+        if (int'(r_epoch[active].beat_source) != source) continue;
 
+        // refractory in event time and RR_SETTLE in clocks
+        if (has_taken) begin
+          bit refractory;
+          longint gap;
+          gap = edge_n - last_edge;
+          refractory = t_r - last_t < longint'(r_epoch[active].refractory) * 65536;
+          if (!refractory && gap < RR_SETTLE + SETTLE_SLACK) begin
+            if (gap < RR_SETTLE - SETTLE_SLACK) begin
+              refractory = 1;
+            end else begin
+              refractory = !design_rwave.exists(wrap48(t_r));
+              settle_decided++;
+            end
+          end
+          if (refractory) begin
+            refractory_count++;
+            continue;
+          end
+        end
+
+        // the band of the history before this interval enters
+        held = rr_history.size();
+        median = rr_median();
         beat_number++;
         record = '0;
         record.word0 = {WORD_RWAVE, 1'b0, beat_number[10:0], wrap48(t_r)};
         if (open) begin
           longint rr;
+          longint band_low;
+          longint band_high;
           logic [1:0] verdict;
           logic [31:0] closed_beat;
           rr = (t_r - open_r) >>> 16;
           if (rr > 64'hFF_FFFF) rr = 64'hFF_FFFF;
-          verdict = (rr >= longint'(r_epoch[active].rr_low) && rr <= longint'(r_epoch[active].rr_high)) ?
-              VERDICT_ACCEPTED : VERDICT_REJECTED;
+          band_low  = longint'(r_epoch[active].rr_low);
+          band_high = longint'(r_epoch[active].rr_high);
+          if (r_epoch[active].band_mode && held >= RR_ADAPT_MIN) begin
+            longint below;
+            longint above;
+            below = longint'(r_epoch[active].band_below);
+            above = r_epoch[active].band_above == 0 ? below : longint'(r_epoch[active].band_above);
+            band_low = median * (100 - below) / 100;
+            band_high = median * (100 + above) / 100;
+          end
+          band_low_used.push_back(band_low);
+          band_high_used.push_back(band_high);
+          verdict = (rr >= band_low && rr <= band_high) ? VERDICT_ACCEPTED : VERDICT_REJECTED;
           closed_beat = beat_number[31:0] - 32'd1;
           record.word1 = {WORD_VERDICT, verdict, rr[23:0], 2'b00, closed_beat};
           record.has_word1 = 1;
@@ -1048,11 +1227,15 @@ package pcp_model_pkg;
           spans[spans.size()-1].closed = 1;
           if (verdict == VERDICT_ACCEPTED) beat_count[BEAT_COUNT_ACCEPTED]++;
           else beat_count[BEAT_COUNT_REJECTED]++;
+          if (last_source == source) begin
+            rr_history.push_back(int'(rr));
+            if (rr_history.size() > RR_HISTORY) void'(rr_history.pop_front());
+          end
         end
 
         // a pending commit applies at this r-wave, after its timing and verdict
         applied = 0;
-        if (commit_index < r_request.size() && r_request[commit_index] < rtrig[i]) begin
+        if (commit_index < r_request.size() && r_request[commit_index] < edge_n) begin
           active = commit_index + 1;
           commit_index++;
           applied = 1;
@@ -1061,39 +1244,75 @@ package pcp_model_pkg;
 
         begin
           longint x;
+          longint expected_rr;
           model_beat_span_t span;
           x = t_r + longint'(r_epoch[active].gate_delay) * 65536;
-          if (has_previous && previous_x > x) x = previous_x;
+          if (has_floor && floor_x > x) x = floor_x;
           if (open) spans[spans.size()-1].stop = x;
+          expected_rr = longint'(r_epoch[active].rr_nominal);
+          if (r_epoch[active].band_mode && held >= RR_ADAPT_MIN) expected_rr = median;
           span = '0;
           span.start = x;
           span.stop = NEVER;
           span.number = beat_number[31:0];
           span.gates = r_epoch[active].gate_count;
-          span.recip = (longint'(r_epoch[active].gate_count) << GATE_RECIP_SHIFT) /
-              longint'(r_epoch[active].rr_nominal);
+          span.recip = (longint'(r_epoch[active].gate_count) << GATE_RECIP_SHIFT) / expected_rr;
+          span.gate_delay = r_epoch[active].gate_delay;
           spans.push_back(span);
           record.key = x;
-          previous_x = x;
-          has_previous = 1;
+          floor_x = x;
+          has_floor = 1;
           open_x = x;
         end
         records.push_back(record);
         beat_count[BEAT_COUNT_BEATS]++;
-        open   = 1;
+        open = 1;
         open_r = t_r;
+        has_taken = 1;
+        last_t = t_r;
+        last_edge = edge_n;
+        last_source = source;
       end
 
       // a miss decided before the end, then a commit left for its mark
-      if (open && local_time(
-              end_edge
-          ) >= open_r + (longint'(r_epoch[active].missed_limit) +
-                         longint'(r_epoch[active].detect_latency)) * 65536) begin
-        close_missed(open_x, open_r, beat_number, active, commit_index);
+      if (open && local_time(end_edge) >= miss_decision(open_r, active)) begin
+        close_missed(open_x, open_r, beat_number, active, commit_index, floor_x);
         open = 0;
       end
       if (!open && commit_index < r_request.size()) apply_r_at_mark(commit_index, active);
       r_commits_applied = commit_index;
+    endfunction
+
+    function longint event_time(model_beat_event_t beat_event, int active);
+      if (beat_event.source == EVENT_TRIGGER)
+        return rwave_time(longint'(beat_event.edge_n) - 2, active);
+      return longint'(beat_event.stamp);
+    endfunction
+
+    function longint miss_decision(longint open_r, int active);
+      return open_r + (longint'(r_epoch[active].missed_limit) +
+                       longint'(r_epoch[active].detect_latency)) * 65536;
+    endfunction
+
+    // median of the RR history by the walk over the bins
+    function longint rr_median();
+      int bin_count[RR_BINS];
+      int needed;
+      int sum;
+      foreach (bin_count[b]) bin_count[b] = 0;
+      foreach (rr_history[i]) begin
+        int bin;
+        bin = rr_history[i] / RR_BIN_COARSE;
+        if (bin > RR_BINS - 1) bin = RR_BINS - 1;
+        bin_count[bin]++;
+      end
+      needed = (rr_history.size() + 1) / 2;
+      sum = 0;
+      for (int b = 0; b < RR_BINS; b++) begin
+        sum += bin_count[b];
+        if (sum >= needed && needed > 0) return longint'(b) * RR_BIN_COARSE + RR_BIN_COARSE / 2;
+      end
+      return 0;
     endfunction
 
     longint r_mark_applied[$];
@@ -1106,13 +1325,12 @@ package pcp_model_pkg;
     endfunction
 
     function void close_missed(longint open_x, longint open_r, longint beat_number, ref int active,
-                               ref int commit_index);
+                               ref int commit_index, ref longint floor_x);
       model_record_t record;
       longint close_time;
       longint decision;
       close_time = open_x + longint'(r_epoch[active].missed_limit) * 65536;
-      decision = open_r + (longint'(r_epoch[active].missed_limit) +
-                           longint'(r_epoch[active].detect_latency)) * 65536;
+      decision = miss_decision(open_r, active);
       record = '0;
       record.key = close_time;
       record.word0 = {WORD_VERDICT, VERDICT_MISSED, 24'd0, 2'b00, beat_number[31:0]};
@@ -1126,6 +1344,31 @@ package pcp_model_pkg;
         record.commit = 1;
       end
       records.push_back(record);
+      if (close_time > floor_x) floor_x = close_time;
+    endfunction
+
+    // lead-off close at max(t_L + GATE_DELAY, X_n) with the gate delay of the open beat
+    function void close_leadoff(longint t_l, longint edge_n, longint beat_number, ref int active,
+                                ref int commit_index, ref longint floor_x);
+      model_record_t record;
+      longint close_time;
+      close_time = t_l + longint'(spans[spans.size()-1].gate_delay) * 65536;
+      if (close_time < longint'(spans[spans.size()-1].start))
+        close_time = longint'(spans[spans.size()-1].start);
+      record = '0;
+      record.key = close_time;
+      record.word0 = {WORD_VERDICT, VERDICT_LEAD_OFF, 24'd0, 2'b00, beat_number[31:0]};
+      spans[spans.size()-1].stop = close_time;
+      spans[spans.size()-1].verdict = VERDICT_LEAD_OFF;
+      spans[spans.size()-1].closed = 1;
+      beat_count[MODEL_BEAT_COUNT_LEADOFF]++;
+      if (commit_index < r_request.size() && r_request[commit_index] < edge_n) begin
+        active = commit_index + 1;
+        commit_index++;
+        record.commit = 1;
+      end
+      records.push_back(record);
+      if (close_time > floor_x) floor_x = close_time;
     endfunction
 
     function void gate_of(longint key, output logic [5:0] gate, output logic [10:0] beat,

@@ -1,6 +1,7 @@
 module tb_axi_mem (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
+    input  logic [                   63:0] i_edge,
     input  logic [  pcp_pkg::AXI_ID_W-1:0] i_awid,
     input  logic [pcp_pkg::AXI_ADDR_W-1:0] i_awaddr,
     input  logic [                    7:0] i_awlen,
@@ -49,6 +50,7 @@ module tb_axi_mem (
 
   // memory and bookkeeping
   logic [63:0] memory[logic [63:0]];
+  longint written_edge[logic [63:0]];
   burst_t address_queue[$];
   response_t response_queue[$];
   longint cycle;
@@ -92,6 +94,11 @@ module tb_axi_mem (
   function automatic logic [63:0] read_word(logic [63:0] addr);
     if (memory.exists(addr)) return memory[addr];
     return 64'hDEAD_DEAD_DEAD_DEAD;
+  endfunction
+
+  function automatic longint write_edge(logic [63:0] addr);
+    if (written_edge.exists(addr)) return written_edge[addr];
+    return -1;
   endfunction
 
   function automatic bit ready_now();
@@ -165,8 +172,10 @@ module tb_axi_mem (
           if (i_wlast != (beat_in_burst == int'(burst.len)))
             violation($sformatf(
                       "WLAST %0d on beat %0d of %0d", i_wlast, beat_in_burst, burst.len + 1));
-          memory[addr]   = i_wdata[63:0];
+          memory[addr] = i_wdata[63:0];
           memory[addr+8] = i_wdata[127:64];
+          written_edge[addr] = longint'(i_edge);
+          written_edge[addr+8] = longint'(i_edge);
           beats++;
           if (beat_in_burst == int'(burst.len)) begin
             response_t response;

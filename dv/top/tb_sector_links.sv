@@ -32,6 +32,8 @@ module tb_sector_links #(
   longint silent[N_SECTORS];
   bit stale[N_SECTORS];
   int stale_episodes[N_SECTORS];
+  longint stale_edge[N_SECTORS][$];
+  longint rejoin_edge[N_SECTORS][$];
   int ambiguous_silences;
   longint backpressure_clocks;
   longint offered_clocks;
@@ -52,6 +54,8 @@ module tb_sector_links #(
       silent[s] = 0;
       stale[s] = 0;
       stale_episodes[s] = 0;
+      stale_edge[s].delete();
+      rejoin_edge[s].delete();
     end
     ambiguous_silences = 0;
     backpressure_clocks = 0;
@@ -94,6 +98,7 @@ module tb_sector_links #(
           offered_clocks++;
           if (stale[s]) begin
             model.add_rejoin_beat(s, int'(accepted[s]));
+            rejoin_edge[s].push_back(edge_n);
             stale[s] = 0;
           end
           if (silent[s] > stale_timeout - 8 && silent[s] < stale_timeout + 8) ambiguous_silences++;
@@ -103,6 +108,7 @@ module tb_sector_links #(
           if (silent[s] == stale_timeout) begin
             stale[s] = 1;
             stale_episodes[s]++;
+            stale_edge[s].push_back(edge_n);
             if ($test$plusargs("trace_stale")) $display("sector %0d stale at edge %0d", s, edge_n);
           end
         end

@@ -137,6 +137,7 @@ module tb_top #(
   tb_axi_mem memory (
       .i_clk    (clk),
       .i_rst_n  (rst_n),
+      .i_edge   (edge_next),
       .i_awid   (awid),
       .i_awaddr (awaddr),
       .i_awlen  (awlen),
@@ -199,6 +200,7 @@ module tb_top #(
   // test state
   string test_name;
   logic [63:0] ring_words[$];
+  longint ring_edges[$];
   logic [31:0] ring_size;
   int host_pace = 50;
   bit host_enable = 0;
@@ -209,6 +211,7 @@ module tb_top #(
   int drop_mode;
   int dma_gaps;
   int flush_timeout = 64;
+  bit beat_counters = $test$plusargs("beat_counters");
   logic [31:0] ring_watermark = 0;
 
   localparam int DROP_NONE = 0;
@@ -301,6 +304,7 @@ module tb_top #(
     if (write_pointer == host_rd) return;
     while (host_rd != write_pointer) begin
       ring_words.push_back(memory.read_word(RING_BASE + 64'(host_rd)));
+      ring_edges.push_back(memory.write_edge(RING_BASE + 64'(host_rd)));
       host_rd = (host_rd + 8) % ring_size;
     end
     apb.write(REG_RD_PTR, host_rd, err);
@@ -574,6 +578,200 @@ module tb_top #(
     value = longint'(data);
   endtask
 
+
+  // stale, recovery and loss words: order, placement and counts
+  int marker_failures;
+  int marker_failed_at[$];
+
+  function automatic void marker_fail(string text);
+    marker_failures++;
+    if (marker_failures <= 10) $display("marker check: %s", text);
+  endfunction
+
+  function automatic bit loss_per_sector(logic [3:0] cause);
+    return cause < INGRESS_LOSS_CAUSES;
+  endfunction
+
+  task automatic check_markers();
+    int stale_seen[MAX_SECTORS];
+    int recover_seen[MAX_SECTORS];
+    logic [47:0] open_frontier[MAX_SECTORS];
+    longint reported[16][16];
+    bit has_frontier;
+    logic [47:0] last_frontier;
+    int loss_words;
+    marker_failures = 0;
+    marker_failed_at.delete();
+    loss_words = 0;
+    has_frontier = 0;
+    last_frontier = '0;
+    foreach (stale_seen[s]) begin
+      stale_seen[s]   = 0;
+      recover_seen[s] = 0;
+    end
+    foreach (reported[c, s]) reported[c][s] = 0;
+
+    foreach (ring_words[k]) begin
+      logic [63:0] word;
+      logic [3:0] sector;
+      word   = ring_words[k];
+      sector = word[59:56];
+      case (word[63:60])
+
+        // stale before recovery, frontiers never backward, rejoin at or after the frontier
+        WORD_STALE: begin
+          if (int'(sector) >= N_SECTORS)
+            marker_fail($sformatf("word %0d: STALE of sector %0d", k, sector));
+          else if (stale_seen[sector] != recover_seen[sector])
+            marker_fail($sformatf("word %0d: second STALE of sector %0d before its RECOVER", k,
+                                  sector));
+          else if (stale_seen[sector] >= links.stale_edge[sector].size())
+            marker_fail($sformatf("word %0d: STALE of sector %0d that never fell silent", k,
+                                  sector));
+          else if (ring_edges[k] < links.stale_edge[sector][stale_seen[sector]] - 2)
+            marker_fail($sformatf(
+                        "word %0d: STALE of sector %0d written at edge %0d, timeout at edge %0d",
+                        k,
+                        sector,
+                        ring_edges[k],
+                        links.stale_edge[sector][stale_seen[sector]]
+                        ));
+          if (word[55:48] != 0) marker_fail($sformatf("word %0d: STALE reserved bits set", k));
+          if (has_frontier && sext48(word[47:0] - last_frontier) < 0)
+            marker_fail($sformatf(
+                        "word %0d: STALE frontier %0d before the earlier %0d",
+                        k,
+                        word[47:0],
+                        last_frontier
+                        ));
+          has_frontier = 1;
+          last_frontier = word[47:0];
+          if (int'(sector) < N_SECTORS) begin
+            open_frontier[sector] = word[47:0];
+            stale_seen[sector]++;
+          end
+        end
+        WORD_RECOVER: begin
+          if (int'(sector) >= N_SECTORS)
+            marker_fail($sformatf("word %0d: RECOVER of sector %0d", k, sector));
+          else if (recover_seen[sector] >= stale_seen[sector])
+            marker_fail($sformatf("word %0d: RECOVER of sector %0d without a STALE before it", k,
+                                  sector));
+          else begin
+            if (recover_seen[sector] >= links.rejoin_edge[sector].size())
+              marker_fail($sformatf("word %0d: RECOVER of sector %0d that never rejoined", k,
+                                    sector));
+            else if (ring_edges[k] < links.rejoin_edge[sector][recover_seen[sector]])
+              marker_fail($sformatf(
+                          "word %0d: RECOVER of sector %0d written at edge %0d, rejoin at %0d",
+                          k,
+                          sector,
+                          ring_edges[k],
+                          links.rejoin_edge[sector][recover_seen[sector]]
+                          ));
+            if (sext48(word[47:0] - open_frontier[sector]) < 0)
+              marker_fail($sformatf(
+                          "word %0d: rejoin time %0d of sector %0d before its STALE frontier %0d",
+                          k,
+                          word[47:0],
+                          sector,
+                          open_frontier[sector]
+                          ));
+            if (has_frontier && sext48(word[47:0] - last_frontier) < 0)
+              marker_fail($sformatf(
+                          "word %0d: rejoin time %0d before the frontier %0d of an earlier STALE",
+                          k,
+                          word[47:0],
+                          last_frontier
+                          ));
+            recover_seen[sector]++;
+          end
+          if (word[55:48] != 0) marker_fail($sformatf("word %0d: RECOVER reserved bits set", k));
+        end
+
+        WORD_LOSS: begin
+          logic [3:0] cause;
+          logic [3:0] loss_sector;
+          cause = word[59:56];
+          loss_sector = word[55:52];
+          loss_words++;
+          if (cause > LOSS_DMA_OTHER) marker_fail($sformatf("word %0d: LOSS cause %0d", k, cause));
+          else if (word[51:32] != 0) marker_fail($sformatf("word %0d: LOSS reserved bits set", k));
+          else if (loss_per_sector(cause) ? int'(loss_sector) >= N_SECTORS : loss_sector != 0)
+            marker_fail($sformatf("word %0d: LOSS cause %0d with sector %0d", k, cause,
+                                  loss_sector));
+          else if (cause < LOSS_DMA_PROMPT) begin
+            int back;
+            bit found;
+            if (word[31:0] == 0)
+              marker_fail($sformatf("word %0d: LOSS cause %0d sector %0d of count 0", k, cause,
+                                    loss_sector));
+
+            // a loss report follows a time mark, once per cause and sector before the next
+            // mark; the words in between depend on clock timing
+            found = 0;
+            for (back = k - 1; back >= 0; back--) begin
+              if (ring_words[back][63:60] == WORD_TIME_MARK) begin
+                found = 1;
+                break;
+              end
+              if (ring_words[back][63:56] == word[63:56] && ring_words[back][55:52] == loss_sector)
+                marker_fail($sformatf(
+                            "word %0d: two LOSS words of cause %0d sector %0d after one mark",
+                            k,
+                            cause,
+                            loss_sector
+                            ));
+            end
+            if (!found) begin
+              marker_failed_at.push_back(k);
+              marker_fail($sformatf("word %0d: LOSS cause %0d sector %0d before the first mark", k,
+                                    cause, loss_sector));
+            end
+
+            // the running count never runs ahead of the drops made before the word was written
+            reported[cause][loss_sector] += longint'(word[31:0]);
+            if (loss_per_sector(cause)) begin
+              longint made;
+              made = model.drops_before(int'(loss_sector), int'(cause), ring_edges[k]);
+              if (reported[cause][loss_sector] > made)
+                marker_fail($sformatf(
+                            "word %0d: LOSS cause %0d sector %0d brings the count to %0d, written at edge %0d when the model has %0d drops",
+                            k,
+                            cause,
+                            loss_sector,
+                            reported[cause][loss_sector],
+                            ring_edges[k],
+                            made
+                            ));
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+    for (int s = 0; s < N_SECTORS; s++)
+      if (stale_seen[s] != links.stale_episodes[s] || recover_seen[s] != links.rejoin_edge[s].size())
+        marker_fail($sformatf(
+                    "sector %0d: %0d STALE and %0d RECOVER words, %0d silences and %0d rejoins",
+                    s,
+                    stale_seen[s],
+                    recover_seen[s],
+                    links.stale_episodes[s],
+                    links.rejoin_edge[s].size()
+                    ));
+    $display("marker words checked: %0d STALE, %0d RECOVER, %0d LOSS", count_words(WORD_STALE),
+             count_words(WORD_RECOVER), loss_words);
+    foreach (marker_failed_at[j]) begin
+      int at;
+      at = marker_failed_at[j];
+      if (j >= 3) break;
+      for (int i = (at > 12 ? at - 12 : 0); i <= at; i++)
+        $display("  ring %0d (written at edge %0d): %s", i, ring_edges[i], word_text(ring_words[i]));
+    end
+    check(marker_failures == 0, $sformatf("%0d marker word failures", marker_failures));
+  endtask
+
   longint loss_sum[16][16];
 
   task automatic finish_and_check();
@@ -621,9 +819,12 @@ module tb_top #(
     for (int s = 0; s < N_SECTORS; s++)
       if (stale_count[s] > 0 || recover_count[s] > 0)
         $display("sector %0d: %0d STALE, %0d RECOVER words", s, stale_count[s], recover_count[s]);
+    foreach (ring_words[k])
+      if (ring_words[k][63:60] == WORD_RWAVE) model.add_design_rwave(ring_words[k][47:0]);
     model.end_edge = edge_now();
     model.trace = $test$plusargs("model_trace");
     model.run();
+    check_markers();
     if (model.trace) begin
       foreach (model.tm_request[j])
       $display(
@@ -695,6 +896,15 @@ module tb_top #(
         if (ring_words[k][63:60] == WORD_EPOCH_COUNTS) begin
           sum_p += longint'(ring_words[k][59:30]);
           sum_d += longint'(ring_words[k][29:0]);
+          check(longint'(ring_words[k][59:30]) == tail_p && longint'(ring_words[k][29:0]) == tail_d,
+                $sformatf(
+                "EPOCH_COUNTS word %0d: %0d/%0d, the ring holds %0d/%0d since the previous marker",
+                k,
+                ring_words[k][59:30],
+                ring_words[k][29:0],
+                tail_p,
+                tail_d
+                ));
           tail_p = 0;
           tail_d = 0;
         end
@@ -730,6 +940,26 @@ module tb_top #(
       check(value == model.beat_count[c], $sformatf(
             "beat counter %0d: %0d, model %0d", c, value, model.beat_count[c]));
     end
+    // the LEADOFF beat counter and the ECG counters are read where a test or the model
+    // needs them, because the classifier of this release refuses those addresses
+    if (beat_counters || model.beat_count[MODEL_BEAT_COUNT_LEADOFF] != 0 ||
+        model.refractory_count != 0 || model.leadoff_entries != 0) begin
+      read_counter(REG_BEAT_COUNT_BASE + 4 * MODEL_BEAT_COUNT_LEADOFF, value);
+      check(value == model.beat_count[MODEL_BEAT_COUNT_LEADOFF], $sformatf(
+            "beat counter LEADOFF %0d, model %0d", value, model.beat_count[MODEL_BEAT_COUNT_LEADOFF]
+            ));
+      read_counter(REG_ECG_COUNT_BASE + 4 * ECG_COUNT_REFRACTORY, value);
+      check(value == model.refractory_count, $sformatf(
+            "REFRACTORY %0d, model %0d", value, model.refractory_count));
+      read_counter(REG_ECG_COUNT_BASE + 4 * ECG_COUNT_LEADOFF, value);
+      check(value == model.leadoff_entries, $sformatf(
+            "ECG LEADOFF entries %0d, model %0d", value, model.leadoff_entries));
+    end else begin
+      $display("LEADOFF and ECG counters not read: the model predicts 0 for each");
+    end
+    if (model.settle_decided > 0)
+      $display("%0d trigger arrivals next to RR_SETTLE taken from the RWAVE words",
+               model.settle_decided);
     read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_LATE_RWAVE, value);
     check(value == 0, $sformatf("LATE_RWAVE %0d", value));
     read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_RWAVE_DROPPED, value);
@@ -893,6 +1123,8 @@ module tb_top #(
     drop_mode = DROP_NONE;
     dma_gaps = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_smoke";
+    if ($value$plusargs("gate_count=%d", gate_count_arg))
+      $display("gate count %0d", gate_count_arg);
     $display("test %s, %0d sectors, %0d crystals", test_name, N_SECTORS, N_CRYSTALS);
     test_started = 1;
     clocks(2);

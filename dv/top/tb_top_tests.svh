@@ -71,16 +71,25 @@ task automatic random_tm_settings(int phase, bit allow_cal);
   $display("phase %0d at edge %0d: policy %0d, fov %0d", phase, edge_now(), policy, fov_kind);
 endtask
 
+int gate_count_arg = 8;
+
 task automatic compressed_cardiac(logic [23:0] gate_delay, logic [23:0] rr_nominal);
   reg_write(REG_TRIGGER_LATENCY, 0);
   reg_write(REG_GATE_DELAY, {8'd0, gate_delay});
-  reg_write(REG_GATE_COUNT, 8);
+  reg_write(REG_GATE_COUNT, gate_count_arg);
   reg_write(REG_RR_NOMINAL, {8'd0, rr_nominal});
   reg_write(REG_RR_LOW, {8'd0, 24'(rr_nominal - rr_nominal / 24'd4)});
   reg_write(REG_RR_HIGH, {8'd0, 24'(rr_nominal + rr_nominal / 24'd4)});
   reg_write(REG_MISSED_LIMIT, {8'd0, 24'(rr_nominal * 24'd2)});
   reg_write(REG_DETECT_LATENCY, 100);
+  reg_write(REG_REFRACTORY, {8'd0, 24'(rr_nominal / 24'd4)});
 endtask
+
+function automatic int traffic_clocks_arg(int fallback);
+  int value;
+  if ($value$plusargs("traffic_clocks=%d", value)) return value;
+  return fallback;
+endfunction
 
 bit rwave_running = 0;
 longint rwave_gap_min = 4500;
@@ -865,6 +874,7 @@ task automatic test_reset_mid();
   traffic = new(N_SECTORS);
   traffic.crystal_limit = N_CRYSTALS;
   ring_words.delete();
+  ring_edges.delete();
   links.clear_counts();
   for (int s = 0; s < N_SECTORS; s++) traffic.push_beat(s, -1, idle_beat(0), 0);
   links.prime = 1;
@@ -889,7 +899,7 @@ endtask
 
 // the 48-bit time wraps inside an open window: the watermarks first carry the
 // frontier around the circle in steps below 2^47, which emits every mark on the way
-task automatic test_wrap();
+task automatic test_wrap(bit delayed_across = 0);
   longint target;
   longint marks;
   int read_index;
@@ -933,6 +943,12 @@ task automatic test_wrap();
   traffic.push_beat(N_SECTORS / 2, local_now(), single_beat(19, 1600, 200), 1);
   traffic.push_beat(1, local_now(), single_beat(29, 1600, 5000), 1);
   traffic.push_beat(N_SECTORS / 2 + 1, local_now(), single_beat(39, 1600, 30_700), 1);
+  // an opener whose delayed window [2^48 - 400, 2^48 + 600] holds the singles at
+  // 2^48 - 300 and 200, and a prompt window from 2^48 - 900 across the wrap
+  if (delayed_across) begin
+    traffic.push_beat(2, local_now(), single_beat(49, 1600, (64'd1 << 48) - 25_400), 1);
+    traffic.push_beat(3 % N_SECTORS, local_now(), single_beat(59, 1600, (64'd1 << 48) - 900), 1);
+  end
   clocks(50);
   traffic.cap = (64'd1 << 48) + 50_000_000;
   clocks(2000);
@@ -1389,6 +1405,388 @@ task automatic test_epoch_order();
         ));
 endtask
 
+
+// every EPOCH word numbers the next epoch, a time-mark class marker follows its flagged
+// mark and an R-wave class marker follows a verdict, an R-wave or a time mark
+task automatic check_epoch_structure(output int tm_applied, output int r_applied);
+  logic [63:0] previous;
+  int epoch;
+  bit has_previous;
+  tm_applied = 0;
+  r_applied = 0;
+  epoch = 0;
+  has_previous = 0;
+  foreach (ring_words[k]) begin
+    logic [63:0] word;
+    word = ring_words[k];
+    if (!pcp_model::compared_word(word)) continue;
+    if (word[63:60] == WORD_EPOCH) begin
+      epoch++;
+      check(word[31:0] == 32'(epoch), $sformatf("EPOCH word %0d numbers epoch %0d", k, word[31:0]));
+      if (word[59:58] == EPOCH_CLASS_TIME_MARK) begin
+        tm_applied++;
+        check(has_previous && previous[63:60] == WORD_TIME_MARK && previous[48], $sformatf(
+              "time-mark epoch %0d follows its flagged mark", epoch));
+      end else begin
+        r_applied++;
+        check(has_previous && (previous[63:60] == WORD_VERDICT || previous[63:60] == WORD_RWAVE ||
+                               previous[63:60] == WORD_TIME_MARK ||
+                               previous[63:60] == WORD_EPOCH_COUNTS), $sformatf(
+              "R-wave epoch %0d follows a beat boundary or a mark (after %s)",
+              epoch,
+              has_previous ? word_text(previous) : "nothing"
+              ));
+      end
+    end
+    previous = word;
+    has_previous = 1;
+  end
+endtask
+
+// time-mark class settings under load, with the crystal table bank swapped now and then
+int reconfig_bank = 1;
+
+task automatic reconfig_tm_settings(bit swap_bank);
+  reg_write(REG_WINDOW, $urandom_range(WINDOW_MAX, WINDOW_MIN));
+  reg_write(REG_DELAY, $urandom_range(DELAY_MAX, DELAY_MIN));
+  reg_write(REG_POLICY, $urandom_range(2));
+  reg_write(REG_ENERGY_WINDOW, {4'd0, 12'($urandom_range(4095, 2400)), 4'd0,
+                                12'($urandom_range(900))});
+  write_fov(int'($urandom_range(2)), int'($urandom_range(N_SECTORS / 2 - 1, 0)),
+            int'($urandom_range(N_SECTORS - 1, N_SECTORS / 2)));
+  case ($urandom_range(
+      2
+  ))
+    0: reg_write(REG_TS_RANGE, 32'hFFFF_FFFF);
+    1: reg_write(REG_TS_RANGE, 2000);
+    default: reg_write(REG_TS_RANGE, 1000);
+  endcase
+  if (swap_bank) begin
+    write_tables(traffic.crystal_limit);
+    reconfig_bank = 1 - reconfig_bank;
+  end
+  reg_write(REG_CAL_CTRL, {30'd0, 1'(reconfig_bank), 1'($urandom_range(3) != 0)});
+endtask
+
+// R-wave class settings: source, timing, gates, band and the ECG settings; the trigger
+// gaps are 4,500 to 8,000 clocks, about 4,300 to 7,600 coarse units
+task automatic reconfig_r_settings();
+  logic [23:0] nominal;
+  logic [23:0] latency;
+  nominal = 24'($urandom_range(7000, 4500));
+  latency = 24'($urandom_range(250, 50));
+  reg_write(REG_BEAT_SOURCE, $urandom_range(3) == 0);
+  reg_write(REG_TRIGGER_LATENCY, $urandom_range(40));
+  reg_write(REG_DETECT_LATENCY, {8'd0, latency});
+  reg_write(REG_GATE_DELAY, {8'd0, 24'(latency + 24'($urandom_range(700, 50)))});
+  reg_write(REG_GATE_COUNT, $urandom_range(MAX_GATES, 1));
+  reg_write(REG_BAND_MODE, $urandom_range(1));
+  reg_write(REG_RR_NOMINAL, {8'd0, nominal});
+  reg_write(REG_RR_LOW, {8'd0, 24'(nominal - 24'($urandom_range(2500, 200)))});
+  reg_write(REG_RR_HIGH, {8'd0, 24'(nominal + 24'($urandom_range(2500, 200)))});
+  reg_write(REG_MISSED_LIMIT, {8'd0, 24'($urandom_range(15000, 9000))});
+  reg_write(REG_BAND_PERCENT, {16'd0, 8'($urandom_range(100)), 8'($urandom_range(100, 1))});
+  reg_write(REG_REFRACTORY, $urandom_range(2000, 1));
+  reg_write(REG_DETECT_THRESHOLD, $urandom_range(16'hFFFF));
+  reg_write(REG_DETECT_ADAPT, $urandom_range(255));
+  reg_write(REG_LEARN_THRESHOLD, $urandom_range(255, 1));
+  reg_write(REG_LEADOFF_LEVEL, $urandom_range(24'hFF_FFFF));
+  reg_write(REG_LEADOFF_TIME, $urandom_range(16'hFFFF, 1));
+  reg_write(REG_LEADOFF_RECOVER, $urandom_range(16'hFFFF, 1));
+endtask
+
+// commits of both classes at random times under 1.5 singles per clock over 16 sectors,
+// the 96 Mcps rate at 64 MHz, with local time compressed 16 times so that a mark comes
+// every 4,000 clocks; the AXI sink is ready on every other clock
+task automatic test_reconfig_load(int traffic_clocks);
+  int requests[4];
+  int refused;
+  int tm_applied;
+  int r_applied;
+  longint deadline;
+  bring_up(32'h0010_0000);
+  memory.mode = AXI_ALTERNATE;
+  host_pace   = 16;
+  set_time_step(32'hF424_0000);
+  traffic.crystal_limit = 16;
+  write_tables(16);
+  reconfig_tm_settings(0);
+  reconfig_r_settings();
+  reg_write(REG_BEAT_SOURCE, 0);
+  commit(2'b11);
+  wait_commit_idle(2'b11, 4000);
+  write_tables(16);
+  links.idle_percent = 40;
+  traffic.pair_gap = gap_for(9.6e6 / 16.0);
+  traffic.random_gap = gap_for(40.0e6 / 16.0);
+  traffic.scatter_gap = gap_for(28.8e6 / 16.0);
+  traffic.echo_gap = gap_for(4.0e6 / 16.0);
+  traffic.disorder = DISORDER_BOUND;
+  traffic.start(local_now());
+  start_links();
+  rwave_running = 1;
+  strays_running = 1;
+  foreach (requests[c]) requests[c] = 0;
+  refused = 0;
+  deadline = edge_now() + longint'(traffic_clocks);
+  while (edge_now() < deadline) begin
+    logic [31:0] status;
+    logic [1:0] classes;
+    clocks(int'($urandom_range(1500, 100)));
+    reg_read(REG_COMMIT_STATUS, status);
+    classes = 2'($urandom_range(3, 1)) & ~status[1:0];
+    if (classes == 0) begin
+      // a request for a pending class is refused whole
+      reg_write_expect(REG_COMMIT, {30'd0, status[1:0]}, 1);
+      refused++;
+      continue;
+    end
+    if (classes[COMMIT_TIME_MARK_BIT]) reconfig_tm_settings($urandom_range(3) == 0);
+    if (classes[COMMIT_RWAVE_BIT]) reconfig_r_settings();
+    commit(classes);
+    requests[classes]++;
+  end
+  rwave_running  = 0;
+  strays_running = 0;
+  wait_commit_idle(2'b11, 4000);
+  drain(flush_timeout * 4);
+  finish_and_check();
+  check_epoch_structure(tm_applied, r_applied);
+  $display("commits requested: %0d time-mark, %0d R-wave, %0d both, %0d refused while pending",
+           requests[1], requests[2], requests[3], refused);
+  $display("commits applied: %0d time-mark class, %0d R-wave class", tm_applied, r_applied);
+  check(tm_applied == requests[1] + requests[3] + 1 && r_applied == requests[2] + requests[3] + 1,
+        "every requested commit applied once");
+  check(tm_applied >= 4 && r_applied >= 4, "at least four commits of each class under load");
+endtask
+
+// the COMMIT write of both classes completes at the edge where local time reaches a mark
+// and the R-trigger is first sampled high
+task automatic test_commit_mark_rwave();
+  longint target;
+  longint mark;
+  bit err;
+  bring_up(32'h0004_0000);
+  aligned_step();
+  random_mix(1.0);
+  traffic.start(local_now());
+  start_links();
+  compressed_cardiac(600, 9000);
+  commit(2'b10);
+  wait_commit_idle(2'b10, 4000);
+  rwave_running = 0;
+  begin
+    longint trigger_edge;
+    rwave_pulse(trigger_edge);
+  end
+  clocks(3000);
+  random_tm_settings(1, 0);
+  reg_write(REG_GATE_COUNT, 12);
+  reg_write(REG_GATE_DELAY, 700);
+
+  // the first edge after a few clocks at which L(n) is a mark time
+  target = edge_now() + 40;
+  while (model.local_time(target) % MARK_PERIOD != 0) target++;
+  mark = model.local_time(target);
+  host_enable = 0;
+  while (edge_now() < target - 2 || apb.busy) @(posedge clk);
+  fork
+    apb.write(REG_COMMIT, 32'h3, err);
+    begin
+      @(posedge clk);
+      rtrig <= 1'b1;
+      model.add_rtrig(edge_now() + 1);
+      check(edge_now() + 1 == target, $sformatf(
+            "R-trigger first sampled high at edge %0d, wanted %0d", edge_now() + 1, target));
+    end
+  join
+  host_enable = 1;
+  check(!err && apb.last_edge == target, $sformatf(
+        "COMMIT completed at edge %0d (PSLVERR %0d), wanted %0d with L = %0d", apb.last_edge, err,
+        target, mark));
+  clocks(8);
+  rtrig <= 1'b0;
+  wait_commit_idle(2'b11, 4000);
+  for (int k = 0; k < 2; k++) begin
+    longint trigger_edge;
+    clocks(6000);
+    rwave_pulse(trigger_edge);
+  end
+  clocks(3000);
+  drain(flush_timeout * 4);
+  finish_and_check();
+  check(model.r_commits_applied == 2, $sformatf(
+        "%0d R-wave class commits applied in the model", model.r_commits_applied));
+endtask
+
+// every horizon is held inside the prompt window of an opener, then one sector falls
+// silent there, so the window stays open until the sector is stale; the partners merge
+// after the declaration, and the sector rejoins with a single of that window
+task automatic test_stale_open_window();
+  int silent;
+  longint base;
+  bring_up(32'h0004_0000);
+  set_time_step(32'hF424_0000);
+  reg_write(REG_STALE_TIMEOUT, 300);
+  reg_write(REG_WINDOW, WINDOW_MAX);
+  reg_write(REG_DELAY, DELAY_MIN);
+  reg_write(REG_POLICY, POLICY_ALL);
+  write_fov(1, 0, 0);
+  commit(2'b01);
+  traffic_off();
+  traffic.disorder = 0;
+  links.stale_timeout = 300;
+  start_links();
+  wait_commit_idle(2'b01, 4000);
+  clocks(200);
+  silent = N_SECTORS - 1;
+
+  for (int round = 0; round < 3; round++) begin
+    // watermarks that put every horizon at base + 500
+    base = local_now() + 2_000_000;
+    traffic.cap = base + 500 + OFFSET_SPAN + 1;
+    traffic.push_single(1, 10 + round, 1500, base);
+    traffic.push_single(silent, 15 + round, 1500, base + 300);
+    traffic.push_single(0, 20 + round, 1500, base + 700);
+    traffic.push_single(2, 30 + round, 1500, base + DELAY_MIN + 900);
+    while (local_now() < base + 1_000_000) clocks(1);
+    clocks(100);
+
+    // the silent sector keeps the merge at base + 500 until it is stale
+    links.silence_from[silent]  = edge_now() + 1;
+    links.silence_until[silent] = edge_now() + 1 + 1500 + 400 * round;
+    clocks(2);
+    traffic.cap = NEVER;
+    while (edge_now() < links.silence_until[silent] + 2) clocks(10);
+
+    // after the rejoin: a single of the open window, and a fresh pair
+    traffic.push_beat(silent, local_now(), single_beat(50 + round, 1500, base + 1500), 1);
+    traffic.push_single(silent, 60 + round, 1500, local_now() + 300_000);
+    traffic.push_single(0, 70 + round, 1500, local_now() + 300_500);
+    clocks(1500);
+  end
+  clocks(2000);
+  drain(flush_timeout * 4);
+  finish_and_check();
+  check(links.stale_episodes[silent] == 3 && count_words(WORD_RECOVER) == 3, $sformatf(
+        "%0d stale episodes, %0d RECOVER words", links.stale_episodes[silent], count_words(
+        WORD_RECOVER)));
+  check(model.sector_count[silent][SECTOR_COUNT_STALE_LATE] == 3, $sformatf(
+        "STALE_LATE %0d in the model", model.sector_count[silent][SECTOR_COUNT_STALE_LATE]));
+  // the partners were held behind the silent sector, so their pairs follow its STALE word
+  begin
+    int after_stale;
+    int delayed_after;
+    bit in_episode;
+    after_stale = 0;
+    delayed_after = 0;
+    in_episode = 0;
+    foreach (ring_words[k]) begin
+      if (ring_words[k][63:56] == {WORD_STALE, 4'(silent)}) in_episode = 1;
+      if (ring_words[k][63:56] == {WORD_RECOVER, 4'(silent)}) in_episode = 0;
+      if (in_episode && ring_words[k][63:60] == WORD_PROMPT) after_stale++;
+      if (in_episode && ring_words[k][63:60] == WORD_DELAYED) delayed_after++;
+    end
+    check(after_stale >= 6 && delayed_after >= 3, $sformatf(
+          "%0d prompts and %0d delayeds between a STALE word and its RECOVER", after_stale,
+          delayed_after));
+  end
+  check(model.prompts >= 9 && model.delayeds >= 3, $sformatf(
+        "%0d prompts and %0d delayeds around the stale sector in the model", model.prompts,
+        model.delayeds));
+endtask
+
+// trigger R-waves inside REFRACTORY and inside RR_SETTLE are ignored and counted
+task automatic test_refractory_trigger();
+  longint trigger_edge;
+  bring_up(32'h0004_0000);
+  set_time_step(32'hF424_0000);
+  random_mix(1.0);
+  traffic.start(local_now());
+  start_links();
+  compressed_cardiac(600, 5722);
+  reg_write(REG_REFRACTORY, 1500);
+  commit(2'b10);
+  wait_commit_idle(2'b10, 2000);
+  for (int k = 0; k < 10; k++) begin
+    rwave_pulse(trigger_edge);
+    case (k % 4)
+      // inside REFRACTORY (1,500 coarse units, about 1,570 clocks)
+      0: begin
+        clocks(int'($urandom_range(1200, 600)));
+        rwave_pulse(trigger_edge);
+      end
+      // inside RR_SETTLE with REFRACTORY at its lowest
+      1: begin
+        clocks(int'($urandom_range(300, 50)));
+        rwave_pulse(trigger_edge);
+      end
+      default: ;
+    endcase
+    clocks(int'($urandom_range(7000, 5000)));
+    if (k == 4) begin
+      reg_write(REG_REFRACTORY, 1);
+      commit(2'b10);
+    end
+  end
+  drain(flush_timeout * 4);
+  finish_and_check();
+  check(model.refractory_count >= 4, $sformatf("%0d R-waves refractory in the model",
+                                               model.refractory_count));
+endtask
+
+// the adaptive band: intervals of about 45,000 coarse units (bin 1) with a few in bins 0
+// and 2, fixed band wide enough to accept all; the step makes one clock about one unit
+task automatic test_adaptive_band();
+  longint trigger_edge;
+  int beats;
+  bring_up(32'h0004_0000);
+  set_time_step(STEP_FAST);
+  traffic_off();
+  links.idle_percent = 5;
+  start_links();
+  reg_write(REG_TRIGGER_LATENCY, 0);
+  reg_write(REG_GATE_DELAY, 2000);
+  reg_write(REG_DETECT_LATENCY, 500);
+  reg_write(REG_GATE_COUNT, 16);
+  reg_write(REG_RR_NOMINAL, 45000);
+  reg_write(REG_RR_LOW, 20000);
+  reg_write(REG_RR_HIGH, 90000);
+  reg_write(REG_MISSED_LIMIT, 120000);
+  reg_write(REG_REFRACTORY, 5000);
+  reg_write(REG_BAND_MODE, 1);
+  reg_write(REG_BAND_PERCENT, {16'd0, 8'd0, 8'd15});
+  commit(2'b10);
+  wait_commit_idle(2'b10, 2000);
+  random_mix(0.02);
+  traffic.start(local_now());
+  if (!$value$plusargs("beats=%d", beats)) beats = 24;
+  for (int k = 0; k < beats; k++) begin
+    int gap;
+    rwave_pulse(trigger_edge);
+    gap = int'($urandom_range(47000, 43000));
+    if (k % 7 == 5) gap = int'($urandom_range(29000, 25000));
+    if (k % 7 == 6) gap = int'($urandom_range(75000, 65000));
+    if (k == 18) begin
+      reg_write(REG_BAND_PERCENT, {16'd0, 8'd40, 8'd10});
+      commit(2'b10);
+    end
+    clocks(gap);
+  end
+  rwave_pulse(trigger_edge);
+  clocks(3000);
+  drain(flush_timeout * 4);
+  finish_and_check();
+  begin
+    int adaptive;
+    adaptive = 0;
+    foreach (model.band_low_used[i]) if (model.band_low_used[i] != 20000) adaptive++;
+    $display("%0d verdicts with the adaptive band, RR history %0d", adaptive,
+             model.rr_history.size());
+    check(adaptive >= 4, "the adaptive band decided verdicts in the model");
+  end
+endtask
+
 // one process per test keeps each test a routine of its own in Verilator
 bit test_started = 0;
 bit test_found = 0;
@@ -1606,6 +2004,69 @@ initial begin : run_stale_commit
   if (test_name == "top_stale_commit") begin
     test_found = 1;
     test_stale_commit();
+    test_done = 1;
+  end
+end
+
+initial begin : run_reconfig_load
+  wait (test_started);
+  if (test_name == "top_reconfig_load") begin
+    test_found = 1;
+    test_reconfig_load(traffic_clocks_arg(30000));
+    test_done = 1;
+  end
+end
+
+initial begin : run_commit_mark_rwave
+  wait (test_started);
+  if (test_name == "top_commit_mark_rwave") begin
+    test_found = 1;
+    test_commit_mark_rwave();
+    test_done = 1;
+  end
+end
+
+initial begin : run_stale_open_window
+  wait (test_started);
+  if (test_name == "top_stale_open_window") begin
+    test_found = 1;
+    test_stale_open_window();
+    test_done = 1;
+  end
+end
+
+initial begin : run_wrap_window
+  wait (test_started);
+  if (test_name == "top_wrap_window") begin
+    test_found = 1;
+    test_wrap(1);
+    test_done = 1;
+  end
+end
+
+initial begin : run_refractory_trigger
+  wait (test_started);
+  if (test_name == "top_refractory_trigger") begin
+    test_found = 1;
+    test_refractory_trigger();
+    test_done = 1;
+  end
+end
+
+initial begin : run_adaptive_band
+  wait (test_started);
+  if (test_name == "top_adaptive_band") begin
+    test_found = 1;
+    test_adaptive_band();
+    test_done = 1;
+  end
+end
+
+initial begin : run_sweep
+  wait (test_started);
+  if (test_name == "top_sweep") begin
+    test_found = 1;
+    test_random(2, 4000);
     test_done = 1;
   end
 end

@@ -190,3 +190,70 @@ top_stale_commit_FILES := $(TOP_DV)/tb_top.f
 top_stale_commit_TOP := tb_top
 top_stale_commit_SEED := 1
 top_stale_commit_ARGS := +test=top_stale_commit $(TOP_SMALL) +max_cycles=400000
+
+# reconfiguration under load, corner cases and the build sweep
+TESTS += top_reconfig_load
+top_reconfig_load_FILES := $(TOP_DV)/tb_top.f
+top_reconfig_load_TOP := tb_top
+top_reconfig_load_SEED := 1
+top_reconfig_load_ARGS := +test=top_reconfig_load -GN_SECTORS=16 -GN_CRYSTALS=512 +max_cycles=400000
+
+TESTS += top_reconfig_load_2
+top_reconfig_load_2_FILES := $(TOP_DV)/tb_top.f
+top_reconfig_load_2_TOP := tb_top
+top_reconfig_load_2_SEED := 2
+top_reconfig_load_2_ARGS := +test=top_reconfig_load -GN_SECTORS=16 -GN_CRYSTALS=512 +max_cycles=400000
+
+TESTS += top_wrap_window
+top_wrap_window_FILES := $(TOP_DV)/tb_top.f
+top_wrap_window_TOP := tb_top
+top_wrap_window_SEED := 1
+top_wrap_window_ARGS := +test=top_wrap_window $(TOP_SMALL) +max_cycles=4500000
+
+TESTS += top_commit_mark_rwave
+top_commit_mark_rwave_FILES := $(TOP_DV)/tb_top.f
+top_commit_mark_rwave_TOP := tb_top
+top_commit_mark_rwave_SEED := 1
+top_commit_mark_rwave_ARGS := +test=top_commit_mark_rwave $(TOP_SMALL) +max_cycles=400000
+
+TESTS += top_stale_open_window
+top_stale_open_window_FILES := $(TOP_DV)/tb_top.f
+top_stale_open_window_TOP := tb_top
+top_stale_open_window_SEED := 1
+top_stale_open_window_ARGS := +test=top_stale_open_window $(TOP_SMALL) +max_cycles=400000
+
+TESTS += top_refractory_trigger
+top_refractory_trigger_FILES := $(TOP_DV)/tb_top.f
+top_refractory_trigger_TOP := tb_top
+top_refractory_trigger_SEED := 1
+top_refractory_trigger_ARGS := +test=top_refractory_trigger $(TOP_SMALL) +max_cycles=400000 +beat_counters
+
+TESTS += top_adaptive_band
+top_adaptive_band_FILES := $(TOP_DV)/tb_top.f
+top_adaptive_band_TOP := tb_top
+top_adaptive_band_SEED := 1
+top_adaptive_band_ARGS := +test=top_adaptive_band $(TOP_SMALL) +max_cycles=2000000 +beat_counters
+
+TESTS += top_sweep_4s_2048c_g1
+top_sweep_4s_2048c_g1_FILES := $(TOP_DV)/tb_top.f
+top_sweep_4s_2048c_g1_TOP := tb_top
+top_sweep_4s_2048c_g1_SEED := 11
+top_sweep_4s_2048c_g1_ARGS := +test=top_sweep -GN_SECTORS=4 -GN_CRYSTALS=2048 +gate_count=1 +max_cycles=300000
+
+TESTS += top_sweep_6s_512c_g2
+top_sweep_6s_512c_g2_FILES := $(TOP_DV)/tb_top.f
+top_sweep_6s_512c_g2_TOP := tb_top
+top_sweep_6s_512c_g2_SEED := 12
+top_sweep_6s_512c_g2_ARGS := +test=top_sweep -GN_SECTORS=6 -GN_CRYSTALS=512 +gate_count=2 +max_cycles=300000
+
+TESTS += top_sweep_8s_1024c_g31
+top_sweep_8s_1024c_g31_FILES := $(TOP_DV)/tb_top.f
+top_sweep_8s_1024c_g31_TOP := tb_top
+top_sweep_8s_1024c_g31_SEED := 13
+top_sweep_8s_1024c_g31_ARGS := +test=top_sweep -GN_SECTORS=8 -GN_CRYSTALS=1024 +gate_count=31 +max_cycles=300000
+
+TESTS += top_sweep_16s_2048c_g32
+top_sweep_16s_2048c_g32_FILES := $(TOP_DV)/tb_top.f
+top_sweep_16s_2048c_g32_TOP := tb_top
+top_sweep_16s_2048c_g32_SEED := 14
+top_sweep_16s_2048c_g32_ARGS := +test=top_sweep -GN_SECTORS=16 -GN_CRYSTALS=2048 +gate_count=32 +max_cycles=300000
