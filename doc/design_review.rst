@@ -45,7 +45,7 @@ test or run that covers it. A row whose test is not yet written says so.
      - high
      - The class applies at the next beat boundary, which includes a
        missed-beat close and, with no beat open, the next time mark.
-     - beat_rclass_commit, top_rclass_commit
+     - beat_rclass_commit, top_rclass_commit, top_reconfig_load
    * - DR-04
      - A 3-beat flush at ring offset 0 shifted every later burst by 48
        bytes, so bursts crossed 4 KB and the ring end.
@@ -68,7 +68,8 @@ test or run that covers it. A row whose test is not yet written says so.
      - high
      - The sector rejoins at once with its horizon restarted at the frontier,
        and only its singles at or before that point are dropped.
-     - merge_stale_rejoin, ingress_stale_long_silence, top_stale_window
+     - merge_stale_rejoin, ingress_stale_long_silence, top_stale_window,
+       top_stale_open_window
    * - DR-07
      - With offsets of +8 ns in the old bank and -8 ns in the new, a single
        raw at T-4 ns lands after T with old calibration and one raw at T+2 ns
@@ -77,7 +78,7 @@ test or run that covers it. A row whose test is not yet written says so.
      - One epoch tag per single from its raw timestamp, calibration and
        energy window by tag, pair settings by the opener's tag, output ordered
        by epoch.
-     - ingress_bank_swap_tags, top_commit_tm
+     - ingress_bank_swap_tags, top_commit_tm, top_reconfig_load
    * - DR-08
      - A write error with seven bursts in flight lost up to 256 words without
        a count, and a full ring could drop an epoch marker or half a
@@ -187,4 +188,4 @@ test or run that covers it. A row whose test is not yet written says so.
      - The tagger keeps the previous beat's number, start and gate width and
        chooses by each coincidence's key, and the record goes before the
        first item that must follow it.
-     - beat_epoch_boundary
+     - beat_epoch_boundary, top_commit_mark_rwave, top_reconfig_load

@@ -56,6 +56,11 @@ Failing tests and unmet targets
        equivalence proof over the whole coincidence unit takes longer than CI
        allows and two waivers are already used, so these rows are kept out
        of ``make mutants`` and the table there holds 25 rows.
+   * - top_adaptive_band, top_refractory_trigger
+     - They check the adaptive band, the refractory rule and the LEADOFF,
+       REFRACTORY and lead-off entry counters, which this release does not
+       have (see Features not built). They are not listed as known failures,
+       because they are meant to pass once those features are in.
    * - merge_marker_flood
      - The merge keeps one pending stale and one pending recovery marker per
        sector. A sector that flaps between stale and live faster than the
@@ -79,6 +84,41 @@ Weaknesses
    * - Timing-dependent losses
      - HOLD_CLOSED, late R-waves and dropped beat records are not predicted by
        the model. The tests check that their counters equal their loss words.
+   * - Stale, recovery and loss words
+     - Their positions depend on clock timing, so the top-level scoreboard
+       checks them by rule rather than word by word. A STALE word must follow
+       the clock at which the testbench saw the timeout and precede the
+       RECOVER of its sector, which must follow the rejoin. Frontiers never
+       move backward and a rejoin time is never before an earlier frontier,
+       but neither value is predicted. A loss report must follow a time mark,
+       once per cause and sector before the next mark, with a nonzero count
+       that never takes the running total past the drops that the model made
+       before the word was written. Words between a mark and its loss reports
+       are not checked, because the specification leaves that interleaving to
+       clock timing.
+   * - Beat and ECG counters
+     - This release refuses reads of the LEADOFF beat counter and of the ECG
+       counters. The top-level tests read them only when the model predicts a
+       nonzero value or the test asks for them (``+beat_counters``), so the
+       other tests do not yet check that they stay at zero.
+   * - R-wave settle rule
+     - A trigger that arrives within 16 clocks of RR_SETTLE after the last
+       R-wave taken is classified by the model from the RWAVE words of the
+       design, because the arrival clock at the classifier is not specified
+       to the clock. The run prints how many such cases it had.
+   * - REFRACTORY commit class
+     - The table of commit classes does not list REFRACTORY, DETECT_THRESHOLD,
+       DETECT_ADAPT, LEARN_THRESHOLD or the LEADOFF settings, although they are
+       R-wave class registers with active copies. The model applies REFRACTORY
+       with the R-wave class.
+   * - top_reconfig_load
+     - Local time runs 16 times faster than nominal so that a mark comes
+       every 4,000 clocks. The links carry 1.5 singles per clock, the 96 Mcps
+       rate at 64 MHz, but the singles are 16 times sparser in scanner time,
+       so there are far fewer coincidences per single than in a real scan.
+       The adaptive band is never in force there (fewer than 16 intervals),
+       and BEAT_SOURCE = 1 gives no R-waves because this testbench has no ADC
+       model. The adaptive band is checked by top_adaptive_band instead.
    * - top_stress_8ns
      - Its no-loss check assumes that no window ever holds 8 singles. At that
        density another random stream can produce a WINDOW_FULL drop, which

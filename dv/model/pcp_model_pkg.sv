@@ -1395,6 +1395,42 @@ package pcp_model_pkg;
       end
     endfunction
 
+    // a record enters the stream before a later item, so one keyed after every item is
+    // still waiting at the end: its beat is not closed and it counts nowhere yet
+    function void hold_waiting_records();
+      int next;
+      next = 0;
+      foreach (stream[i]) begin
+        while (next < records.size() && ((is_coincidence(
+            stream[i]
+        ) && stream[i].key >= records[next].key) || (!is_coincidence(
+            stream[i]
+        ) && stream[i].key > records[next].key)))
+        next++;
+      end
+      for (int r = next; r < records.size(); r++) begin
+        logic [63:0] verdict_word;
+        bit has_verdict;
+        if (records[r].word0[63:60] == WORD_RWAVE) beat_count[BEAT_COUNT_BEATS]--;
+        has_verdict = records[r].has_word1 || records[r].word0[63:60] == WORD_VERDICT;
+        verdict_word = records[r].has_word1 ? records[r].word1 : records[r].word0;
+        if (has_verdict) begin
+          int closed_beat;
+          closed_beat = int'(verdict_word[31:0]);
+          case (verdict_word[59:58])
+            VERDICT_ACCEPTED: beat_count[BEAT_COUNT_ACCEPTED]--;
+            VERDICT_REJECTED: beat_count[BEAT_COUNT_REJECTED]--;
+            VERDICT_MISSED: beat_count[BEAT_COUNT_MISSED]--;
+            default: beat_count[MODEL_BEAT_COUNT_LEADOFF]--;
+          endcase
+          if (closed_beat >= 1 && closed_beat <= spans.size()) spans[closed_beat-1].closed = 0;
+        end
+      end
+      records_waiting = records.size() - next;
+    endfunction
+
+    int records_waiting;
+
     // the tagger places records and r-wave class markers into the stream
     function void place_records();
       model_item_t placed[$];
@@ -1524,6 +1560,7 @@ package pcp_model_pkg;
       run_coincidences(coincidences);
       build_stream(coincidences);
       run_beats();
+      hold_waiting_records();
       place_records();
       finish_words();
       late_commits();

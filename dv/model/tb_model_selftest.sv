@@ -39,6 +39,46 @@ module tb_model_selftest;
     foreach (model.expected[i]) $display("  %s %0d: %s", name, i, word_text(model.expected[i]));
   endtask
 
+  function automatic logic [63:0] rwave(int beat, longint stamp);
+    return {WORD_RWAVE, 1'b0, 11'(beat), stamp[47:0]};
+  endfunction
+
+  function automatic logic [63:0] verdict(logic [1:0] kind, int rr, int beat);
+    return {WORD_VERDICT, kind, 24'(rr), 2'b00, 32'(beat)};
+  endfunction
+
+  function automatic logic [63:0] rclass_epoch(int epoch);
+    return {WORD_EPOCH, EPOCH_CLASS_RWAVE, 26'd0, 32'(epoch)};
+  endfunction
+
+  // the beat records and epoch markers of the expected words
+  task automatic expect_beat_words(string name, pcp_model model, logic [63:0] words[$]);
+    logic [63:0] beat_words[$];
+    foreach (model.expected[i])
+      if (model.expected[i][63:60] inside {WORD_RWAVE, WORD_VERDICT, WORD_EPOCH})
+        beat_words.push_back(model.expected[i]);
+    checks++;
+    if (beat_words.size() != words.size()) begin
+      failures++;
+      $display("%s: %0d beat words, expected %0d", name, beat_words.size(), words.size());
+    end
+    foreach (words[i]) begin
+      if (i < beat_words.size() && beat_words[i] !== words[i]) begin
+        failures++;
+        $display("%s: beat word %0d is %s, expected %s", name, i, word_text(beat_words[i]),
+                 word_text(words[i]));
+      end
+    end
+  endtask
+
+  task automatic expect_value(string name, longint actual, longint expected);
+    checks++;
+    if (actual != expected) begin
+      failures++;
+      $display("%s: %0d, expected %0d", name, actual, expected);
+    end
+  endtask
+
   task automatic idles(pcp_model model, int sectors, longint edge_n, longint watermark);
     for (int s = 0; s < sectors; s++) model.add_beat(s, edge_n, idle(watermark));
   endtask
@@ -137,6 +177,105 @@ module tb_model_selftest;
                model.sector_count[0][SECTOR_COUNT_FILTERED],
                model.sector_count[1][SECTOR_COUNT_SINGLES]);
     end
+
+
+    // adaptive band: 16 intervals of 45,000 units in bin 1 give M = 45,777 and, with
+    // BELOW = 10 and ABOVE = 0, the band [41,199, 50,354]
+    begin
+      longint stamp;
+      model = new(4, 512);
+      model.add_apb_write(1, REG_BEAT_SOURCE, 1, 0);
+      model.add_apb_write(2, REG_BAND_MODE, 1, 0);
+      model.add_apb_write(3, REG_BAND_PERCENT, 10, 0);
+      model.add_apb_write(4, REG_RR_LOW, 20000, 0);
+      model.add_apb_write(5, REG_RR_HIGH, 90000, 0);
+      model.add_apb_write(6, REG_REFRACTORY, 1000, 0);
+      model.add_apb_write(7, REG_COMMIT, 2, 0);
+      stamp = 300_000_000;
+      for (int k = 0; k <= 18; k++) begin
+        if (k > 0) stamp += longint'(k == 17 ? 52000 : (k == 18 ? 48000 : 45000)) * 65536;
+        model.add_ecg_rwave(1000 * (k + 1), stamp);
+      end
+      idles(model, 4, 30, 200_000_000_000);
+      model.end_edge = 30000;
+      model.run();
+      expect_value("adaptive: low band of interval 17", model.band_low_used[16], 41199);
+      expect_value("adaptive: high band of interval 17", model.band_high_used[16], 50354);
+      expect_value("adaptive: low band of interval 16", model.band_low_used[15], 20000);
+      expect_value("adaptive: accepted", model.beat_count[BEAT_COUNT_ACCEPTED], 17);
+      expect_value("adaptive: rejected", model.beat_count[BEAT_COUNT_REJECTED], 1);
+      expect_value("adaptive: reciprocal of beat 18", model.spans[17].recip,
+                   (longint'(8) << 40) / 45777);
+      expect_value("adaptive: reciprocal of beat 17", model.spans[16].recip,
+                   (longint'(8) << 40) / 3814697);
+    end
+
+    // lead-off: closes beat 2 at t_L + GATE_DELAY and applies the pending commit, a second
+    // lead-off with no beat open writes nothing, and beat 3 starts without a verdict
+    begin
+      longint t1;
+      longint t2;
+      longint t3;
+      longint t4;
+      longint lead_off;
+      model = new(4, 512);
+      model.add_apb_write(1, REG_BEAT_SOURCE, 1, 0);
+      model.add_apb_write(2, REG_GATE_DELAY, 1000, 0);
+      model.add_apb_write(3, REG_RR_LOW, 20000, 0);
+      model.add_apb_write(4, REG_RR_HIGH, 90000, 0);
+      model.add_apb_write(5, REG_REFRACTORY, 1000, 0);
+      model.add_apb_write(6, REG_COMMIT, 2, 0);
+      model.add_apb_write(2500, REG_GATE_COUNT, 4, 0);
+      model.add_apb_write(2501, REG_COMMIT, 2, 0);
+      t1 = 300_000_000;
+      t2 = t1 + longint'(45000) * 65536;
+      lead_off = t2 + longint'(10000) * 65536;
+      t3 = lead_off + longint'(30000) * 65536;
+      t4 = t3 + longint'(45000) * 65536;
+      model.add_ecg_rwave(1000, t1);
+      model.add_ecg_rwave(2000, t2);
+      model.add_leadoff(3000, lead_off);
+      model.add_leadoff(3500, lead_off + longint'(5000) * 65536);
+      model.add_ecg_rwave(4000, t3);
+      model.add_ecg_rwave(5000, t4);
+      // records are placed before later items, so the marks run past the last beat start
+      idles(model, 4, 30, 10_000_000_000);
+      model.end_edge = 6000;
+      model.run();
+      words = '{
+          rclass_epoch(1),
+          rwave(1, t1),
+          rwave(2, t2),
+          verdict(VERDICT_ACCEPTED, 45000, 1),
+          verdict(VERDICT_LEAD_OFF, 0, 2),
+          rclass_epoch(2),
+          rwave(3, t3),
+          rwave(4, t4),
+          verdict(VERDICT_ACCEPTED, 45000, 3)
+      };
+      expect_beat_words("lead-off", model, words);
+      expect_value("lead-off: close time", model.spans[1].stop, lead_off + longint'(1000) * 65536);
+      expect_value("lead-off: LEADOFF verdicts", model.beat_count[MODEL_BEAT_COUNT_LEADOFF], 1);
+      expect_value("lead-off: entries", model.leadoff_entries, 2);
+      expect_value("lead-off: gate count of beat 3", model.spans[2].gates, 4);
+      expect_value("lead-off: intervals held", model.rr_history.size(), 2);
+    end
+
+    // refractory: a trigger 300 clocks after the last is inside RR_SETTLE, one 1,000
+    // clocks after it (about 60 units) is inside REFRACTORY = 100, one 2,000 clocks after
+    // it is taken
+    model = new(4, 512);
+    model.add_apb_write(1, REG_REFRACTORY, 100, 0);
+    model.add_apb_write(2, REG_COMMIT, 2, 0);
+    model.add_rtrig(1000);
+    model.add_rtrig(1300);
+    model.add_rtrig(2000);
+    model.add_rtrig(3000);
+    idles(model, 4, 30, 200_000_000_000);
+    model.end_edge = 4000;
+    model.run();
+    expect_value("refractory: count", model.refractory_count, 2);
+    expect_value("refractory: beats", model.beat_count[BEAT_COUNT_BEATS], 2);
 
     if (failures == 0 && checks > 0) $display("TEST PASSED");
     else $error("%0d of %0d model checks failed", failures, checks);

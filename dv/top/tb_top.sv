@@ -197,6 +197,19 @@ module tb_top #(
       check(0, "ECG outputs not idle");
   end
 
+  // unknown values at the design's inputs
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      for (int s = 0; s < N_SECTORS; s++)
+        if ($isunknown(sector_tvalid[s]) || (sector_tvalid[s] && $isunknown(sector_tdata[s])))
+          check(0, $sformatf("sector %0d drives an unknown beat", s));
+      if ($isunknown({psel, penable}) || (psel && $isunknown({pwrite, paddr, pwdata, pstrb})))
+        check(0, "APB drives an unknown value");
+      if ($isunknown({awready, wready, bvalid}) || (bvalid && $isunknown(bresp)))
+        check(0, "AXI memory drives an unknown value");
+    end
+  end
+
   // test state
   string test_name;
   logic [63:0] ring_words[$];

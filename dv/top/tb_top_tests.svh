@@ -1465,7 +1465,26 @@ task automatic reconfig_tm_settings(bit swap_bank);
     write_tables(traffic.crystal_limit);
     reconfig_bank = 1 - reconfig_bank;
   end
-  reg_write(REG_CAL_CTRL, {30'd0, 1'(reconfig_bank), 1'($urandom_range(3) != 0)});
+  reg_write(REG_CAL_CTRL, {30'd0, 1'(reconfig_bank),
+                          1'($urandom_range(3) != 0 && !$test$plusargs("no_cal"))});
+  if ($test$plusargs("show_settings")) show_tm_shadow();
+endtask
+
+task automatic show_tm_shadow();
+  logic [31:0] window;
+  logic [31:0] delay;
+  logic [31:0] policy;
+  logic [31:0] energy;
+  logic [31:0] range;
+  logic [31:0] cal;
+  reg_read(REG_WINDOW, window);
+  reg_read(REG_DELAY, delay);
+  reg_read(REG_POLICY, policy);
+  reg_read(REG_ENERGY_WINDOW, energy);
+  reg_read(REG_TS_RANGE, range);
+  reg_read(REG_CAL_CTRL, cal);
+  $display("edge %0d: time-mark shadow W %0d, D %0d, policy %0d, energy %h, range %h, cal %h",
+           edge_now(), window, delay, policy, energy, range, cal);
 endtask
 
 // R-wave class settings: source, timing, gates, band and the ECG settings; the trigger
@@ -1510,20 +1529,32 @@ task automatic test_reconfig_load(int traffic_clocks);
   set_time_step(32'hF424_0000);
   traffic.crystal_limit = 16;
   write_tables(16);
+  if ($test$plusargs("tables_only")) begin
+    start_links();
+    for (int k = 0; k < 3; k++) begin
+      reg_write(REG_CAL_CTRL, {30'd0, 1'(k % 2), 1'b1});
+      commit(2'b01);
+      wait_commit_idle(2'b01, 4000);
+      write_tables(16);
+    end
+    drain(flush_timeout * 4);
+    finish_and_check();
+    return;
+  end
   reconfig_tm_settings(0);
   reconfig_r_settings();
   reg_write(REG_BEAT_SOURCE, 0);
+  links.idle_percent = 40;
+  start_links();
   commit(2'b11);
   wait_commit_idle(2'b11, 4000);
   write_tables(16);
-  links.idle_percent = 40;
   traffic.pair_gap = gap_for(9.6e6 / 16.0);
   traffic.random_gap = gap_for(40.0e6 / 16.0);
   traffic.scatter_gap = gap_for(28.8e6 / 16.0);
   traffic.echo_gap = gap_for(4.0e6 / 16.0);
   traffic.disorder = DISORDER_BOUND;
   traffic.start(local_now());
-  start_links();
   rwave_running = 1;
   strays_running = 1;
   foreach (requests[c]) requests[c] = 0;
@@ -1534,7 +1565,8 @@ task automatic test_reconfig_load(int traffic_clocks);
     logic [1:0] classes;
     clocks(int'($urandom_range(1500, 100)));
     reg_read(REG_COMMIT_STATUS, status);
-    classes = 2'($urandom_range(3, 1)) & ~status[1:0];
+    classes = (status[1:0] == 0 && $urandom_range(2) == 0) ? 2'b11 :
+        2'($urandom_range(3, 1)) & ~status[1:0];
     if (classes == 0) begin
       // a request for a pending class is refused whole
       reg_write_expect(REG_COMMIT, {30'd0, status[1:0]}, 1);
@@ -1735,8 +1767,9 @@ task automatic test_refractory_trigger();
                                                model.refractory_count));
 endtask
 
-// the adaptive band: intervals of about 45,000 coarse units (bin 1) with a few in bins 0
-// and 2, fixed band wide enough to accept all; the step makes one clock about one unit
+// the adaptive band: intervals of about 15,000 units (bin 0, M = 15,259) with a few at
+// 10,000 to 11,500 and 32,000 to 36,000 units that the fixed band accepts and the
+// adaptive band of 15 % rejects; the step makes one clock about one unit
 task automatic test_adaptive_band();
   longint trigger_edge;
   int beats;
@@ -1749,24 +1782,24 @@ task automatic test_adaptive_band();
   reg_write(REG_GATE_DELAY, 2000);
   reg_write(REG_DETECT_LATENCY, 500);
   reg_write(REG_GATE_COUNT, 16);
-  reg_write(REG_RR_NOMINAL, 45000);
-  reg_write(REG_RR_LOW, 20000);
-  reg_write(REG_RR_HIGH, 90000);
-  reg_write(REG_MISSED_LIMIT, 120000);
+  reg_write(REG_RR_NOMINAL, 15000);
+  reg_write(REG_RR_LOW, 9000);
+  reg_write(REG_RR_HIGH, 40000);
+  reg_write(REG_MISSED_LIMIT, 50000);
   reg_write(REG_REFRACTORY, 5000);
   reg_write(REG_BAND_MODE, 1);
   reg_write(REG_BAND_PERCENT, {16'd0, 8'd0, 8'd15});
   commit(2'b10);
   wait_commit_idle(2'b10, 2000);
-  random_mix(0.02);
+  random_mix(0.05);
   traffic.start(local_now());
-  if (!$value$plusargs("beats=%d", beats)) beats = 24;
+  if (!$value$plusargs("beats=%d", beats)) beats = 22;
   for (int k = 0; k < beats; k++) begin
     int gap;
     rwave_pulse(trigger_edge);
-    gap = int'($urandom_range(47000, 43000));
-    if (k % 7 == 5) gap = int'($urandom_range(29000, 25000));
-    if (k % 7 == 6) gap = int'($urandom_range(75000, 65000));
+    gap = int'($urandom_range(16000, 14500));
+    if (k % 7 == 5) gap = int'($urandom_range(11500, 10000));
+    if (k % 7 == 6) gap = int'($urandom_range(36000, 32000));
     if (k == 18) begin
       reg_write(REG_BAND_PERCENT, {16'd0, 8'd40, 8'd10});
       commit(2'b10);
@@ -1780,10 +1813,11 @@ task automatic test_adaptive_band();
   begin
     int adaptive;
     adaptive = 0;
-    foreach (model.band_low_used[i]) if (model.band_low_used[i] != 20000) adaptive++;
-    $display("%0d verdicts with the adaptive band, RR history %0d", adaptive,
-             model.rr_history.size());
-    check(adaptive >= 4, "the adaptive band decided verdicts in the model");
+    foreach (model.band_low_used[i]) if (model.band_low_used[i] != 9000) adaptive++;
+    $display("%0d verdicts with the adaptive band, RR history %0d, %0d rejected", adaptive,
+             model.rr_history.size(), model.beat_count[BEAT_COUNT_REJECTED]);
+    check(adaptive >= 4 && model.beat_count[BEAT_COUNT_REJECTED] >= 2,
+          "the adaptive band decided verdicts in the model and rejected beats");
   end
 endtask
 
