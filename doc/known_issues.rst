@@ -56,6 +56,15 @@ Failing tests and unmet targets
        equivalence proof over the whole coincidence unit takes longer than CI
        allows and two waivers are already used, so these rows are kept out
        of ``make mutants`` and the table there holds 25 rows.
+   * - top_reconfig_load, top_reconfig_load_2
+     - Under 1.5 singles per clock over 16 sectors with CAL_ENABLE set, the
+       ingress of sector 3 withdraws a single that it offered to the merge
+       (assertion ``a_offer_stable`` of ``pcp_ingress`` and ``a_offer_held``
+       of the merge leaf), its sorter loses its packing and the merge stops
+       conserving singles. With seed 1 and ``+traffic_clocks=2000`` the first
+       assertion fails at edge 6,379, about 900 clocks after the traffic
+       starts, and with ``+no_cal`` added the same stream runs without an
+       assertion. The cause is not yet diagnosed.
    * - top_adaptive_band, top_refractory_trigger
      - They check the adaptive band, the refractory rule and the LEADOFF,
        REFRACTORY and lead-off entry counters, which this release does not
