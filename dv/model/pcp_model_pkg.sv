@@ -287,7 +287,7 @@ package pcp_model_pkg;
     function void add_ecg_rwave(longint edge_n, longint stamp);
       model_beat_event_t event_in;
       event_in.edge_n = edge_n;
-      event_in.stamp = stamp;
+      event_in.stamp  = stamp;
       event_in.source = EVENT_ECG;
       ecg_events.push_back(event_in);
     endfunction
@@ -295,7 +295,7 @@ package pcp_model_pkg;
     function void add_leadoff(longint edge_n, longint stamp);
       model_beat_event_t event_in;
       event_in.edge_n = edge_n;
-      event_in.stamp = stamp;
+      event_in.stamp  = stamp;
       event_in.source = EVENT_LEADOFF;
       ecg_events.push_back(event_in);
     endfunction
@@ -599,7 +599,8 @@ package pcp_model_pkg;
           continue;
         end
         if (corrected <= horizon) begin
-          if (has_rejoin && corrected <= rejoin) count_drop(sector, SECTOR_COUNT_STALE_LATE, edge_n);
+          if (has_rejoin && corrected <= rejoin)
+            count_drop(sector, SECTOR_COUNT_STALE_LATE, edge_n);
           else count_drop(sector, SECTOR_COUNT_LATE, edge_n);
           update_disorder(horizon, latest, sorter);
           continue;
@@ -648,7 +649,7 @@ package pcp_model_pkg;
       longint count;
       count = 0;
       for (int i = 0; i < drop_edges[sector][cause].size(); i++)
-        if (drop_edges[sector][cause][i] < edge_n) count++;
+      if (drop_edges[sector][cause][i] < edge_n) count++;
       return count;
     endfunction
 
@@ -1092,23 +1093,27 @@ package pcp_model_pkg;
       band_high_used.delete();
       for (int c = 0; c < MODEL_BEAT_COUNTS; c++) beat_count[c] = 0;
       refractory_count = 0;
-      leadoff_entries = 0;
-      settle_decided = 0;
+      leadoff_entries  = 0;
+      settle_decided   = 0;
 
       // events in arrival order; a trigger first sampled high at edge k arrives at k + 2,
       // where its time L(k + 2) is taken
       foreach (rtrig[i]) begin
         model_beat_event_t trigger;
         trigger.edge_n = rtrig[i] + 2;
-        trigger.stamp = 0;
+        trigger.stamp  = 0;
         trigger.source = EVENT_TRIGGER;
         events.push_back(trigger);
       end
       foreach (ecg_events[i]) begin
         int position;
         position = events.size();
-        while (position > 0 && $signed(events[position-1].edge_n) > $signed(ecg_events[i].edge_n))
-          position--;
+        while (position > 0 && $signed(
+            events[position-1].edge_n
+        ) > $signed(
+            ecg_events[i].edge_n
+        ))
+        position--;
         events.insert(position, ecg_events[i]);
       end
 
@@ -1194,7 +1199,7 @@ package pcp_model_pkg;
         end
 
         // the band of the history before this interval enters
-        held = rr_history.size();
+        held   = rr_history.size();
         median = rr_median();
         beat_number++;
         record = '0;
@@ -1401,18 +1406,15 @@ package pcp_model_pkg;
       int next;
       next = 0;
       foreach (stream[i]) begin
-        while (next < records.size() && ((is_coincidence(
-            stream[i]
-        ) && stream[i].key >= records[next].key) || (!is_coincidence(
-            stream[i]
-        ) && stream[i].key > records[next].key)))
-        next++;
+        while (next < records.size() &&
+               ((is_coincidence(stream[i]) && stream[i].key >= records[next].key) ||
+                (!is_coincidence(stream[i]) && stream[i].key > records[next].key))) next++;
       end
       for (int r = next; r < records.size(); r++) begin
         logic [63:0] verdict_word;
         bit has_verdict;
         if (records[r].word0[63:60] == WORD_RWAVE) beat_count[BEAT_COUNT_BEATS]--;
-        has_verdict = records[r].has_word1 || records[r].word0[63:60] == WORD_VERDICT;
+        has_verdict  = records[r].has_word1 || records[r].word0[63:60] == WORD_VERDICT;
         verdict_word = records[r].has_word1 ? records[r].word1 : records[r].word0;
         if (has_verdict) begin
           int closed_beat;

@@ -197,19 +197,6 @@ module tb_top #(
       check(0, "ECG outputs not idle");
   end
 
-  // unknown values at the design's inputs
-  always @(posedge clk) begin
-    if (rst_n === 1'b1) begin
-      for (int s = 0; s < N_SECTORS; s++)
-        if ($isunknown(sector_tvalid[s]) || (sector_tvalid[s] && $isunknown(sector_tdata[s])))
-          check(0, $sformatf("sector %0d drives an unknown beat", s));
-      if ($isunknown({psel, penable}) || (psel && $isunknown({pwrite, paddr, pwdata, pstrb})))
-        check(0, "APB drives an unknown value");
-      if ($isunknown({awready, wready, bvalid}) || (bvalid && $isunknown(bresp)))
-        check(0, "AXI memory drives an unknown value");
-    end
-  end
-
   // test state
   string test_name;
   logic [63:0] ring_words[$];
@@ -626,7 +613,7 @@ module tb_top #(
 
     foreach (ring_words[k]) begin
       logic [63:0] word;
-      logic [3:0] sector;
+      logic [ 3:0] sector;
       word   = ring_words[k];
       sector = word[59:56];
       case (word[63:60])
@@ -636,11 +623,11 @@ module tb_top #(
           if (int'(sector) >= N_SECTORS)
             marker_fail($sformatf("word %0d: STALE of sector %0d", k, sector));
           else if (stale_seen[sector] != recover_seen[sector])
-            marker_fail($sformatf("word %0d: second STALE of sector %0d before its RECOVER", k,
-                                  sector));
+            marker_fail($sformatf(
+                        "word %0d: second STALE of sector %0d before its RECOVER", k, sector));
           else if (stale_seen[sector] >= links.stale_edge[sector].size())
-            marker_fail($sformatf("word %0d: STALE of sector %0d that never fell silent", k,
-                                  sector));
+            marker_fail($sformatf("word %0d: STALE of sector %0d that never fell silent", k, sector
+                        ));
           else if (ring_edges[k] < links.stale_edge[sector][stale_seen[sector]] - 2)
             marker_fail($sformatf(
                         "word %0d: STALE of sector %0d written at edge %0d, timeout at edge %0d",
@@ -651,13 +638,11 @@ module tb_top #(
                         ));
           if (word[55:48] != 0) marker_fail($sformatf("word %0d: STALE reserved bits set", k));
           if (has_frontier && sext48(word[47:0] - last_frontier) < 0)
-            marker_fail($sformatf(
-                        "word %0d: STALE frontier %0d before the earlier %0d",
-                        k,
-                        word[47:0],
-                        last_frontier
-                        ));
-          has_frontier = 1;
+            marker_fail(
+                $sformatf(
+                "word %0d: STALE frontier %0d before the earlier %0d", k, word[47:0], last_frontier
+                ));
+          has_frontier  = 1;
           last_frontier = word[47:0];
           if (int'(sector) < N_SECTORS) begin
             open_frontier[sector] = word[47:0];
@@ -668,12 +653,12 @@ module tb_top #(
           if (int'(sector) >= N_SECTORS)
             marker_fail($sformatf("word %0d: RECOVER of sector %0d", k, sector));
           else if (recover_seen[sector] >= stale_seen[sector])
-            marker_fail($sformatf("word %0d: RECOVER of sector %0d without a STALE before it", k,
-                                  sector));
+            marker_fail($sformatf(
+                        "word %0d: RECOVER of sector %0d without a STALE before it", k, sector));
           else begin
             if (recover_seen[sector] >= links.rejoin_edge[sector].size())
-              marker_fail($sformatf("word %0d: RECOVER of sector %0d that never rejoined", k,
-                                    sector));
+              marker_fail($sformatf("word %0d: RECOVER of sector %0d that never rejoined", k, sector
+                          ));
             else if (ring_edges[k] < links.rejoin_edge[sector][recover_seen[sector]])
               marker_fail($sformatf(
                           "word %0d: RECOVER of sector %0d written at edge %0d, rejoin at %0d",
@@ -711,14 +696,14 @@ module tb_top #(
           if (cause > LOSS_DMA_OTHER) marker_fail($sformatf("word %0d: LOSS cause %0d", k, cause));
           else if (word[51:32] != 0) marker_fail($sformatf("word %0d: LOSS reserved bits set", k));
           else if (loss_per_sector(cause) ? int'(loss_sector) >= N_SECTORS : loss_sector != 0)
-            marker_fail($sformatf("word %0d: LOSS cause %0d with sector %0d", k, cause,
-                                  loss_sector));
+            marker_fail($sformatf("word %0d: LOSS cause %0d with sector %0d", k, cause, loss_sector
+                        ));
           else if (cause < LOSS_DMA_PROMPT) begin
             int back;
             bit found;
             if (word[31:0] == 0)
-              marker_fail($sformatf("word %0d: LOSS cause %0d sector %0d of count 0", k, cause,
-                                    loss_sector));
+              marker_fail($sformatf(
+                          "word %0d: LOSS cause %0d sector %0d of count 0", k, cause, loss_sector));
 
             // a loss report follows a time mark, once per cause and sector before the next
             // mark; the words in between depend on clock timing
@@ -738,8 +723,10 @@ module tb_top #(
             end
             if (!found) begin
               marker_failed_at.push_back(k);
-              marker_fail($sformatf("word %0d: LOSS cause %0d sector %0d before the first mark", k,
-                                    cause, loss_sector));
+              marker_fail(
+                  $sformatf(
+                  "word %0d: LOSS cause %0d sector %0d before the first mark", k, cause, loss_sector
+                  ));
             end
 
             // the running count never runs ahead of the drops made before the word was written
@@ -780,7 +767,7 @@ module tb_top #(
       at = marker_failed_at[j];
       if (j >= 3) break;
       for (int i = (at > 12 ? at - 12 : 0); i <= at; i++)
-        $display("  ring %0d (written at edge %0d): %s", i, ring_edges[i], word_text(ring_words[i]));
+      $display("  ring %0d (written at edge %0d): %s", i, ring_edges[i], word_text(ring_words[i]));
     end
     check(marker_failures == 0, $sformatf("%0d marker word failures", marker_failures));
   endtask
@@ -971,8 +958,9 @@ module tb_top #(
       $display("LEADOFF and ECG counters not read: the model predicts 0 for each");
     end
     if (model.settle_decided > 0)
-      $display("%0d trigger arrivals next to RR_SETTLE taken from the RWAVE words",
-               model.settle_decided);
+      $display(
+          "%0d trigger arrivals next to RR_SETTLE taken from the RWAVE words", model.settle_decided
+      );
     read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_LATE_RWAVE, value);
     check(value == 0, $sformatf("LATE_RWAVE %0d", value));
     read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_RWAVE_DROPPED, value);
@@ -1144,6 +1132,19 @@ module tb_top #(
     check(test_found, $sformatf("test %s exists", test_name));
     if (test_found) wait (test_done);
     end_test();
+  end
+
+  // unknown values at the design's inputs
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      for (int s = 0; s < N_SECTORS; s++)
+      if ($isunknown(sector_tvalid[s]) || (sector_tvalid[s] && $isunknown(sector_tdata[s])))
+        check(0, $sformatf("sector %0d drives an unknown beat", s));
+      if ($isunknown({psel, penable}) || (psel && $isunknown({pwrite, paddr, pwdata, pstrb})))
+        check(0, "APB drives an unknown value");
+      if ($isunknown({awready, wready, bvalid}) || (bvalid && $isunknown(bresp)))
+        check(0, "AXI memory drives an unknown value");
+    end
   end
 
 endmodule

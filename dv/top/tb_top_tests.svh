@@ -956,6 +956,30 @@ task automatic test_wrap(bit delayed_across = 0);
   finish_and_check();
   check(model.marks_emitted > 1_125_900, $sformatf(
         "%0d marks, the count wrapped", model.marks_emitted));
+  // pairs whose windows hold the wrap: the opener at 2^48 - 25,400 with delayed partners at
+  // 2^48 - 300 and 200, the opener at 2^48 - 900 with prompt partners on both sides
+  if (delayed_across) begin
+    int delayed_across_wrap;
+    int prompt_across_wrap;
+    delayed_across_wrap = 0;
+    prompt_across_wrap = 0;
+    foreach (ring_words[k]) begin
+      logic [14:0] crystal_a;
+      logic [14:0] crystal_b;
+      crystal_a = ring_words[k][59:45];
+      crystal_b = ring_words[k][44:30];
+      if (ring_words[k][63:60] == WORD_DELAYED && (crystal_a == 15'(2 * 2048 + 49) ||
+                                                   crystal_b == 15'(2 * 2048 + 49)))
+        delayed_across_wrap++;
+      if (ring_words[k][63:60] == WORD_PROMPT && (crystal_a == 15'((3 % N_SECTORS) * 2048 + 59) ||
+                                                  crystal_b == 15'((3 % N_SECTORS) * 2048 + 59)))
+        prompt_across_wrap++;
+    end
+    $display("pairs across the wrap: %0d delayed, %0d prompt", delayed_across_wrap,
+             prompt_across_wrap);
+    check(delayed_across_wrap >= 2 && prompt_across_wrap >= 2,
+          "delayed and prompt windows across the wrap paired");
+  end
 endtask
 
 // ties in the merge order, equal crystals, a full window, a full delay line and forced
@@ -2042,6 +2066,15 @@ initial begin : run_stale_commit
   end
 end
 
+initial begin : response_monitor
+  forever begin
+    @(negedge clk);
+    if (response_watch && responses_done_edge < 0 && memory.outstanding == 0)
+      responses_done_edge = edge_now() - 1;
+  end
+end
+
+// later tests after every earlier process, so that those keep their random streams
 initial begin : run_reconfig_load
   wait (test_started);
   if (test_name == "top_reconfig_load") begin
@@ -2100,15 +2133,7 @@ initial begin : run_sweep
   wait (test_started);
   if (test_name == "top_sweep") begin
     test_found = 1;
-    test_random(2, 4000);
+    test_random(3, 6000);
     test_done = 1;
-  end
-end
-
-initial begin : response_monitor
-  forever begin
-    @(negedge clk);
-    if (response_watch && responses_done_edge < 0 && memory.outstanding == 0)
-      responses_done_edge = edge_now() - 1;
   end
 end
