@@ -944,10 +944,10 @@ task automatic test_wrap(bit delayed_across = 0);
   traffic.push_beat(1, local_now(), single_beat(29, 1600, 5000), 1);
   traffic.push_beat(N_SECTORS / 2 + 1, local_now(), single_beat(39, 1600, 30_700), 1);
   // an opener whose delayed window [2^48 - 400, 2^48 + 600] holds the singles at
-  // 2^48 - 300 and 200, and a prompt window from 2^48 - 900 across the wrap
+  // 2^48 - 300 and 200, and a prompt window from 2^48 - 700 across the wrap
   if (delayed_across) begin
     traffic.push_beat(2, local_now(), single_beat(49, 1600, (64'd1 << 48) - 25_400), 1);
-    traffic.push_beat(3 % N_SECTORS, local_now(), single_beat(59, 1600, (64'd1 << 48) - 900), 1);
+    traffic.push_beat(3 % N_SECTORS, local_now(), single_beat(59, 1600, (64'd1 << 48) - 700), 1);
   end
   clocks(50);
   traffic.cap = (64'd1 << 48) + 50_000_000;
@@ -957,7 +957,7 @@ task automatic test_wrap(bit delayed_across = 0);
   check(model.marks_emitted > 1_125_900, $sformatf(
         "%0d marks, the count wrapped", model.marks_emitted));
   // pairs whose windows hold the wrap: the opener at 2^48 - 25,400 with delayed partners at
-  // 2^48 - 300 and 200, the opener at 2^48 - 900 with prompt partners on both sides
+  // 2^48 - 300 and 200, the opener at 2^48 - 700 with prompt partners on both sides
   if (delayed_across) begin
     int delayed_across_wrap;
     int prompt_across_wrap;
