@@ -114,7 +114,11 @@ Weaknesses
      - A trigger that arrives within 16 clocks of RR_SETTLE after the last
        R-wave taken is classified by the model from the RWAVE words of the
        design, because the arrival clock at the classifier is not specified
-       to the clock. The run prints how many such cases it had.
+       to the clock. The run prints how many such cases it had. For the same
+       reason the model takes a trigger first sampled high at edge k to reach
+       the classifier at edge k + 2, so an R-wave class commit that completes
+       at edge k + 1 or earlier applies at that R-wave. The tests keep their
+       requests at or before edge k.
    * - REFRACTORY commit class
      - The table of commit classes does not list REFRACTORY, DETECT_THRESHOLD,
        DETECT_ADAPT, LEARN_THRESHOLD or the LEADOFF settings, although they are
@@ -133,6 +137,9 @@ Weaknesses
        density another random stream can produce a WINDOW_FULL drop, which
        the design and the model agree on, so the test is fragile to a change
        of its random stream.
+       A process added to ``tb_top`` ahead of the existing ones changes their
+       random streams and made it fail once, so later test processes are
+       declared after all earlier ones.
    * - Beat classifier
      - A second R-wave within the 48 clocks of a reciprocal divide is lost
        (an assertion flags it). A beat record that carries an R-wave class
