@@ -56,15 +56,6 @@ Failing tests and unmet targets
        equivalence proof over the whole coincidence unit takes longer than CI
        allows and two waivers are already used, so these rows are kept out
        of ``make mutants`` and the table there holds 25 rows.
-   * - top_reconfig_load, top_reconfig_load_2
-     - Under 1.5 singles per clock over 16 sectors with CAL_ENABLE set, the
-       ingress of sector 3 withdraws a single that it offered to the merge
-       (assertion ``a_offer_stable`` of ``pcp_ingress`` and ``a_offer_held``
-       of the merge leaf), its sorter loses its packing and the merge stops
-       conserving singles. With seed 1 and ``+traffic_clocks=2000`` the first
-       assertion fails at edge 6,379, about 900 clocks after the traffic
-       starts, and with ``+no_cal`` added the same stream runs without an
-       assertion. The cause is not yet diagnosed.
    * - top_adaptive_band, top_refractory_trigger
      - They check the adaptive band, the refractory rule and the LEADOFF,
        REFRACTORY and lead-off entry counters, which this release does not
@@ -105,6 +96,14 @@ Weaknesses
        before the word was written. Words between a mark and its loss reports
        are not checked, because the specification leaves that interleaving to
        clock timing.
+   * - Unwritten crystal table entries
+     - Table contents are not defined until written, and reset does not
+       touch them. In simulation a single of a crystal whose entry was never
+       written, with CAL_ENABLE set, carries unknown gain and offset, which
+       reach the enable of the table RAM and the control of the sorter and
+       stop the merge. The tests write every entry of the crystals they send
+       with calibration on, and the model reports an entry that was never
+       written.
    * - Beat and ECG counters
      - This release refuses reads of the LEADOFF beat counter and of the ECG
        counters. The top-level tests read them only when the model predicts a

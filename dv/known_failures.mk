@@ -6,9 +6,3 @@
 # STALE_TIMEOUT of 64 clocks or more keeps configurations out of this case
 KNOWN_FAIL += merge_marker_flood
 
-
-# under 1.5 singles per clock over 16 sectors with CAL_ENABLE set, the ingress of sector 3
-# withdraws a single it offered to the merge (a_offer_stable), its sorter loses its packing
-# and the merge stops conserving singles; with calibration off the same stream runs clean
-KNOWN_FAIL += top_reconfig_load
-KNOWN_FAIL += top_reconfig_load_2

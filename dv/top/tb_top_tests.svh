@@ -111,7 +111,8 @@ initial begin : rwave_source
 end
 
 // beats that the ingress must drop: old singles (RANGE or LATE by the epoch's TS_RANGE),
-// crystals out of range and reserved kinds
+// crystals out of range and reserved kinds; old singles keep to the crystals in use, whose
+// calibration entries are written
 bit strays_running = 0;
 
 initial begin : stray_source
@@ -127,7 +128,7 @@ initial begin : stray_source
       ))
         0:
         traffic.push_beat(sector, now, single_beat(
-                          int'($urandom_range(N_CRYSTALS - 1)), 1500, now - 5_000_000), 1);
+                          int'($urandom_range(traffic.crystal_limit - 1)), 1500, now - 5_000_000), 1);
         1:
         traffic.push_beat(sector, now, single_beat(3000 + int'($urandom_range(100)), 1500, now), 1);
         default: traffic.push_beat(sector, now, {2'(2 + $urandom_range(1)), 126'(now)}, 0);
@@ -946,7 +947,7 @@ task automatic test_wrap(bit delayed_across = 0);
   // an opener whose delayed window [2^48 - 400, 2^48 + 600] holds the singles at
   // 2^48 - 300 and 200, and a prompt window from 2^48 - 700 across the wrap
   if (delayed_across) begin
-    traffic.push_beat(2, local_now(), single_beat(49, 1600, (64'd1 << 48) - 25_400), 1);
+    traffic.push_beat(1, local_now(), single_beat(49, 1600, (64'd1 << 48) - 25_400), 1);
     traffic.push_beat(3 % N_SECTORS, local_now(), single_beat(59, 1600, (64'd1 << 48) - 700), 1);
   end
   clocks(50);
@@ -968,8 +969,8 @@ task automatic test_wrap(bit delayed_across = 0);
       logic [14:0] crystal_b;
       crystal_a = ring_words[k][59:45];
       crystal_b = ring_words[k][44:30];
-      if (ring_words[k][63:60] == WORD_DELAYED && (crystal_a == 15'(2 * 2048 + 49) ||
-                                                   crystal_b == 15'(2 * 2048 + 49)))
+      if (ring_words[k][63:60] == WORD_DELAYED && (crystal_a == 15'(2048 + 49) ||
+                                                   crystal_b == 15'(2048 + 49)))
         delayed_across_wrap++;
       if (ring_words[k][63:60] == WORD_PROMPT && (crystal_a == 15'((3 % N_SECTORS) * 2048 + 59) ||
                                                   crystal_b == 15'((3 % N_SECTORS) * 2048 + 59)))
