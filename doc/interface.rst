@@ -1021,7 +1021,9 @@ commit of one or both classes.
    R-wave     BEAT_SOURCE, TRIGGER_LATENCY, GATE_DELAY,        at the next beat boundary
               GATE_COUNT, BAND_MODE, RR_LOW, RR_HIGH,
               RR_NOMINAL, MISSED_LIMIT, DETECT_LATENCY,
-              BAND_PERCENT
+              BAND_PERCENT, REFRACTORY, DETECT_THRESHOLD,
+              DETECT_ADAPT, LEARN_THRESHOLD, LEADOFF_LEVEL,
+              LEADOFF_TIME, LEADOFF_RECOVER
    ========== ================================================ ================================
 
 The request is taken at the edge n that completes the COMMIT write. If either
