@@ -16,7 +16,7 @@ import ecg_synth
 from rwave_design import BP_TAPS, COEF_FRAC, DECIMATE, design_fixed
 
 SETTLE = 640
-LEARN_SPAN = 4 * 500
+LEARN_SPAN = 4 * 150
 LEADOFF_LEVEL = 65536
 LEADOFF_TIME = 200
 LEADOFF_RECOVER = 1000
@@ -51,8 +51,7 @@ def blind_spans(rail, flags):
     rail_at = np.flatnonzero(rail | flags)
     if len(rail_at):
         first, last = rail_at[0], rail_at[-1]
-        relearn = flags.any()
-        end = last + SETTLE + (LEARN_SPAN if relearn else 0) + MARGIN
+        end = last + SETTLE + MARGIN
         spans.append((first - MARGIN, end))
     return spans
 

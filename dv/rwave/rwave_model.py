@@ -26,10 +26,12 @@ REF_LAG = DECL_LAG - int(HUM_DELAY)    # window centre in the refinement signal
 HALF = 5
 WINDOW = 2 * HALF + 1
 ENERGY_GATE = 64
+LEAD_FLOOR = 8
+TALL = 0.75
 DECAY_SPAN = 500
 BACKUP = True
 SETTLE = 640
-LEARN_SPAN = 500
+LEARN_SPAN = 150
 LEARN_BEATS = 8
 
 
@@ -94,6 +96,7 @@ def detect(codes, refractory_s=0.2, threshold=0.5, adapt=160 / 256, learn=128 / 
             amp /= 2
         cand_index = n - CAND_LAG
         free = cand_index >= last_r + refr
+        guard_free = cand_index >= last_r + 2 * refr
         if template is None:
             value = max(line[LEAD], 0)
             level = learn * amp
@@ -102,16 +105,17 @@ def detect(codes, refractory_s=0.2, threshold=0.5, adapt=160 / 256, learn=128 / 
             x = line[TAPS - 1::-1]
             c = float(np.dot(template, x))
             e = float(np.dot(x, x))
-            value = c * c / (e * t_energy) if c > 0 and e * ENERGY_GATE >= energy_ref else 0.0
+            gate = e * ENERGY_GATE >= energy_ref and line[LEAD] * LEAD_FLOOR >= amp
+            value = c * c / (e * t_energy) if c > 0 and gate else 0.0
             level = max(threshold, adapt * peak_metric)
             sign = pol
             metrics.append((d, value))
         energy = float(np.dot(line[:TAPS], line[:TAPS]))
         if template is not None:
             above = value >= level
-            big = BACKUP and line[LEAD] > 0 and line[LEAD] >= learn * amp
+            big = BACKUP and line[LEAD] > 0 and line[LEAD] >= TALL * amp
             if cand is None:
-                if free and (above or big):
+                if free and (above or big) and (guard_free or big):
                     cand = [d, value if above else 0.0, sign, energy, 'n' if above else 'a', line[LEAD]]
             elif cand[4] == 'n' and above and value > cand[1]:
                 cand = [d, value, sign, energy, 'n', line[LEAD]]
@@ -126,6 +130,7 @@ def detect(codes, refractory_s=0.2, threshold=0.5, adapt=160 / 256, learn=128 / 
                 cand = [d, value, sign, energy]
         elif value > cand[1]:
             cand = [d, value, sign, energy]
+        amp = max(amp, line[LEAD])
         if cand is not None and d == cand[0] + SEARCH_HOLD:
             _, value, sign, e_peak = cand[:4]
             quiet_span = 0

@@ -91,8 +91,11 @@ module pcp_rwave_detector
   time_t cand_time;
   time_t refractory_end;
   logic refractory_free;
+  time_t guard_end;
+  logic guard_free;
   logic boot_above, boot_better;
-  logic ncc_gate, ncc_above;
+  logic tall_above, amplitude_above;
+  logic ncc_gate, ncc_floor, ncc_above;
   logic above, better;
   logic cand_ncc_r;
   logic armed_r;
@@ -105,8 +108,7 @@ module pcp_rwave_detector
   // rails, as the front end judges lead-off
   assign sample_value = (VALUE_W + 1)'(i_filtered.sample.value);
   assign level = signed'((VALUE_W + 1)'(i_settings.leadoff_level));
-  assign rail = (sample_value >= RAIL_HIGH - level) || (sample_value <= RAIL_LOW + level) ||
-      i_filtered.sample.leadoff;
+  assign rail = (sample_value >= RAIL_HIGH - level) || (sample_value <= RAIL_LOW + level);
   assign ready = (quiet_r == QUIET_W'(SETTLE)) && !leadoff_r;
 
   pcp_rwave_ncc u_ncc (
@@ -115,7 +117,7 @@ module pcp_rwave_detector
       .i_restart        (i_restart),
       .i_band_valid     (i_filtered_valid && i_filtered.band_valid),
       .i_band           (i_filtered.band),
-      .i_learn_clear    (leadoff_r && i_filtered_valid && !i_filtered.sample.leadoff),
+      .i_learn_clear    (1'b0),
       .i_learn_add      (learn_add_r),
       .i_learn_negate   (1'b0),
       .i_learn_close    (learn_close_r),
@@ -158,21 +160,31 @@ module pcp_rwave_detector
       cand_time       <= '0;
       refractory_end  <= '0;
       refractory_free <= 1'b1;
+      guard_end       <= '0;
+      guard_free      <= 1'b1;
     end else begin
       cand_span       <= (ECG_PERIOD_W + 8)'(period_r) * (ECG_PERIOD_W + 8)'(CAND_LAG);
       cand_time       <= stamp_r - time_t'(cand_span >> ECG_PERIOD_FRAC_W);
       refractory_end  <= last_time_r + (time_t'(i_settings.refractory) << COARSE_SHIFT);
       refractory_free <= !last_valid_r || time_at_or_before(refractory_end, cand_time);
+      // a tall t-wave lies inside the guard, where the amplitude condition is needed too
+      guard_end       <= last_time_r + (time_t'(i_settings.refractory) << (COARSE_SHIFT + 1));
+      guard_free      <= !last_valid_r || time_at_or_before(guard_end, cand_time);
     end
   end
 
   assign boot_above = !ncc_lead[VALUE_W-1] && (ncc_lead != '0) &&
       ((32'(unsigned'(ncc_lead)) << 8) >= 32'(i_settings.learn_threshold) * 32'(amplitude_r));
+  assign tall_above = !ncc_lead[VALUE_W-1] &&
+      (((VALUE_W + 3)'(ncc_lead) <<< 2) >= (VALUE_W + 3)'(TALL_QUARTERS) * (VALUE_W + 3)'(amplitude_r));
+  assign amplitude_above = (mode_r == MODE_NCC) ? tall_above : boot_above;
   assign boot_better = ncc_lead > cand_value_r;
-  assign ncc_gate = (ncc_energy << ENERGY_GATE_SHIFT) >= energy_ref_r;
-  assign ncc_above = metric_above && ncc_gate;
+  assign ncc_gate = ((REF_W + ENERGY_GATE_SHIFT)'(ncc_energy) << ENERGY_GATE_SHIFT) >= energy_ref_r;
+  assign ncc_floor = ((VALUE_W + LEAD_FLOOR_SHIFT)'(ncc_lead) <<< LEAD_FLOOR_SHIFT) >=
+      (VALUE_W + LEAD_FLOOR_SHIFT)'(amplitude_r);
+  assign ncc_above = metric_above && ncc_gate && ncc_floor;
   // past the bootstrap, a tall beat of another shape is still taken on its amplitude
-  assign above = boot_above || ((mode_r == MODE_NCC) && ncc_above);
+  assign above = amplitude_above || ((mode_r == MODE_NCC) && ncc_above);
   always_comb begin
     if (mode_r != MODE_NCC) better = boot_better;
     else if (cand_ncc_r) better = ncc_above && metric_better;
@@ -231,7 +243,7 @@ module pcp_rwave_detector
       band_pending_r     <= 1'b0;
       mode_r             <= MODE_LEARN;
       span_r             <= '0;
-      amplitude_r        <= '0;
+      amplitude_r        <= value_t'(AMPLITUDE_START);
       beats_r            <= '0;
       template_valid_r   <= 1'b0;
       template_energy_r  <= '0;
@@ -287,21 +299,14 @@ module pcp_rwave_detector
           suppress_r      <= 1'b1;
         end
 
-        // recovery: learn again from the bootstrap
+        // recovery: keep what was learned, take no peak from before the flag cleared
         if (!i_filtered.sample.leadoff && leadoff_r) begin
-          relearn_r          <= relearn_r + 1'b1;
-          mode_r             <= MODE_LEARN;
-          span_r             <= '0;
-          amplitude_r        <= '0;
-          beats_r            <= '0;
-          template_valid_r   <= 1'b0;
-          peak_metric_r      <= '0;
-          energy_ref_r       <= '0;
-          energy_ref_valid_r <= 1'b0;
-          last_valid_r       <= 1'b0;
-          cand_valid_r       <= 1'b0;
-          silent_r           <= '0;
-          armed_r            <= 1'b0;
+          relearn_r <= relearn_r + 1'b1;
+          last_valid_r <= 1'b1;
+          last_time_r <= i_filtered.sample.stamp - (time_t'(i_settings.refractory) << COARSE_SHIFT);
+          cand_valid_r <= 1'b0;
+          silent_r <= '0;
+          armed_r <= 1'b0;
         end
       end
 
@@ -321,7 +326,7 @@ module pcp_rwave_detector
         end else if (!cand_valid_r) begin
           // a beat under way when learning ends is not taken, as its peak may have passed
           if (!above) armed_r <= 1'b1;
-          if (refractory_free && above && armed_r) begin
+          if (refractory_free && above && armed_r && (guard_free || amplitude_above)) begin
             cand_valid_r      <= 1'b1;
             cand_ncc_r        <= (mode_r == MODE_NCC) && ncc_above;
             hold_r            <= '0;
@@ -357,6 +362,9 @@ module pcp_rwave_detector
         end else begin
           silent_r <= silent_r + 1'b1;
         end
+
+        // a rise in amplitude is taken at once, so old-scale p waves stay below A
+        if (!ncc_lead[VALUE_W-1] && ncc_lead > amplitude_r) amplitude_r <= ncc_lead;
       end
 
       // declared peak

@@ -26,9 +26,12 @@ package pcp_rwave_pkg;
   localparam int WINDOW_ENERGY_W = 2 * VALUE_W + 6;
   localparam int TEMPLATE_ENERGY_W = 2 * TEMPLATE_W + 6;
   localparam int LEARN_BEATS = 8;
-  localparam int LEARN_SPAN = 500;
+  localparam int LEARN_SPAN = 150;
+  localparam int AMPLITUDE_START = 3000;
   localparam int SETTLE = 640;
   localparam int ENERGY_GATE_SHIFT = 6;
+  localparam int LEAD_FLOOR_SHIFT = 3;
+  localparam int TALL_QUARTERS = 3;
   localparam int DECAY_SPAN = 500;
 
   // mantissa and exponent form of the metric terms

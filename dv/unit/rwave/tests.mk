@@ -51,7 +51,7 @@ rwave_gain_step_SEED := 1
 rwave_gain_step_ARGS := +vectors=$(BUILD)/rwave/gain -G MIN_RWAVES=25
 rwave_gain_step_RANDINIT :=
 
-# lead-off for one second, its report, silence, recovery and relearning
+# lead-off for one second, its report, silence and recovery with the template kept
 RWAVE_TESTS += rwave_leadoff
 rwave_leadoff_FILES := $(UR)/rwave.f
 rwave_leadoff_TOP := tb_pcp_rwave
