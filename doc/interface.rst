@@ -528,14 +528,23 @@ Template and bootstrap
 
 Detection waits 640 samples after the enable, after the last sample at a rail
 (as judged for lead-off) and while the lead is off, so that the filters and
-the correlation window hold clean data. Then, during a learning span of 500
+the correlation window hold clean data. Then, during a learning span of 150
 band samples, the bootstrap detector records the largest positive value A of
-the band-passed signal z. It then declares peaks by the rules below, with
+the band-passed signal z, starting from A = 3,000 (0.3 mV at the ADC's
+0.1 uV LSB), so that a span that holds no R-wave leaves A above the P waves
+and the noise. It then declares peaks by the rules below, with
 z as the value and with ``z * 256 >= LEARN_THRESHOLD * A`` as the condition
 for a candidate. A is updated with each declared peak a as
-``A = A - A / 4 + a / 4`` (integer shifts). The first candidate after the
+``A = A - A / 4 + a / 4`` (integer shifts), and after the learning span it
+is also raised to any larger z of a judged sample, so that a rise in
+amplitude is followed at the first beat. The first candidate after the
 learning span is opened only once a sample has failed the condition, so that
 a beat under way at the end of the span is not taken past its peak.
+
+The first R-wave that can be reported after the enable is therefore one whose
+R peak lies at least 1,012 samples (0.506 s at 2 kSPS) after the enable, plus
+the rise of its own QRS. After a lead-off the detector needs no time of its
+own beyond LEADOFF_RECOVER (see Lead-off below).
 
 Every beat that the bootstrap detector declares is reported and accepted:
 it met the amplitude condition, lay outside the refractory period of the
@@ -553,9 +562,9 @@ For each band sample, the cross sum C of the last 64 band samples with the
 template, the energy E of those samples and the template energy T are exact
 integers (46, 54 and 38 bits). E is kept by adding the square of the newest
 sample and subtracting that of the sample that leaves. A sample is above the
-threshold when C > 0, ``E * 64 >= R``, and
-``C^2 >= theta * E * T`` with ``theta = max(DETECT_THRESHOLD,
-DETECT_ADAPT * P / 256) / 2^16``. The products are formed from 24-bit
+threshold when C > 0, ``E * 64 >= R``, ``z * 8 >= A`` with z the band
+value at the template's peak tap, and ``C^2 >= theta * E * T`` with
+``theta = max(DETECT_THRESHOLD, DETECT_ADAPT * P / 256) / 2^16``. The products are formed from 24-bit
 mantissas with exponents, so a metric within a relative 10^-5 of theta may
 be judged either way. P, the recent peak metric, is set to 65535 when the
 template is complete and is updated with the metric M of each peak that the
@@ -565,12 +574,16 @@ the energy reference, is the energy at the first declared peak and is then
 updated with each declared peak's energy e as ``R = R - R / 4 + e / 4``.
 
 A tall beat of another shape (an ectopic beat) is still taken when its band
-value meets the bootstrap's amplitude condition, which stays active beside
-the correlation. A candidate taken on the metric replaces one taken on
-amplitude, and A follows every declared peak.
+value meets ``z * 4 >= 3 * A``, a condition that stays active beside the
+correlation. It is stricter than the bootstrap's, so that the P wave of the
+first beat after a rise in amplitude is not taken on the old A. A candidate
+taken on the metric replaces one taken on amplitude, and A follows every
+declared peak.
 
 When 500 band samples pass without a declared peak, R and A are halved, so
-that the detector follows a fall in amplitude within a few seconds.
+that the detector follows a fall in amplitude within a few seconds. The
+energy and amplitude conditions keep P waves out, whose band value is about
+a twentieth of the R-wave's.
 
 Peak search and refractory period
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -580,9 +593,12 @@ sits at the template's peak tap. A new candidate is opened by a sample that
 is above the threshold and whose candidate R is at least
 ``REFRACTORY * 2^16`` after the last reported R time, where the candidate's
 time is its fitted time less the filter delays (228 samples before the band
-record). A later sample replaces the candidate when it is better (a larger
-metric, compared by cross-multiplication, or a larger z while the bootstrap
-rules). The candidate is declared when eight band samples have passed
+record). A candidate R less than ``2 * REFRACTORY * 2^16`` after the last
+reported R time must also meet the amplitude condition (the bootstrap's, or
+the tall beats' once the template is complete), so that a tall T-wave that
+correlates with the template is not taken. A later sample replaces the
+candidate when it is better (a larger metric, compared by
+cross-multiplication, or a larger z while the bootstrap rules). The candidate is declared when eight band samples have passed
 without a replacement.
 
 Refinement and R time
@@ -619,10 +635,16 @@ Lead-off
 The first sample whose lead-off flag is set raises ``o_leadoff_valid`` with
 t_L, that sample's fitted time. The candidate and any R-wave being refined
 are dropped, and no R-wave is reported while the lead is off. When the flag
-clears, the detector counts RELEARN and starts again from the 640-sample
-wait: the template, A, P and R are discarded and the bootstrap learns a new
-template. A rail sample without lead-off only holds detection for 640
-samples.
+clears, the detector counts RELEARN and goes on with the template, A, P and
+R it had, as soon as 640 samples have passed since the last rail sample.
+With LEADOFF_RECOVER of at least 640 this is the sample at which the flag
+clears, and only candidates whose R time is not earlier than that sample's
+fitted time are taken. A rail sample without lead-off only holds detection
+for 640 samples.
+
+A beat whose R peak lies less than 228 samples before the first rail sample
+is lost, because its band samples are judged after the rail has reached the
+filters.
 
 .. table:: Detector settings and outputs
 
@@ -635,7 +657,7 @@ samples.
    LEARN_THRESHOLD     Amplitude condition of the bootstrap and of tall beats
    LEADOFF_LEVEL       Rail test that holds detection
    RWAVES              R-waves reported
-   RELEARN             Recoveries from lead-off, each followed by a new template
+   RELEARN             Recoveries from lead-off
    ECG_STATUS.TEMPLATE Template complete
    =================== ==================================================================
 
