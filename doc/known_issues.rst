@@ -67,15 +67,23 @@ Failing tests and unmet targets
        with 8 DELAY_FULL or 64 pairs with none (see the weakness on OPEN_MAX
        across a commit), and the test accepts both.
    * - rwave_ectopic_run
-     - Every beat is found, but three of the 31 R-waves are 1.0 to 1.1 ms off.
-       The test's ectopic beats are wide with a deep, late S wave, and the
-       hum sums that the refinement works on (about 36 ms wide) pull the
-       refined peak toward it.
+     - One of the 31 required beats is lost and two of the 31 R-waves are
+       1.0 to 1.1 ms off. The test's ectopic beats are wide with a deep, late
+       S wave, and the hum sums that the refinement works on (about 36 ms
+       wide) pull the refined peak toward it. The lost beat is the first
+       ectopic one, whose band value is 0.66 of A and which does not
+       correlate with the template, so it meets neither the metric nor the
+       tall-beat condition ``z * 4 >= 3 * A``. The ectopic beats of the
+       detection runs' generator reach 0.87 of A and are taken.
    * - rwave_gain_step
      - After the amplitude falls tenfold, the energy reference halves only
-       after 500 band samples without a beat, so one beat is lost. The
-       0.12 mV R-waves that follow are moved by up to 1.3 ms by the slope of
-       the test's 0.5 mV baseline wander, which the refinement signal keeps.
+       after 500 band samples without a beat, so one of the 36 required
+       beats is lost. Two of the 36 R-waves are more than 1 ms off (worst
+       1.25 ms), because the 0.12 mV R-waves after the fall are moved by the
+       slope of the test's 0.5 mV baseline wander, which the refinement
+       signal keeps. A span of 350 band samples found that beat, but let P
+       waves through after long RR intervals on seeds 114 and 115 of the
+       detection bench.
    * - merge_marker_flood
      - The merge keeps one pending stale and one pending recovery marker per
        sector. A sector that flaps between stale and live faster than the
@@ -131,14 +139,45 @@ Weaknesses
        but not reached.
    * - R-wave detector start
      - No beat is reported before the filters settle and the learning span
-       ends, 640 samples and 500 band samples after the enable (1.32 s at
-       2 kSPS), so a recording that starts with a beat loses it. The same
-       holds after every lead-off.
+       ends, 640 samples and 150 band samples after the enable (0.62 s at
+       2 kSPS). A starts at 3,000 so that a span without an R-wave does not
+       learn A from noise (rwave_ncc_basic, whose first beat comes 0.83 s
+       after the enable, took a noise peak for a beat without it). An ECG
+       whose band-passed R-waves stay below 1,500 (0.15 mV) is therefore
+       not detected until A has decayed, and one whose P waves reach 1,500
+       can lose its first beat to its P wave. After a lead-off the detector
+       keeps what it learned and needs no time beyond LEADOFF_RECOVER.
+   * - R-wave detector, beat before a lead-off
+     - A beat whose R peak lies less than 228 samples before the first rail
+       sample of a lead-off is lost, because its band samples are judged
+       after the rail has reached the filters. The lead-off at 120.8 s of the
+       detection bench's default events fell 33 to 117 ms after a beat on
+       seeds 107, 108, 110 and 112, which lost that beat.
+   * - R-wave detector, amplitude steps
+     - A step of the whole input (ECG, wander and noise together, as the
+       generator's ``--step`` makes) is a discontinuity that the band-pass
+       turns into a transient, and the transient is usually taken for a
+       beat. When it lies less than the refractory period before an R-wave,
+       that beat is lost too. While the constants were tuned, the tenfold
+       rise of the detection bench gave one false R-wave on eight of the
+       nine seeds 107 to 115, and seed 111 also lost the next beat.
    * - R-wave detector, P waves
-     - A P wave whose band-passed shape correlates above the threshold and
-       whose energy is above 1/64 of the recent beats is taken for a beat, and
-       the R-wave after it then falls in the refractory period. This was seen
-       on the synthetic ECG used for tuning, which no unit test reproduces.
+     - A P wave whose band-passed shape correlates above the threshold, whose
+       energy is above 1/64 of the recent beats and whose band value is
+       above A / 8 is taken for a beat, and the R-wave after it then falls in
+       the refractory period. P waves reach about a twentieth of A, so this
+       needs a noise burst on the P wave or A and R halved by a pause of more
+       than 350 band samples (0.7 s) without a beat. With the energy gate at
+       1/128 it was seen twice on seed 104 of the detection bench, so the
+       gate was kept at 1/64. A pacing spike without a capture was taken for
+       a beat once, on seed 113.
+   * - R-wave detector tuning
+     - The detector's constants were tuned on the detection bench
+       (tb_ecg_detect) with seeds 104 and 106 to 115, and on waveforms of
+       the same generator written as unit-test vectors by
+       ``dv/rwave/wave_to_vectors.py``: seed 103 with ``--tall-t 0.8 --step
+       60:10`` and seed 102 with ``--step 60:0.1``, 150 beats each. Seeds 1
+       to 4 were not used.
    * - R-wave detector, refinement bias
      - The refined peak is the peak of the hum sums, which are about 36 ms
        wide, so a QRS with unequal Q and S waves is placed off its true peak

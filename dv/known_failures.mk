@@ -12,11 +12,12 @@ KNOWN_FAIL += merge_marker_flood
 KNOWN_FAIL += coinc_cr02_two_epoch_windows
 
 # the ectopic beats of this test are wide with a deep, late S wave; the hum sums that
-# the peak refinement works on move their refined peak by 1.0 to 1.1 ms, so three of
-# 31 r-waves miss the 1 ms target (every beat is found)
+# the peak refinement works on move their refined peak by 1.0 to 1.1 ms, so two of
+# 31 r-waves miss the 1 ms target, and the first ectopic beat (band value 0.66 of A,
+# no correlation) meets neither the metric nor the tall-beat condition and is lost
 KNOWN_FAIL += rwave_ectopic_run
 
 # after the amplitude falls tenfold, the energy reference takes one quiet second to
 # halve, so one beat is lost, and the 0.12 mV r-waves that follow are moved by up to
-# 1.3 ms by the slope of 0.5 mV of baseline wander
+# 1.25 ms by the slope of 0.5 mV of baseline wander (two of 36 over 1 ms)
 KNOWN_FAIL += rwave_gain_step
