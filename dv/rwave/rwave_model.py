@@ -32,6 +32,7 @@ DECAY_SPAN = 500
 BACKUP = True
 SETTLE = 640
 LEARN_SPAN = 150
+AMPLITUDE_START = 3000.0
 LEARN_BEATS = 8
 
 
@@ -60,7 +61,7 @@ def detect(codes, refractory_s=0.2, threshold=0.5, adapt=160 / 256, learn=128 / 
     ref = np.convolve(np.convolve(full, np.ones(HUM_50)), np.ones(HUM_60))[:len(full)]
     refr = refractory_s * 2000
     padded = np.concatenate([np.zeros(LINE), band])
-    amp = 0.0
+    amp = AMPLITUDE_START
     learned = 0
     pol = 0
     acc = np.zeros(TAPS)
