@@ -152,7 +152,9 @@ Weaknesses
        sample of a lead-off is lost, because its band samples are judged
        after the rail has reached the filters. The lead-off at 120.8 s of the
        detection bench's default events fell 33 to 117 ms after a beat on
-       seeds 107, 108, 110 and 112, which lost that beat.
+       seeds 107, 108, 110 and 112, which lost that beat, and ecg_detect_4
+       loses its beat 141 this way. The fall in amplitude of ecg_detect_2
+       costs its beat 305 (see rwave_gain_step).
    * - R-wave detector, amplitude steps
      - A step of the whole input (ECG, wander and noise together, as the
        generator's ``--step`` makes) is a discontinuity that the band-pass
@@ -160,7 +162,9 @@ Weaknesses
        beat. When it lies less than the refractory period before an R-wave,
        that beat is lost too. While the constants were tuned, the tenfold
        rise of the detection bench gave one false R-wave on eight of the
-       nine seeds 107 to 115, and seed 111 also lost the next beat.
+       nine seeds 107 to 115, and seed 111 also lost the next beat. After
+       a rise, a T-wave can also meet the old A until A has risen with the
+       next R-wave (one false R-wave in ecg_detect_3).
    * - R-wave detector, P waves
      - A P wave whose band-passed shape correlates above the threshold, whose
        energy is above 1/64 of the recent beats and whose band value is
@@ -170,7 +174,8 @@ Weaknesses
        than 350 band samples (0.7 s) without a beat. With the energy gate at
        1/128 it was seen twice on seed 104 of the detection bench, so the
        gate was kept at 1/64. A pacing spike without a capture was taken for
-       a beat once, on seed 113.
+       a beat once, on seed 113. One P wave is taken and its beat lost in
+       ecg_detect_4.
    * - R-wave detector tuning
      - The detector's constants were tuned on the detection bench
        (tb_ecg_detect) with seeds 104 and 106 to 115, and on waveforms of

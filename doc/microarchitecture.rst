@@ -337,6 +337,27 @@ The floating-point model ``dv/rwave/rwave_model.py`` follows the detector's
 rules and serves for tuning (``dv/rwave/tune.py``); the tests check the
 design against SciPy, their own exact sums and the generator's true peaks.
 
+The detection runs score the filter and detector on 500 synthetic beats each
+against the detection targets (sensitivity and positive predictivity at
+least 99.5 %, at least 99 % of R times within 1 ms, every report within
+160 ms of the true peak). All four pass:
+
+.. table:: Detection runs
+
+   ============== ====== ===== ============ ============ =========== =============
+   Make target    Missed False Sensitivity  Positive     Within 1 ms Worst latency
+                                            predictivity
+   ============== ====== ===== ============ ============ =========== =============
+   ecg_detect_1   0      0     100.000 %    100.000 %    99.800 %    133.7 ms
+   ecg_detect_2   1      0     99.798 %     100.000 %    100.000 %   132.8 ms
+   ecg_detect_3   0      1     100.000 %    99.800 %     100.000 %   133.3 ms
+   ecg_detect_4   2      1     99.593 %     99.796 %     99.796 %    132.7 ms
+   ============== ====== ===== ============ ============ =========== =============
+
+The margin is small: one more missed beat in ecg_detect_4 would miss the
+sensitivity target. The losses are those listed in the known issues (a P
+wave, the beat before a lead-off, a fall and a rise in amplitude).
+
 Output
 ------
 
