@@ -195,9 +195,9 @@ Weaknesses
        ecg_detect_4) match a detection to a true beat within 75 ms. Beats
        from the first rail sample of a lead-off until LEADOFF_RECOVER samples
        after it are not scored, and any R-wave timed in that stretch after
-       the lead went off counts as false. Later beats are scored, although
-       the specification gives the filters no settling time after a lead-off,
-       and so is the first beat, 0.6 s after the enable.
+       the lead went off counts as false. Later beats are scored, and so is
+       the first beat, 0.6 s after the enable, which the specification's
+       start and lead-off times allow the detector to report.
    * - ECG beats at the top level
      - The transaction-level model takes no R-waves from the ECG detector, so
        with BEAT_SOURCE = 1 the top-level tests check the RWAVE and VERDICT
