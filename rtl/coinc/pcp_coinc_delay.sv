@@ -29,6 +29,9 @@ module pcp_coinc_delay
   typedef logic [PTR_W-1:0] ptr_t;
 
   opener_t line_r[2][LINE_DEPTH];
+  logic [1:0][LANES-1:0] line_write;
+  logic [LINE_W-1:0] line_write_index[2][LANES];
+  opener_t line_entry[LANES];
   logic [1:0][LINE_DEPTH-1:0] closed_r, closed_nxt;
   ptr_t head_r[2], head_nxt[2];
   ptr_t end_r[2], end_nxt[2];
@@ -295,27 +298,61 @@ module pcp_coinc_delay
   end
 
   // new openers, qualified by the pointers
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     logic [1:0] tags;
     ptr_t slot[2];
     tags[0] = i_lanes[0].info.tag;
     tags[1] = i_lanes[1].info.tag;
     slot[0] = tail_r[0];
     slot[1] = tail_r[1];
+    line_write = '0;
+    line_write_index = '{default: '0};
     for (int i = 0; i < LANES; i++) begin
+      line_entry[i].start = i_lanes[i].info.stamp + time_t'(i_lanes[i].info.delay);
+      line_entry[i].window = i_lanes[i].info.window;
+      line_entry[i].crystal = i_lanes[i].info.crystal;
+      line_entry[i].energy = i_lanes[i].info.energy;
+      line_entry[i].policy = i_lanes[i].info.policy;
+      line_entry[i].pass = i_lanes[i].info.pass;
+      line_entry[i].seq = i_lanes[i].seq;
       if (take > 2'(i) && opens[i]) begin
-        opener_t entry;
-        entry.start = i_lanes[i].info.stamp + time_t'(i_lanes[i].info.delay);
-        entry.window = i_lanes[i].info.window;
-        entry.crystal = i_lanes[i].info.crystal;
-        entry.energy = i_lanes[i].info.energy;
-        entry.policy = i_lanes[i].info.policy;
-        entry.pass = i_lanes[i].info.pass;
-        entry.seq = i_lanes[i].seq;
-        line_r[tags[i]][line_index(slot[tags[i]])] <= entry;
+        line_write[tags[i]][i] = 1'b1;
+        line_write_index[tags[i]][i] = line_index(slot[tags[i]]);
         slot[tags[i]] = line_ptr_add(slot[tags[i]], ptr_t'(1));
       end
     end
+  end
+
+  // each line keeps its fields in three arrays, to stay under 4,096 bits each
+  for (genvar l = 0; l < 2; l++) begin : g_line
+    time_t start_r[LINE_DEPTH];
+    logic [CRYSTAL_W+ENERGY_W+MAX_SECTORS-1:0] pair_r[LINE_DEPTH];
+    logic [WINDOW_W+$bits(policy_e)+SEQ_W-1:0] order_r[LINE_DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      for (int i = 0; i < LANES; i++) begin
+        if (line_write[l][i]) begin
+          start_r[line_write_index[l][i]] <= line_entry[i].start;
+          pair_r[line_write_index[l][i]] <= {
+            line_entry[i].crystal, line_entry[i].energy, line_entry[i].pass
+          };
+          order_r[line_write_index[l][i]] <= {
+            line_entry[i].window, line_entry[i].policy, line_entry[i].seq
+          };
+        end
+      end
+    end
+
+    always_comb begin
+      for (int j = 0; j < LINE_DEPTH; j++) begin
+        line_r[l][j].start = start_r[j];
+        {line_r[l][j].crystal, line_r[l][j].energy, line_r[l][j].pass} = pair_r[j];
+        {line_r[l][j].window, line_r[l][j].policy, line_r[l][j].seq} = order_r[j];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     lane_r <= lane_nxt;
   end
 

@@ -37,6 +37,21 @@ module pcp_coinc_emit
 
   seq_t decide_r, decide_nxt;
   seq_t emit_r, emit_nxt;
+  seq_t built_r;
+
+  // picked items: a pair by its anchor and bit, or a token or loss report as is
+  typedef struct packed {
+    logic             pair;
+    logic [BUF_W-1:0] index;
+    logic [PICK_W-1:0] bit_index;
+    item_t            item;
+  } pick_t;
+
+  pick_t pick[LANES];
+  logic [LANES-1:0] pick_valid;
+  pick_t stage_r[LANES];
+  logic [LANES-1:0] stage_valid_r;
+  logic advance;
   seq_t head_r, head_nxt;
   logic [BUF_DEPTH-1:0][PART_N-1:0] prompt_r, prompt_nxt;
   logic [BUF_DEPTH-1:0][OPEN_MAX-1:0] delayed_r, delayed_nxt;
@@ -247,6 +262,9 @@ module pcp_coinc_emit
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // the pick stage moves on when the build stage is empty or is taken
+  assign advance = !(|stage_valid_r) || i_ready;
+
   // two items a clock: loss reports, tokens, then the pairs of the next anchors
   always_comb begin
     logic [EMIT_N-1:0] anchor_ok;
@@ -265,9 +283,9 @@ module pcp_coinc_emit
     hold_reported_nxt = hold_reported_r;
     token_pop = '0;
     mark_pop = 1'b0;
-    o_items[0] = '0;
-    o_items[1] = '0;
-    o_valid = '0;
+    pick[0] = '0;
+    pick[1] = '0;
+    pick_valid = '0;
     taken = 0;
     done = '0;
 
@@ -286,18 +304,18 @@ module pcp_coinc_emit
       // loss reports of the time mark just sent
       for (int c = 0; c < 3; c++) begin
         if (loss_r[c] && taken < 2) begin
-          o_items[taken] =
+          pick[taken].item =
               loss_item(loss_stamp_r, loss_cause_e'(4'(LOSS_WINDOW_FULL) + 4'(c)), loss_value_r[c]);
-          o_valid[taken] = 1'b1;
-          if (i_ready) loss_nxt[c] = 1'b0;
+          pick_valid[taken] = 1'b1;
+          if (advance) loss_nxt[c] = 1'b0;
           taken++;
         end
       end
     end else if (token_count != '0 && token[0].pos == emit_r) begin
-      o_items[0] = token_item(token[0]);
-      o_valid[0] = 1'b1;
+      pick[0].item = token_item(token[0]);
+      pick_valid[0] = 1'b1;
       if (token[0].kind == ITEM_TIME_MARK) begin
-        if (i_ready) begin
+        if (advance) begin
           token_pop = 2'd1;
           mark_pop = 1'b1;
           loss_stamp_nxt = token[0].stamp;
@@ -312,17 +330,19 @@ module pcp_coinc_emit
       end else begin
         if (token_count >= TOKEN_CW'(2) && token[1].pos == emit_r
             && token[1].kind != ITEM_TIME_MARK) begin
-          o_items[1] = token_item(token[1]);
-          o_valid[1] = 1'b1;
+          pick[1].item = token_item(token[1]);
+          pick_valid[1] = 1'b1;
         end
-        if (i_ready) token_pop = o_valid[1] ? 2'd2 : 2'd1;
+        if (advance) token_pop = pick_valid[1] ? 2'd2 : 2'd1;
       end
     end else begin
       for (int n = 0; n < EMIT_N; n++) begin
         for (int k = 0; k < PICK_N; k++) begin
           if (taken < 2 && bits[n][k] && anchor_ok[n]) begin
-            o_items[taken] = anchor_item(index[n], PICK_W'(k));
-            o_valid[taken] = 1'b1;
+            pick[taken].pair = 1'b1;
+            pick[taken].index = index[n];
+            pick[taken].bit_index = PICK_W'(k);
+            pick_valid[taken] = 1'b1;
             left[n][k] = 1'b0;
             taken++;
           end
@@ -332,11 +352,11 @@ module pcp_coinc_emit
       for (int n = 0; n < EMIT_N; n++) begin
         chain   = chain && anchor_ok[n] && (left[n] == '0);
         done[n] = chain;
-        if (i_ready && done[n]) emit_nxt = emit_r + seq_t'(n + 1);
+        if (advance && done[n]) emit_nxt = emit_r + seq_t'(n + 1);
       end
     end
 
-    if (!i_ready) left = bits;
+    if (!advance) left = bits;
     prompt_nxt_left  = prompt_nxt;
     delayed_nxt_left = delayed_nxt;
     for (int n = 0; n < EMIT_N; n++) begin
@@ -355,9 +375,9 @@ module pcp_coinc_emit
       logic [BUF_W-1:0] index;
       index = BUF_W'(head_nxt);
       if (i_valid[index] && seq_before(
-              head_nxt, emit_r
+              head_nxt, built_r
           ) && seq_before(
-              i_last_ref[index], emit_r
+              i_last_ref[index], built_r
           )) begin
         o_free[index] = 1'b1;
         head_nxt = head_nxt + 1'b1;
@@ -369,12 +389,18 @@ module pcp_coinc_emit
     if (!i_rst_n) begin
       decide_r <= '0;
       emit_r <= '0;
+      built_r <= '0;
+      stage_valid_r <= '0;
       head_r <= '0;
       loss_r <= '0;
       hold_reported_r <= '0;
     end else begin
       decide_r <= decide_nxt;
       emit_r <= emit_nxt;
+      if (advance) begin
+        built_r <= emit_r;
+        stage_valid_r <= pick_valid;
+      end
       head_r <= head_nxt;
       loss_r <= loss_nxt;
       hold_reported_r <= hold_reported_nxt;
@@ -390,8 +416,24 @@ module pcp_coinc_emit
   end
 
   assign o_head = head_r;
-  assign o_emit = emit_r;
-  assign o_busy = (token_count != '0) || (loss_r != '0) || (emit_r != decide_r);
+  // picked items, qualified by stage_valid_r
+  always_ff @(posedge i_clk) begin
+    if (advance) stage_r <= pick;
+  end
+
+  // build stage: pair fields are read one clock after the pick, while the entries
+  // are still held by built_r
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      o_items[i] = stage_r[i].pair ? anchor_item(stage_r[i].index, stage_r[i].bit_index)
+          : stage_r[i].item;
+    end
+  end
+
+  assign o_valid = stage_valid_r;
+  assign o_emit = built_r;
+  assign o_busy = (token_count != '0) || (loss_r != '0) || (emit_r != decide_r)
+      || (stage_valid_r != '0);
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid[1] |-> o_valid[0]);
@@ -401,8 +443,10 @@ module pcp_coinc_emit
       emit_r, decide_r
   ));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_r == emit_r || seq_before(
-      head_r, emit_r
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid[1] |-> pick_valid[0]);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_r == built_r || seq_before(
+      head_r, built_r
   ));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

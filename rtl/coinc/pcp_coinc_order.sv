@@ -32,6 +32,76 @@ module pcp_coinc_order
     ST_DRAIN
   } state_e;
 
+  // The hold keeps the fields that leave this unit: the pair of a coincidence
+  // or the marker fields of a token, in one body.
+  typedef struct packed {
+    logic        flag;
+    sector_t     sector;
+    logic [3:0]  code;
+    logic [31:0] value;
+  } held_token_t;
+
+  typedef struct packed {
+    crystal_t                crystal_a;
+    crystal_t                crystal_b;
+    logic signed [TOF_W-1:0] tof;
+  } held_pair_t;
+
+  localparam int BODY_W = ($bits(held_pair_t) > $bits(held_token_t))
+      ? $bits(held_pair_t) : $bits(held_token_t);
+
+  typedef struct packed {
+    item_kind_e        kind;
+    logic              tag;
+    time_t             stamp;
+    logic [BODY_W-1:0] body;
+  } held_t;
+
+  localparam int HELD_W = $bits(held_t);
+
+  function automatic logic [HELD_W-1:0] held_pack(item_t item);
+    held_t held;
+    held_pair_t pair;
+    held_token_t token;
+    held.kind = item.kind;
+    held.tag = item.tag;
+    held.stamp = item.stamp;
+    pair.crystal_a = item.crystal_a;
+    pair.crystal_b = item.crystal_b;
+    pair.tof = item.tof;
+    token.flag = item.flag;
+    token.sector = item.sector;
+    token.code = item.code;
+    token.value = item.value;
+    held.body = (item.kind inside {ITEM_PROMPT, ITEM_DELAYED}) ? BODY_W'(pair) : BODY_W'(token);
+    return held;
+  endfunction
+
+  function automatic item_t held_unpack(logic [HELD_W-1:0] value);
+    held_t held;
+    held_pair_t pair;
+    held_token_t token;
+    item_t item;
+    held = value;
+    pair = held.body[$bits(held_pair_t)-1:0];
+    token = held.body[$bits(held_token_t)-1:0];
+    item = '0;
+    item.kind = held.kind;
+    item.tag = held.tag;
+    item.stamp = held.stamp;
+    if (held.kind inside {ITEM_PROMPT, ITEM_DELAYED}) begin
+      item.crystal_a = pair.crystal_a;
+      item.crystal_b = pair.crystal_b;
+      item.tof = pair.tof;
+    end else begin
+      item.flag = token.flag;
+      item.sector = token.sector;
+      item.code = token.code;
+      item.value = token.value;
+    end
+    return item;
+  endfunction
+
   state_e state_r, state_nxt;
   logic tag_r, tag_nxt;
   item_t flag_r, flag_nxt;
@@ -41,9 +111,9 @@ module pcp_coinc_order
   logic [31:0] delayeds_r, delayeds_nxt;
 
   logic [1:0] hold_push;
-  logic [ITEM_W-1:0] hold_in[2];
+  logic [HELD_W-1:0] hold_in[2];
   logic [1:0] hold_pop;
-  logic [ITEM_W-1:0] hold_out[2];
+  logic [HELD_W-1:0] hold_out[2];
   logic [HOLD_CW-1:0] hold_count;
   logic [1:0] out_push;
   logic [ITEM_W-1:0] out_in[2];
@@ -110,8 +180,8 @@ module pcp_coinc_order
     out_in[0]  = i_items[0];
     out_in[1]  = i_items[1];
     hold_push  = held;
-    hold_in[0] = i_items[0];
-    hold_in[1] = i_items[1];
+    hold_in[0] = held_pack(i_items[0]);
+    hold_in[1] = held_pack(i_items[1]);
 
     if (release_now) begin
       // the flagged mark leaves once the old epoch is out
@@ -127,19 +197,19 @@ module pcp_coinc_order
       if (hold_count >= HOLD_CW'(2) && out_free >= OUT_CW'(2)) hold_pop = 2'd2;
       else if (hold_count != '0 && out_free != '0) hold_pop = 2'd1;
       out_push  = {hold_pop == 2'd2, hold_pop != 2'd0};
-      out_in[0] = hold_out[0];
-      out_in[1] = hold_out[1];
+      out_in[0] = held_unpack(hold_out[0]);
+      out_in[1] = held_unpack(hold_out[1]);
     end else begin
       out_push  = {direct[0] && direct[1], direct[0] || direct[1]};
       out_in[0] = direct[0] ? i_items[0] : i_items[1];
       out_in[1] = i_items[1];
     end
-    if (held == 2'b10) hold_in[0] = i_items[1];
+    if (held == 2'b10) hold_in[0] = held_pack(i_items[1]);
     hold_push = {held[0] && held[1], held[0] || held[1]};
   end
 
   pcp_coinc_fifo2 #(
-      .WIDTH(ITEM_W),
+      .WIDTH(HELD_W),
       .DEPTH(HOLD_DEPTH)
   ) u_hold (
       .i_clk      (i_clk),

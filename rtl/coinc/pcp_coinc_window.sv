@@ -20,6 +20,8 @@ module pcp_coinc_window
 );
 
   info_t info_r[BUF_DEPTH];
+  time_t info_stamp_r[BUF_DEPTH];
+  logic [$bits(info_t)-TIME_W-1:0] info_rest_r[BUF_DEPTH];
   score_t score_r[BUF_DEPTH], score_nxt[BUF_DEPTH];
   logic [BUF_DEPTH-1:0][PART_N-1:0] partners_r;
   logic [BUF_DEPTH-1:0][PART_N-1:0][SEQ_W-1:0] partner_seq_r;
@@ -149,12 +151,18 @@ module pcp_coinc_window
     last_ref_r <= last_ref_nxt;
     for (int i = 0; i < LANES; i++) begin
       if (live[i]) begin
-        info_r[own_index[i]] <= own[i];
+        info_stamp_r[own_index[i]] <= own[i].stamp;
+        info_rest_r[own_index[i]] <= own[i][$bits(info_t)-TIME_W-1:0];
         partners_r[own_index[i]] <= i_lanes[i].match.partners;
         partner_seq_r[own_index[i]] <= i_lanes[i].match.partner_seq;
         decide_r[own_index[i]] <= decide[i];
       end
     end
+  end
+
+  // the stamp is kept apart from the other fields, so each array stays under 4,096 bits
+  always_comb begin
+    for (int j = 0; j < BUF_DEPTH; j++) info_r[j] = {info_stamp_r[j], info_rest_r[j]};
   end
 
   assign o_info = info_r;
