@@ -1,6 +1,7 @@
 coinc/pcp_coinc_pkg.sv
 coinc/pcp_coinc_fifo2.sv
 coinc/pcp_coinc_match.sv
+coinc/pcp_coinc_rank.sv
 coinc/pcp_coinc_delay.sv
 coinc/pcp_coinc_score.sv
 coinc/pcp_coinc_window.sv

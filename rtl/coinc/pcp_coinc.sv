@@ -18,35 +18,41 @@ module pcp_coinc
     output logic         [      4:0][31:0] o_counts
 );
 
+  pairing_t settings_r[2];
+
   match_t match_lanes[LANES];
   logic [LANES-1:0] match_valid;
   logic [1:0] take;
   logic [1:0] window_full;
-  logic match_pending_valid;
-  time_t match_pending;
+  logic match_bound_valid;
+  time_t match_bound;
 
   lane_t lanes[LANES];
   logic [LANES-1:0] lane_valid;
-  opener_t opener[2][LINE_DEPTH];
-  logic [1:0][LINE_DEPTH-1:0] hit;
-  seq_t last_hit[2][LINE_DEPTH];
+  line_pos_t base[2];
+  look_t look[2][LOOK];
+  crystal_t crystal[2][LINE_ROWS][LINE_BANKS];
+  logic [TOF_W-1:0] start_tof[2][LINE_ROWS][LINE_BANKS];
+  logic [1:0][LINE_ROWS-1:0][LINE_BANKS-1:0] hit;
+  seq_t last_hit[2][LINE_ROWS][LINE_BANKS];
   logic [1:0] line_empty;
   logic [1:0] close_all;
   logic [LINE_COUNT_W-1:0] closed_count;
   logic [3:0] delay_full;
   logic [1:0] push;
-  logic [1:0][LINE_W-1:0] push_slot;
+  line_pos_t push_slot[2];
   logic [1:0] push_tag;
-  logic delay_pending_valid;
-  time_t delay_pending;
+  logic delay_bound_valid;
+  time_t delay_bound;
 
-  score_t line_score[2][LINE_DEPTH];
+  score_t line_score[2][LINE_ROWS][LINE_BANKS];
   delayed_t delayed[BUF_DEPTH];
   logic [LANES-1:0] mixed;
 
   info_t info[BUF_DEPTH];
   score_t score[BUF_DEPTH];
   logic [BUF_DEPTH-1:0][PART_N-1:0] partners;
+  logic [BUF_DEPTH-1:0][PART_N-1:0] pass;
   logic [BUF_DEPTH-1:0][PART_N-1:0][SEQ_W-1:0] partner_seq;
   seq_t last_ref[BUF_DEPTH];
   time_t decide[BUF_DEPTH];
@@ -58,69 +64,91 @@ module pcp_coinc
   logic token_room;
   seq_t head;
   seq_t emit;
-  item_t emit_items[LANES];
+  out_t emit_items[LANES];
   logic [LANES-1:0] emit_valid;
   logic order_ready;
   logic emit_busy;
 
   time_t horizon_r;
   time_t proven_r, proven_nxt;
+  logic proven_strict_r, proven_strict_nxt;
+  logic [1:0] window_full_add_r;
+  logic [3:0] delay_full_add_r;
   logic [31:0] window_full_r;
   logic [31:0] delay_full_r;
   logic cur_tag;
   logic holding;
-  time_t flag_stamp;
-  logic old_done;
+  time_t flag_end;
+  logic old_done, old_done_nxt;
   logic [31:0] hold_closed;
   logic [31:0] prompts;
   logic [31:0] delayeds;
 
+  // pairing settings a clock after the configuration; a tag's bank changes only while
+  // no single of that tag is in the unit
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < 2; t++) begin
+      settings_r[t].window <= i_tm_settings[t].window;
+      settings_r[t].widest   <= (i_tm_settings[0].window > i_tm_settings[1].window)
+          ? i_tm_settings[0].window : i_tm_settings[1].window;
+      settings_r[t].delay <= i_tm_settings[t].delay;
+      settings_r[t].policy <= i_tm_settings[t].policy;
+      settings_r[t].fov_mask <= i_tm_settings[t].fov_mask;
+    end
+  end
+
   pcp_coinc_match u_match (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_items        (i_items),
-      .i_valid        (i_valid),
-      .o_ready        (o_ready),
-      .i_tm_settings  (i_tm_settings),
-      .i_head         (head),
-      .i_token_room   (token_room),
-      .i_take         (take),
-      .o_lanes        (match_lanes),
-      .o_lane_valid   (match_valid),
-      .o_window_full  (window_full),
-      .o_pending_valid(match_pending_valid),
-      .o_pending      (match_pending)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_items      (i_items),
+      .i_valid      (i_valid),
+      .o_ready      (o_ready),
+      .i_settings   (settings_r),
+      .i_head       (head),
+      .i_token_room (token_room),
+      .i_take       (take),
+      .o_lanes      (match_lanes),
+      .o_lane_valid (match_valid),
+      .o_window_full(window_full),
+      .o_bound_valid(match_bound_valid),
+      .o_bound      (match_bound)
   );
 
   pcp_coinc_delay u_delay (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_lanes        (match_lanes),
-      .i_lane_valid   (match_valid),
-      .o_take         (take),
-      .o_lanes        (lanes),
-      .o_lane_valid   (lane_valid),
-      .o_opener       (opener),
-      .i_hit          (hit),
-      .i_last_hit     (last_hit),
-      .i_emit         (emit),
-      .o_line_empty   (line_empty),
-      .i_close_all    (close_all),
-      .o_closed_count (closed_count),
-      .o_delay_full   (delay_full),
-      .o_push         (push),
-      .o_push_slot    (push_slot),
-      .o_push_tag     (push_tag),
-      .o_pending_valid(delay_pending_valid),
-      .o_pending      (delay_pending)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_settings    (settings_r),
+      .i_lanes       (match_lanes),
+      .i_lane_valid  (match_valid),
+      .o_take        (take),
+      .o_lanes       (lanes),
+      .o_lane_valid  (lane_valid),
+      .o_base        (base),
+      .o_look        (look),
+      .o_crystal     (crystal),
+      .o_start_tof   (start_tof),
+      .i_hit         (hit),
+      .i_last_hit    (last_hit),
+      .i_emit        (emit),
+      .o_line_empty  (line_empty),
+      .i_close_all   (close_all),
+      .o_closed_count(closed_count),
+      .o_delay_full  (delay_full),
+      .o_push        (push),
+      .o_push_slot   (push_slot),
+      .o_push_tag    (push_tag),
+      .o_bound_valid (delay_bound_valid),
+      .o_bound       (delay_bound)
   );
 
   pcp_coinc_score u_score (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_settings  (settings_r),
       .i_lanes     (lanes),
       .i_lane_valid(lane_valid),
-      .i_opener    (opener),
+      .i_base      (base),
+      .i_look      (look),
       .i_push      (push),
       .i_push_slot (push_slot),
       .i_push_tag  (push_tag),
@@ -134,6 +162,7 @@ module pcp_coinc
   pcp_coinc_window u_window (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_settings   (settings_r),
       .i_lanes      (lanes),
       .i_lane_valid (lane_valid),
       .i_mixed      (mixed),
@@ -142,6 +171,7 @@ module pcp_coinc
       .o_info       (info),
       .o_score      (score),
       .o_partners   (partners),
+      .o_pass       (pass),
       .o_partner_seq(partner_seq),
       .o_last_ref   (last_ref),
       .o_decide     (decide),
@@ -150,61 +180,79 @@ module pcp_coinc
   );
 
   pcp_coinc_emit u_emit (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_lanes      (lanes),
-      .i_lane_valid (lane_valid),
-      .o_token_room (token_room),
-      .i_proven     (proven_r),
-      .i_info       (info),
-      .i_score      (score),
-      .i_partners   (partners),
-      .i_partner_seq(partner_seq),
-      .i_last_ref   (last_ref),
-      .i_decide     (decide),
-      .i_complete   (complete),
-      .i_valid      (valid),
-      .i_delayed    (delayed),
-      .i_opener     (opener),
-      .i_line_score (line_score),
-      .o_decided    (decided),
-      .o_free       (free),
-      .o_head       (head),
-      .o_emit       (emit),
-      .i_hold_closed(hold_closed),
-      .o_items      (emit_items),
-      .o_valid      (emit_valid),
-      .i_ready      (order_ready),
-      .o_busy       (emit_busy)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_settings          (settings_r),
+      .i_lanes             (lanes),
+      .i_lane_valid        (lane_valid),
+      .o_token_room        (token_room),
+      .i_proven_next       (proven_nxt),
+      .i_proven_next_strict(proven_strict_nxt),
+      .i_info              (info),
+      .i_score             (score),
+      .i_partners          (partners),
+      .i_pass              (pass),
+      .i_partner_seq       (partner_seq),
+      .i_last_ref          (last_ref),
+      .i_decide            (decide),
+      .i_complete          (complete),
+      .i_valid             (valid),
+      .i_delayed           (delayed),
+      .i_crystal           (crystal),
+      .i_start_tof         (start_tof),
+      .i_line_score        (line_score),
+      .o_decided           (decided),
+      .o_free              (free),
+      .o_head              (head),
+      .o_emit              (emit),
+      .i_hold_closed       (hold_closed),
+      .o_items             (emit_items),
+      .o_valid             (emit_valid),
+      .i_ready             (order_ready),
+      .o_busy              (emit_busy)
   );
 
-  // every single not yet through the delayed match is after proven_r
+  // Every single whose scores are not written by the next clock is after proven_r,
+  // or at it when strict is clear. The second score step writes at the end of
+  // this one, so its singles count as written.
   always_comb begin
     proven_nxt = horizon_r;
-    if (match_pending_valid) proven_nxt = match_pending - 1'b1;
-    if (delay_pending_valid) proven_nxt = delay_pending - 1'b1;
+    proven_strict_nxt = 1'b0;
+    if (match_bound_valid) begin
+      proven_nxt = match_bound;
+      proven_strict_nxt = 1'b1;
+    end
+    if (delay_bound_valid) begin
+      proven_nxt = delay_bound;
+      proven_strict_nxt = 1'b1;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       horizon_r <= '1;
-      proven_r  <= '1;
+      proven_r <= '1;
+      proven_strict_r <= 1'b0;
+      old_done <= 1'b0;
     end else begin
       horizon_r <= i_horizon;
-      proven_r  <= proven_nxt;
+      proven_r <= proven_nxt;
+      proven_strict_r <= proven_strict_nxt;
+      old_done <= old_done_nxt;
     end
   end
 
-  // the old epoch is complete when no old single or window is left and no
-  // single of the old tag can still arrive
+  // The old epoch is complete when no old single or window is left and no single
+  // of the old tag can still arrive. That stays so until the flagged mark leaves,
+  // so it is registered.
   always_comb begin
     logic old_in_buffer;
     old_in_buffer = 1'b0;
     for (int j = 0; j < BUF_DEPTH; j++) begin
       if (valid[j] && info[j].tag == cur_tag) old_in_buffer = 1'b1;
     end
-    old_done = !old_in_buffer && line_empty[cur_tag] &&
-        time_at_or_before(flag_stamp + OLD_TAG_SPAN, proven_r);
+    old_done_nxt = !old_in_buffer && line_empty[cur_tag] &&
+        bound_covers(proven_r, proven_strict_r, flag_end);
   end
 
   pcp_coinc_order u_order (
@@ -216,7 +264,7 @@ module pcp_coinc
       .i_old_done    (old_done),
       .o_cur_tag     (cur_tag),
       .o_holding     (holding),
-      .o_flag_stamp  (flag_stamp),
+      .o_flag_end    (flag_end),
       .o_close_all   (close_all),
       .i_closed_count(closed_count),
       .o_items       (o_items),
@@ -228,14 +276,18 @@ module pcp_coinc
       .o_delayeds    (delayeds)
   );
 
-  // loss counters
+  // loss counters, a clock behind their events
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      window_full_add_r <= '0;
+      delay_full_add_r <= '0;
       window_full_r <= '0;
-      delay_full_r  <= '0;
+      delay_full_r <= '0;
     end else begin
-      window_full_r <= window_full_r + 32'(window_full);
-      delay_full_r  <= delay_full_r + 32'(delay_full);
+      window_full_add_r <= window_full;
+      delay_full_add_r <= delay_full;
+      window_full_r <= count_add(window_full_r, 4'(window_full_add_r));
+      delay_full_r <= count_add(delay_full_r, delay_full_add_r);
     end
   end
 

@@ -1,8 +1,14 @@
-module pcp_coinc_fifo2 #(
+module pcp_coinc_fifo2
+  import pcp_coinc_pkg::*;
+#(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 8,
     localparam int unsigned AW = $clog2(DEPTH),
-    localparam int unsigned CW = $clog2(DEPTH + 1)
+    localparam int unsigned CW = $clog2(DEPTH + 1),
+    localparam int unsigned HALF = DEPTH / 2,
+    localparam int unsigned SLICES = (WIDTH * HALF + ARRAY_BITS_MAX - 1) / ARRAY_BITS_MAX,
+    localparam int unsigned SLICE_W = (WIDTH + SLICES - 1) / SLICES,
+    localparam int unsigned PADDED_W = SLICES * SLICE_W
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
@@ -13,37 +19,17 @@ module pcp_coinc_fifo2 #(
     output logic [   CW-1:0] o_count
 );
 
-  // Entries are interleaved over banks of at most 32 rows, and the fields are cut
-  // into slices, so that no array passes 4,096 bits and no read selects among more
-  // than 32 rows.
-  localparam int unsigned ROWS_MAX = 32;
-  localparam int unsigned BANKS = (DEPTH > ROWS_MAX) ? DEPTH / ROWS_MAX : 2;
-  localparam int unsigned ROWS = DEPTH / BANKS;
-  localparam int unsigned BANK_W = $clog2(BANKS);
-  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int unsigned ARRAY_BITS_MAX = 4096;
-  localparam int unsigned SLICES = (ROWS * WIDTH + ARRAY_BITS_MAX - 1) / ARRAY_BITS_MAX;
-  localparam int unsigned SLICE_W = (WIDTH + SLICES - 1) / SLICES;
-  localparam int unsigned PADDED_W = SLICES * SLICE_W;
-
   logic [AW-1:0] wr_r, wr_nxt;
   logic [AW-1:0] rd_r, rd_nxt;
   logic [CW-1:0] count_r, count_nxt;
   logic [1:0] push_count;
-  logic [AW-1:0] slot[2];
-  logic [AW-1:0] read_slot[2];
-  logic [PADDED_W-1:0] write_data[2];
-  logic [PADDED_W-1:0] bank_data[BANKS];
-  logic [BANKS-1:0] bank_write;
-  logic [ROW_W-1:0] bank_write_row[BANKS];
-  logic [PADDED_W-1:0] bank_write_data[BANKS];
-  logic [ROW_W-1:0] bank_read_row[BANKS];
+  logic [AW-2:0] second_slot;
+  logic [AW-2:0] rd_next;
+  logic [PADDED_W-1:0] in_data[2];
+  logic [PADDED_W-1:0] out_data[2];
 
-  assign push_count = {1'b0, i_push[0]} + {1'b0, i_push[1]};
-  assign slot[0] = wr_r;
-  assign slot[1] = wr_r + AW'(i_push[0]);
-  assign read_slot[0] = rd_r;
-  assign read_slot[1] = rd_r + 1'b1;
+  assign push_count  = {1'b0, i_push[0]} + {1'b0, i_push[1]};
+  assign second_slot = (AW - 1)'((wr_r + AW'(i_push[0])) >> 1);
 
   always_comb begin
     wr_nxt = wr_r + AW'(push_count);
@@ -63,44 +49,63 @@ module pcp_coinc_fifo2 #(
     end
   end
 
-  // bank ports: two pushes and two reads always fall in different banks
-  always_comb begin
-    for (int i = 0; i < 2; i++) write_data[i] = PADDED_W'(i_data[i]);
-    for (int b = 0; b < BANKS; b++) begin
-      bank_write[b] = 1'b0;
-      bank_write_row[b] = '0;
-      bank_write_data[b] = write_data[0];
-      bank_read_row[b] = '0;
-      for (int i = 0; i < 2; i++) begin
-        if (i_push[i] && BANK_W'(slot[i]) == BANK_W'(b)) begin
-          bank_write[b] = 1'b1;
-          bank_write_row[b] = ROW_W'(slot[i] >> BANK_W);
-          bank_write_data[b] = write_data[i];
-        end
-        if (BANK_W'(read_slot[i]) == BANK_W'(b)) bank_read_row[b] = ROW_W'(read_slot[i] >> BANK_W);
-      end
-    end
-  end
+  assign in_data[0] = PADDED_W'(i_data[0]);
+  assign in_data[1] = PADDED_W'(i_data[1]);
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+  // Even entries in one bank, odd ones in the other. The two entries written or
+  // read in a clock are neighbours, so each bank needs one read port.
+  for (genvar h = 0; h < 2; h++) begin : g_bank
+    logic push;
+    logic [AW-2:0] slot;
+    logic [PADDED_W-1:0] data;
+    logic [AW-2:0] read_slot;
+    logic [PADDED_W-1:0] read;
+
+    // the first write goes to this bank when its slot has the bank's parity
+    always_comb begin
+      if (wr_r[0] == h[0]) begin
+        push = i_push[0];
+        slot = wr_r[AW-1:1];
+        data = in_data[0];
+      end else begin
+        push = i_push[1];
+        slot = second_slot;
+        data = in_data[1];
+      end
+      read_slot = (rd_r[0] == h[0]) ? rd_r[AW-1:1] : rd_next;
+    end
+
+    // storage in slices that each stay within ARRAY_BITS_MAX
     for (genvar s = 0; s < SLICES; s++) begin : g_slice
-      logic [SLICE_W-1:0] mem_r[ROWS];
+      logic [SLICE_W-1:0] mem_r[HALF];
 
       always_ff @(posedge i_clk) begin
-        if (bank_write[b]) mem_r[bank_write_row[b]] <= bank_write_data[b][s*SLICE_W+:SLICE_W];
+        if (push) mem_r[slot] <= data[s*SLICE_W+:SLICE_W];
       end
 
-      assign bank_data[b][s*SLICE_W+:SLICE_W] = mem_r[bank_read_row[b]];
+      assign read[s*SLICE_W+:SLICE_W] = mem_r[read_slot];
     end
   end
 
-  always_comb begin
-    for (int i = 0; i < 2; i++) o_data[i] = WIDTH'(bank_data[BANK_W'(read_slot[i])]);
-  end
+  assign rd_next = (AW - 1)'((rd_r + 1'b1) >> 1);
+  assign out_data[0] = rd_r[0] ? g_bank[1].read : g_bank[0].read;
+  assign out_data[1] = rd_r[0] ? g_bank[0].read : g_bank[1].read;
 
+  // padding bits are never read
+  // verilator lint_off UNUSEDSIGNAL
+  assign o_data[0] = out_data[0][WIDTH-1:0];
+  assign o_data[1] = out_data[1][WIDTH-1:0];
+  // verilator lint_on UNUSEDSIGNAL
   assign o_count = count_r;
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (DEPTH == (1 << AW))
+    else $fatal(1, "pcp_coinc_fifo2: DEPTH %0d is no power of two", DEPTH);
+    assert (DEPTH >= 4 && SLICE_W * HALF <= ARRAY_BITS_MAX)
+    else $fatal(1, "pcp_coinc_fifo2: a slice of %0d bits", SLICE_W * HALF);
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       {1'b0, count_r} + (CW + 1)'(push_count) <= (CW + 1)'(DEPTH) + (CW + 1)'(i_pop_count));
 
@@ -108,6 +113,7 @@ module pcp_coinc_fifo2 #(
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_count != 2'd3);
 
+  // the second lane is pushed only with the first
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push[1] |-> i_push[0]);
 `endif
 

@@ -4,13 +4,13 @@ module pcp_coinc_order
 (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
-    input  item_t                    i_items       [LANES],
+    input  out_t                     i_items       [LANES],
     input  logic  [       LANES-1:0] i_valid,
     output logic                     o_ready,
     input  logic                     i_old_done,
     output logic                     o_cur_tag,
     output logic                     o_holding,
-    output time_t                    o_flag_stamp,
+    output time_t                    o_flag_end,
     output logic  [             1:0] o_close_all,
     input  logic  [LINE_COUNT_W-1:0] i_closed_count,
     output item_t                    o_items       [LANES],
@@ -22,7 +22,7 @@ module pcp_coinc_order
     output logic  [            31:0] o_delayeds
 );
 
-  localparam int ITEM_W = $bits(item_t);
+  localparam int ITEM_W = $bits(out_t);
   localparam int OUT_CW = $clog2(OUT_DEPTH + 1);
   localparam int HOLD_CW = HOLD_W + 1;
 
@@ -32,88 +32,21 @@ module pcp_coinc_order
     ST_DRAIN
   } state_e;
 
-  // The hold keeps the fields that leave this unit: the pair of a coincidence
-  // or the marker fields of a token, in one body.
-  typedef struct packed {
-    logic        flag;
-    sector_t     sector;
-    logic [3:0]  code;
-    logic [31:0] value;
-  } held_token_t;
-
-  typedef struct packed {
-    crystal_t                crystal_a;
-    crystal_t                crystal_b;
-    logic signed [TOF_W-1:0] tof;
-  } held_pair_t;
-
-  localparam int BODY_W = ($bits(held_pair_t) > $bits(held_token_t))
-      ? $bits(held_pair_t) : $bits(held_token_t);
-
-  typedef struct packed {
-    item_kind_e        kind;
-    logic              tag;
-    time_t             stamp;
-    logic [BODY_W-1:0] body;
-  } held_t;
-
-  localparam int HELD_W = $bits(held_t);
-
-  function automatic logic [HELD_W-1:0] held_pack(item_t item);
-    held_t held;
-    held_pair_t pair;
-    held_token_t token;
-    held.kind = item.kind;
-    held.tag = item.tag;
-    held.stamp = item.stamp;
-    pair.crystal_a = item.crystal_a;
-    pair.crystal_b = item.crystal_b;
-    pair.tof = item.tof;
-    token.flag = item.flag;
-    token.sector = item.sector;
-    token.code = item.code;
-    token.value = item.value;
-    held.body = (item.kind inside {ITEM_PROMPT, ITEM_DELAYED}) ? BODY_W'(pair) : BODY_W'(token);
-    return held;
-  endfunction
-
-  function automatic item_t held_unpack(logic [HELD_W-1:0] value);
-    held_t held;
-    held_pair_t pair;
-    held_token_t token;
-    item_t item;
-    held = value;
-    pair = held.body[$bits(held_pair_t)-1:0];
-    token = held.body[$bits(held_token_t)-1:0];
-    item = '0;
-    item.kind = held.kind;
-    item.tag = held.tag;
-    item.stamp = held.stamp;
-    if (held.kind inside {ITEM_PROMPT, ITEM_DELAYED}) begin
-      item.crystal_a = pair.crystal_a;
-      item.crystal_b = pair.crystal_b;
-      item.tof = pair.tof;
-    end else begin
-      item.flag = token.flag;
-      item.sector = token.sector;
-      item.code = token.code;
-      item.value = token.value;
-    end
-    return item;
-  endfunction
-
   state_e state_r, state_nxt;
   logic tag_r, tag_nxt;
-  item_t flag_r, flag_nxt;
+  out_t flag_r, flag_nxt;
+  time_t flag_end_r;
   logic retire_r, retire_nxt;
   logic [31:0] hold_closed_r, hold_closed_nxt;
   logic [31:0] prompts_r, prompts_nxt;
   logic [31:0] delayeds_r, delayeds_nxt;
+  logic [1:0] prompt_add_r, prompt_add_nxt;
+  logic [1:0] delayed_add_r, delayed_add_nxt;
 
   logic [1:0] hold_push;
-  logic [HELD_W-1:0] hold_in[2];
+  logic [ITEM_W-1:0] hold_in[2];
   logic [1:0] hold_pop;
-  logic [HELD_W-1:0] hold_out[2];
+  logic [ITEM_W-1:0] hold_out[2];
   logic [HOLD_CW-1:0] hold_count;
   logic [1:0] out_push;
   logic [ITEM_W-1:0] out_in[2];
@@ -142,7 +75,8 @@ module pcp_coinc_order
     state_nxt = state_now;
     tag_nxt = tag_r;
     flag_nxt = flag_r;
-    hold_closed_nxt = hold_closed_r;
+    // the delayed match reports the windows it closed a clock after the close
+    hold_closed_nxt = hold_closed_r + 32'(i_closed_count);
     o_close_all = '0;
     direct = '0;
     held = '0;
@@ -154,8 +88,8 @@ module pcp_coinc_order
       for (int i = 0; i < LANES; i++) begin
         logic coinc;
         logic flagged;
-        coinc   = (i_items[i].kind == ITEM_PROMPT) || (i_items[i].kind == ITEM_DELAYED);
-        flagged = (i_items[i].kind == ITEM_TIME_MARK) && i_items[i].flag;
+        coinc   = is_pair(i_items[i].kind);
+        flagged = (i_items[i].kind == ITEM_TIME_MARK) && out_item(i_items[i]).flag;
         if (i_valid[i]) begin
           case (lane_state)
             ST_NORMAL: begin
@@ -180,8 +114,8 @@ module pcp_coinc_order
     out_in[0]  = i_items[0];
     out_in[1]  = i_items[1];
     hold_push  = held;
-    hold_in[0] = held_pack(i_items[0]);
-    hold_in[1] = held_pack(i_items[1]);
+    hold_in[0] = i_items[0];
+    hold_in[1] = i_items[1];
 
     if (release_now) begin
       // the flagged mark leaves once the old epoch is out
@@ -189,27 +123,24 @@ module pcp_coinc_order
       out_in[0] = flag_r;
       tag_nxt   = !tag_r;
       state_nxt = ST_DRAIN;
-      if (!i_old_done) begin
-        o_close_all[tag_r] = 1'b1;
-        hold_closed_nxt = hold_closed_r + 32'(i_closed_count);
-      end
+      if (!i_old_done) o_close_all[tag_r] = 1'b1;
     end else if (state_now == ST_DRAIN) begin
       if (hold_count >= HOLD_CW'(2) && out_free >= OUT_CW'(2)) hold_pop = 2'd2;
       else if (hold_count != '0 && out_free != '0) hold_pop = 2'd1;
       out_push  = {hold_pop == 2'd2, hold_pop != 2'd0};
-      out_in[0] = held_unpack(hold_out[0]);
-      out_in[1] = held_unpack(hold_out[1]);
+      out_in[0] = hold_out[0];
+      out_in[1] = hold_out[1];
     end else begin
       out_push  = {direct[0] && direct[1], direct[0] || direct[1]};
       out_in[0] = direct[0] ? i_items[0] : i_items[1];
       out_in[1] = i_items[1];
     end
-    if (held == 2'b10) hold_in[0] = held_pack(i_items[1]);
+    if (held == 2'b10) hold_in[0] = i_items[1];
     hold_push = {held[0] && held[1], held[0] || held[1]};
   end
 
   pcp_coinc_fifo2 #(
-      .WIDTH(HELD_W),
+      .WIDTH(ITEM_W),
       .DEPTH(HOLD_DEPTH)
   ) u_hold (
       .i_clk      (i_clk),
@@ -236,20 +167,23 @@ module pcp_coinc_order
 
   // output lanes
   always_comb begin
-    o_items[0] = item_t'(out_data[0]);
-    o_items[1] = item_t'(out_data[1]);
+    o_items[0] = out_item(out_t'(out_data[0]));
+    o_items[1] = out_item(out_t'(out_data[1]));
     o_valid = {out_count >= OUT_CW'(2), out_count != '0};
     out_pop = i_ready ? {o_valid[1], o_valid[0] && !o_valid[1]} : 2'd0;
     retire_nxt = 1'b0;
-    prompts_nxt = prompts_r;
-    delayeds_nxt = delayeds_r;
+    prompt_add_nxt = '0;
+    delayed_add_nxt = '0;
     for (int i = 0; i < LANES; i++) begin
       if (i_ready && o_valid[i]) begin
-        if (o_items[i].kind == ITEM_PROMPT) prompts_nxt = prompts_nxt + 1'b1;
-        if (o_items[i].kind == ITEM_DELAYED) delayeds_nxt = delayeds_nxt + 1'b1;
+        if (o_items[i].kind == ITEM_PROMPT) prompt_add_nxt = prompt_add_nxt + 1'b1;
+        if (o_items[i].kind == ITEM_DELAYED) delayed_add_nxt = delayed_add_nxt + 1'b1;
         if (o_items[i].kind == ITEM_TIME_MARK && o_items[i].flag) retire_nxt = 1'b1;
       end
     end
+    // the counters take the items a clock after they leave
+    prompts_nxt  = count_add(prompts_r, 4'(prompt_add_r));
+    delayeds_nxt = count_add(delayeds_r, 4'(delayed_add_r));
   end
 
   always_ff @(posedge i_clk) begin
@@ -260,6 +194,8 @@ module pcp_coinc_order
       hold_closed_r <= '0;
       prompts_r <= '0;
       delayeds_r <= '0;
+      prompt_add_r <= '0;
+      delayed_add_r <= '0;
     end else begin
       state_r <= state_nxt;
       tag_r <= tag_nxt;
@@ -267,17 +203,20 @@ module pcp_coinc_order
       hold_closed_r <= hold_closed_nxt;
       prompts_r <= prompts_nxt;
       delayeds_r <= delayeds_nxt;
+      prompt_add_r <= prompt_add_nxt;
+      delayed_add_r <= delayed_add_nxt;
     end
   end
 
-  // qualified by state_r
+  // qualified by state_r; a single of the old tag is corrected at most OLD_TAG_SPAN past it
   always_ff @(posedge i_clk) begin
     flag_r <= flag_nxt;
+    flag_end_r <= time_add(flag_nxt.stamp, OLD_TAG_SPAN);
   end
 
   assign o_cur_tag = tag_r;
   assign o_holding = state_r == ST_WAIT;
-  assign o_flag_stamp = flag_r.stamp;
+  assign o_flag_end = flag_end_r;
   assign o_epoch_retire = retire_r;
   assign o_hold_closed = hold_closed_r;
   assign o_prompts = prompts_r;
@@ -287,10 +226,10 @@ module pcp_coinc_order
   logic key_valid_r;
   logic key_tag_r;
   time_t key_r;
-  item_t pushed[2];
+  out_t pushed[2];
 
-  assign pushed[0] = item_t'(out_in[0]);
-  assign pushed[1] = item_t'(out_in[1]);
+  assign pushed[0] = out_t'(out_in[0]);
+  assign pushed[1] = out_t'(out_in[1]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

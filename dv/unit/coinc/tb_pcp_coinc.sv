@@ -259,6 +259,21 @@ module tb_pcp_coinc;
         start_at(48'd9_000_000);
         random_singles(3000, 500, 900, 0);
       end
+      "gaps": begin
+        // bursts whose delayed windows see live singles, then gaps of every size up
+        // to 2^21 LSBs, around the span past which all delayed windows have passed
+        start_at(48'd15_000_000);
+        for (int r = 0; r < 400; r++) begin
+          time_t burst;
+          cluster(urand(1, 6), urand(0, window));
+          burst = last_time + time_t'(delay);
+          for (int n = urand(0, 3); n > 0; n--) begin
+            burst = burst + time_t'(urand(0, window / 2));
+            add_single(burst, urand(0, 15), urand(0, 2047), pick_energy());
+          end
+          last_time = last_time + time_t'(urand(0, 1 << urand(8, 21)));
+        end
+      end
       "rate": begin
         start_at(48'd11_000_000);
         random_singles(6000, 0, 5208, 0);

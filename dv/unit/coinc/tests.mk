@@ -68,6 +68,19 @@ coinc_time_wrap_long_TOP   := tb_pcp_coinc
 coinc_time_wrap_long_SEED  := 2
 coinc_time_wrap_long_ARGS  := +scenario=wrap +delay=64000 +window=2000
 
+# gaps of every size across the span in which delay line start times are compared
+TESTS += coinc_time_gaps
+coinc_time_gaps_FILES := $(UCO)/coinc.f
+coinc_time_gaps_TOP   := tb_pcp_coinc
+coinc_time_gaps_SEED  := 3
+coinc_time_gaps_ARGS  := +scenario=gaps +window=2000 +delay=64000 +min_coinc=300
+
+TESTS += coinc_time_gaps_short
+coinc_time_gaps_short_FILES := $(UCO)/coinc.f
+coinc_time_gaps_short_TOP   := tb_pcp_coinc
+coinc_time_gaps_short_SEED  := 4
+coinc_time_gaps_short_ARGS  := +scenario=gaps +window=250 +delay=8000 +policy=2 +min_coinc=300
+
 TESTS += coinc_epoch_commit
 coinc_epoch_commit_FILES := $(UCO)/coinc.f
 coinc_epoch_commit_TOP   := tb_pcp_coinc
