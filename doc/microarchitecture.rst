@@ -167,6 +167,110 @@ Coincidence unit
    o_counts              out   logic [4:0][31:0]               Register counters
    ===================== ===== =============================== ==================================
 
+The unit is a pipeline of one-clock stages that takes two items a clock and
+gives two items a clock. Every single that is not dropped as WINDOW_FULL gets
+a sequence number, whose low five bits name its entry in the window buffer.
+Tokens travel with the sequence number of the next single, which fixes their
+place among the coincidences.
+
+.. table:: Stages of pcp_coinc
+
+   ================= ================ ===========================================================
+   Stage             Module           Work in one clock
+   ================= ================ ===========================================================
+   Input             pcp_coinc_match  Takes up to two items into the input queue
+   Prompt match      pcp_coinc_match  Compares the two oldest items with the open-window list and
+                                      with each other, drops a single with 8 or more earlier
+                                      partners, appends the kept singles and closes the windows
+                                      that the later single has passed
+   Delayed match     pcp_coinc_delay  Compares each live single with the LOOK = 10 delay-line
+                                      entries past the end pointer of each epoch tag, moves the
+                                      end pointers past the windows that have closed, pushes the
+                                      new openers, counts DELAY_FULL against one credit count of
+                                      64 shared by both tags
+   Delayed rank      pcp_coinc_rank   Only when windows of both tags cover one single: registers
+                                      them with their start order, ranks them a clock later, and
+                                      the single then closes every window past the eighth
+   Window scores     pcp_coinc_score  Energy sums and mask bits of the covered windows, then the
+                                      running multiplicity and best live single of each window
+                                      and the delayed multiplicity and best opener of each single
+   Prompt scores     pcp_coinc_window Partner reads and sums, then the multiplicity and best
+                                      partner of each single, updated by its later partners, and
+                                      the time at which its decision is final
+   Decision          pcp_coinc_emit   Decides up to two anchors once the proven time passes their
+                                      decision time, with the policy of each opener
+   Pick              pcp_coinc_emit   Looks at the masks of the next four anchors, with their set
+                                      bits counted as they load, and picks up to two pairs, tokens
+                                      or loss reports
+   Build             pcp_coinc_emit   Reads the crystals and times of the picked pairs
+   Epoch order       pcp_coinc_order  Routes items of the new epoch into the hold around a
+                                      flagged time mark and counts the items that leave
+   ================= ================ ===========================================================
+
+The proven time is the latest time at or before which every single has left
+the delayed match and has written its scores. It is the merge horizon, or the
+time of the oldest single still in the input queue, the prompt match or the
+delayed match. An anchor is decided once the proven time has passed its time
+plus its own window, or plus the wider window of the two tags when a partner
+of the other tag is involved.
+
+The hand-over queue between the two match stages keeps the time, tag and
+kind of its first two lanes in registers as well, selected by the take of the
+delayed match, so the delayed match starts its compares from registers.
+
+A window is entered in the delay line when its opener leaves the delayed
+match, and is stored in its bank a clock later. A single that reaches it in
+that clock reads it from the store register. The rank stage holds the single
+for two clocks, which happens only around a commit that changes D.
+
+The decision writes the masks of its anchors into registers, and the pick
+window loads an anchor from those registers a clock later, with the number of
+set bits counted as it loads. The pick therefore starts from registered masks
+and counts, and the build stage reads the pair fields a clock after the pick.
+
+Entries of the window buffer and of the delay lines are freed in order once
+every pair that names them has been built, so no entry is reused while a
+queued decision or pick still reads it. The input waits when the window
+buffer, a delay line or the token queue has no room for the items in flight,
+and while the delayed match holds a single (more than LOOK started windows of
+one tag, or the rank stage).
+
+.. table:: Storage of pcp_coinc, all in flops
+
+   ========================= ================= ================== =============================
+   Array                     Module            Entries x bits     Arrays and size
+   ========================= ================= ================== =============================
+   Input queue               pcp_coinc_match   8 x 121            one of 968 bits
+   Open prompt windows       pcp_coinc_match   8 x 22             registers, 176 bits
+   Hand-over queue           pcp_coinc_match   4 x 243            one of 972 bits
+   Delay-line start times    pcp_coinc_delay   2 x 80 x 19        per tag, 10 banks of 8 rows,
+                                                                  1,520 bits per tag
+   Delay-line openers        pcp_coinc_delay   2 x 80 x 39        per tag, 10 banks of 8 rows,
+                                                                  3,120 bits per tag
+   Window scores             pcp_coinc_score   2 x 80 x 24        per tag, 1,920 bits per tag
+   Window last hits          pcp_coinc_score   2 x 80 x 8         per tag, 640 bits per tag
+   Delayed side of singles   pcp_coinc_score   32 x 82, 32 x 9    2,624 and 288 bits
+   Single data               pcp_coinc_window  32 x 80            2,560 bits
+   Prompt scores             pcp_coinc_window  32 x 24            768 bits
+   Partner numbers           pcp_coinc_window  32 x 9 x 8         2,304 bits
+   Decision times            pcp_coinc_window  32 x 48            1,536 bits
+   Decided masks             pcp_coinc_emit    32 x 17            544 bits
+   Token queue               pcp_coinc_emit    128 x 102          2 banks x 2 slices of
+                                                                  3,264 bits
+   Time-mark loss counts     pcp_coinc_emit    16 x 64            2 banks of 512 bits
+   Epoch hold                pcp_coinc_order   64 x 96            2 banks of 3,072 bits
+   Output queue              pcp_coinc_order   8 x 96             2 banks of 384 bits
+   ========================= ================= ================== =============================
+
+The two-lane queues (``pcp_coinc_fifo2``) put even and odd entries in two
+banks, so the two entries written or read in a clock never share a bank, and
+cut the entry into slices so that no array passes 4,096 bits. The epoch hold
+and the output queue keep a compact item: kind, tag and time, then either the
+crystals and TOF of a pair or the flag, sector, code and value of a token.
+
+The unit has no parameter of the build, so the 4-sector and the 16-sector
+builds contain the same coincidence unit.
+
 Beat source and gate tagger
 ---------------------------
 

@@ -21,6 +21,7 @@ module pcp_coinc
   pairing_t settings_r[2];
 
   match_t match_lanes[LANES];
+  lane_head_t match_heads[LANES];
   logic [LANES-1:0] match_valid;
   logic [1:0] take;
   logic [1:0] window_full;
@@ -108,6 +109,7 @@ module pcp_coinc
       .i_token_room (token_room),
       .i_take       (take),
       .o_lanes      (match_lanes),
+      .o_heads      (match_heads),
       .o_lane_valid (match_valid),
       .o_window_full(window_full),
       .o_bound_valid(match_bound_valid),
@@ -119,6 +121,7 @@ module pcp_coinc
       .i_rst_n       (i_rst_n),
       .i_settings    (settings_r),
       .i_lanes       (match_lanes),
+      .i_heads       (match_heads),
       .i_lane_valid  (match_valid),
       .o_take        (take),
       .o_lanes       (lanes),

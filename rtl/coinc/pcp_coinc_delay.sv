@@ -6,6 +6,7 @@ module pcp_coinc_delay
     input logic i_rst_n,
     input pairing_t i_settings[2],
     input match_t i_lanes[LANES],
+    input lane_head_t i_heads[LANES],
     input logic [LANES-1:0] i_lane_valid,
     output logic [1:0] o_take,
     output lane_t o_lanes[LANES],
@@ -57,9 +58,12 @@ module pcp_coinc_delay
   logic [LINE_COUNT_W-1:0] open_r[2], open_nxt[2];
   logic [1:0][1:0] fresh_r, fresh_nxt;
   logic [3:0] drop_late_r[2], drop_late_nxt[2];
-  logic [3:0] pass_late_r[2], pass_late_nxt[2];
+  logic [3:0] pass_late[2];
+  logic [3:0] pass_count_r[LANES][2], pass_count_nxt[LANES][2];
+  logic [1:0] pass_lane_r;
+  logic [1:0] close_all_r;
   logic [LINE_COUNT_W-1:0] close_base_r, close_base_nxt;
-  logic [1:0][3:0] close_pass_r, close_pass_nxt;
+  logic [1:0][3:0] close_pass;
   logic [1:0] close_lane_r, close_lane_nxt;
   logic [3:0] close_drop_r, close_drop_nxt;
   logic [1:0][LINE_ROWS-1:0][LINE_BANKS-1:0] drop_at_r;
@@ -124,8 +128,8 @@ module pcp_coinc_delay
   logic last_first;
   logic last_second;
 
-  assign tags[0] = i_lanes[0].entry.tag;
-  assign tags[1] = i_lanes[1].entry.tag;
+  assign tags[0] = i_heads[0].tag;
+  assign tags[1] = i_heads[1].tag;
 
   // One line per epoch tag. Entry k past the end pointer lies in bank
   // (end bank + k) mod LINE_BANKS, so each bank is read at one row and the
@@ -225,14 +229,14 @@ module pcp_coinc_delay
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
       logic [TIME_W-1:FAR_SHIFT] distance;
-      live[i] = i_lane_valid[i] && i_lanes[i].single;
-      distance = (TIME_W - FAR_SHIFT)'(time_sub(i_lanes[i].entry.stamp, ref_r) >> FAR_SHIFT);
+      live[i] = i_lane_valid[i] && i_heads[i].single;
+      distance = (TIME_W - FAR_SHIFT)'(time_sub(i_heads[i].stamp, ref_r) >> FAR_SHIFT);
       far[i] = distance != '0;
       blocked[i] = 1'b0;
       for (int l = 0; l < 2; l++) begin
         start_t stamp;
         start_t span;
-        stamp = i_lanes[i].entry.stamp[START_W-1:0];
+        stamp = i_heads[i].stamp[START_W-1:0];
         span  = START_W'(time_sub('0, TIME_W'(i_settings[l].window) + 1'b1));
         for (int k = 0; k < LOOK; k++) begin
           start_t diff;
@@ -303,7 +307,7 @@ module pcp_coinc_delay
   always_comb begin
     for (int l = 0; l < 2; l++) begin
       open_now[l] = open_r[l] + LINE_COUNT_W'(fresh_r[l][0]) + LINE_COUNT_W'(fresh_r[l][1])
-          - LINE_COUNT_W'(drop_late_r[l]) - LINE_COUNT_W'(pass_late_r[l]);
+          - LINE_COUNT_W'(drop_late_r[l]) - LINE_COUNT_W'(pass_late[l]);
     end
   end
 
@@ -338,7 +342,7 @@ module pcp_coinc_delay
   // a second single at least DELAY_MIN after the first could fall in its new window
   always_comb begin
     time_t gap;
-    gap = time_sub(i_lanes[1].entry.stamp, i_lanes[0].entry.stamp);
+    gap = time_sub(i_heads[1].stamp, i_heads[0].stamp);
     second_clear = !opens[0] || ((gap[TIME_W-1:13] == '0) && above(16'(DELAY_MIN), 16'(gap[12:0])));
   end
 
@@ -384,23 +388,20 @@ module pcp_coinc_delay
     same_push    = first_taken && opens[0] && tags[0] == tags[1];
 
     ref_nxt = ref_r;
-    if (last_second) ref_nxt = i_lanes[1].entry.stamp;
-    else if (first_taken) ref_nxt = i_lanes[0].entry.stamp;
+    if (last_second) ref_nxt = i_heads[1].stamp;
+    else if (first_taken) ref_nxt = i_heads[0].stamp;
 
     // passed windows close for good, dropped ones are counted as DELAY_FULL
     for (int l = 0; l < 2; l++) begin
       end_nxt[l] = end_r[l];
       end_decode_nxt[l].bank = end_bank_r[l];
       for (int b = 0; b < LINE_BANKS; b++) end_decode_nxt[l].row_at[b] = end_row_at_r[l][b];
-      pass_late_nxt[l] = '0;
       if (last_second) begin
         end_nxt[l] = passed_end[1][l];
         end_decode_nxt[l] = passed_decode[1][l];
-        pass_late_nxt[l] = count_look(run_open[1][l]);
       end else if (last_first) begin
         end_nxt[l] = passed_end[0][l];
         end_decode_nxt[l] = passed_decode[0][l];
-        pass_late_nxt[l] = count_look(run_open[0][l]);
       end
       drop_late_nxt[l] = (first_taken && both_first) ? drop_line_r[l] : '0;
     end
@@ -453,7 +454,6 @@ module pcp_coinc_delay
     // ahead close of a line that the epoch hold gives up on; its count is made
     // from registers a clock later
     close_base_nxt = '0;
-    close_pass_nxt = '0;
     close_lane_nxt = {last_second, last_first};
     close_drop_nxt = '0;
     for (int l = 0; l < 2; l++) begin
@@ -461,10 +461,8 @@ module pcp_coinc_delay
       fresh_nxt[l] = pushes[l];
       if (i_close_all[l]) begin
         close_base_nxt = open_now[l];
-        close_pass_nxt = {count_look(run_open[1][l]), count_look(run_open[0][l])};
         close_drop_nxt = drop_late_nxt[l];
         open_nxt[l] = '0;
-        pass_late_nxt[l] = '0;
         drop_late_nxt[l] = '0;
         end_nxt[l] = tail_r[l];
         end_decode_nxt[l] = decode_end(tail_r[l].pos);
@@ -499,8 +497,8 @@ module pcp_coinc_delay
 
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      push_start[i] = START_W'(time_add(TIME_W'(i_lanes[i].entry.stamp[START_W-1:0]),
-                                        TIME_W'(i_settings[tags[i]].delay)));
+      push_start[i] = START_W
+          '(time_add(TIME_W'(i_heads[i].stamp[START_W-1:0]), TIME_W'(i_settings[tags[i]].delay)));
       push_opener[i].crystal = i_lanes[i].entry.crystal;
       push_opener[i].energy = i_lanes[i].entry.energy;
       push_opener[i].sector = i_lanes[i].entry.sector;
@@ -527,9 +525,9 @@ module pcp_coinc_delay
       tail_r <= '{default: '0};
       open_r <= '{default: '0};
       drop_late_r <= '{default: '0};
-      pass_late_r <= '{default: '0};
+      pass_lane_r <= '0;
+      close_all_r <= '0;
       close_base_r <= '0;
-      close_pass_r <= '0;
       close_lane_r <= '0;
       close_drop_r <= '0;
       lane_valid_r <= '0;
@@ -551,9 +549,9 @@ module pcp_coinc_delay
       tail_r <= tail_nxt;
       open_r <= open_nxt;
       drop_late_r <= drop_late_nxt;
-      pass_late_r <= pass_late_nxt;
+      pass_lane_r <= {last_second, last_first};
+      close_all_r <= i_close_all;
       close_base_r <= close_base_nxt;
-      close_pass_r <= close_pass_nxt;
       close_lane_r <= close_lane_nxt;
       close_drop_r <= close_drop_nxt;
       lane_valid_r <= lane_valid_nxt;
@@ -578,8 +576,29 @@ module pcp_coinc_delay
   assign o_base = base_r;
   assign o_look = look_r;
   assign o_closed_count = close_base_r - LINE_COUNT_W'(close_drop_r)
-      - (close_lane_r[1] ? LINE_COUNT_W'(close_pass_r[1]) : '0)
-      - (close_lane_r[0] ? LINE_COUNT_W'(close_pass_r[0]) : '0);
+      - (close_lane_r[1] ? LINE_COUNT_W'(close_pass[1]) : '0)
+      - (close_lane_r[0] ? LINE_COUNT_W'(close_pass[0]) : '0);
+
+  // Windows passed by each lane are counted without waiting on the take, and the
+  // lane that was taken last picks its count a clock later, where the open count
+  // and the ahead close use it.
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      for (int l = 0; l < 2; l++) pass_count_nxt[i][l] = count_look(run_open[i][l]);
+    end
+    for (int l = 0; l < 2; l++) begin
+      pass_late[l] = pass_lane_r[1] ? pass_count_r[1][l] : pass_lane_r[0] ? pass_count_r[0][l] : '0;
+      if (close_all_r[l]) pass_late[l] = '0;
+    end
+    for (int i = 0; i < LANES; i++) begin
+      close_pass[i] = close_all_r[1] ? pass_count_r[i][1] : close_all_r[0] ? pass_count_r[i][0] : '0;
+    end
+  end
+
+  // qualified by pass_lane_r and close_all_r
+  always_ff @(posedge i_clk) begin
+    pass_count_r <= pass_count_nxt;
+  end
   assign o_delay_full = (lane_valid_r[0] ? lane_r[0].full : '0)
       + (lane_valid_r[1] ? lane_r[1].full : '0);
 

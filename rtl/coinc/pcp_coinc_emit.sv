@@ -34,6 +34,7 @@ module pcp_coinc_emit
     output logic o_busy
 );
 
+  localparam int COUNT_W = $clog2(PICK_N + 1);
   localparam int TOKEN_W = $bits(token_t);
   localparam int TOKEN_CW = $clog2(TOKEN_DEPTH + 1);
   localparam int MARK_W = $bits(mark_count_t);
@@ -50,10 +51,11 @@ module pcp_coinc_emit
   logic [BUF_DEPTH-1:0] due_r;
   logic [1:0][PART_N-1:0] verdict_prompt;
   logic [1:0][OPEN_MAX-1:0] verdict_delayed;
-  logic [1:0][PICK_N-1:0] decision;
   logic [EMIT_N-1:0] anchor_ok;
   logic [EMIT_N-1:0][PICK_N-1:0] left;
   logic [EMIT_N-1:0][PICK_N-1:0] window_r, window_nxt;
+  logic [EMIT_N-1:0] window_ok_r, window_ok_nxt;
+  logic [COUNT_W-1:0] window_count_r[EMIT_N], window_count_nxt[EMIT_N];
   logic [2:0] loss_r, loss_nxt;
   time_t loss_stamp_r, loss_stamp_nxt;
   logic [2:0][31:0] loss_value_r, loss_value_nxt;
@@ -263,7 +265,6 @@ module pcp_coinc_emit
         endcase
         verdict_delayed[n][s] = own_delayed.valid[s] && own_delayed.pass[s] && ok;
       end
-      decision[n] = {verdict_delayed[n], verdict_prompt[n]};
     end
   end
   // verilator lint_on UNUSEDSIGNAL
@@ -282,6 +283,13 @@ module pcp_coinc_emit
 
   // the pick register moves on when it is empty or its items are taken
   assign advance = !pick_valid_r[0] || i_ready;
+
+  function automatic logic [COUNT_W-1:0] count_bits(logic [PICK_N-1:0] mask);
+    logic [COUNT_W-1:0] count;
+    count = '0;
+    for (int k = 0; k < PICK_N; k++) count = count + COUNT_W'(mask[k]);
+    return count;
+  endfunction
 
   // lowest set bit of a mask, and its place
   // lowest set bit, from groups of four so that no long chain forms
@@ -330,6 +338,11 @@ module pcp_coinc_emit
     logic [2:0] shift;
     logic [EMIT_N-1:0][PICK_N-1:0] kept;
     logic [EMIT_N-1:0][PICK_N-1:0] fill;
+    logic [EMIT_N-1:0] kept_ok;
+    logic [EMIT_N-1:0] fill_ok;
+    logic [COUNT_W-1:0] left_count[EMIT_N];
+    logic [COUNT_W-1:0] kept_count[EMIT_N];
+    logic [COUNT_W-1:0] fill_count[EMIT_N];
 
     // the emit pointer and the anchor numbers after it, for every advance
     for (int m = 0; m < 2 * EMIT_N; m++) ahead_seq[m] = emit_r + seq_t'(m);
@@ -358,21 +371,20 @@ module pcp_coinc_emit
     for (int n = 0; n < EMIT_N; n++) begin
       index[n] = BUF_W'(emit_seq_r[n]);
       bits[n] = window_r[n];
-      chain = chain && decide_r != emit_seq_r[n]
+      chain = chain && window_ok_r[n]
           && !(n != 0 && token_valid[0] && token[0].pos == emit_seq_r[n]);
       anchor_ok[n] = chain;
     end
 
     // set bits of each anchor, the first two of them, and those of the anchors ahead
     for (int n = 0; n < EMIT_N; n++) begin
-      logic [2:0] counts;
       cand[n] = bits[n] & {PICK_N{anchor_ok[n]}};
       first[n] = lowest(cand[n]);
       second[n] = lowest(cand[n] & ~first[n]);
-      counts = set_at_least(32'(cand[n]));
-      any[n] = counts[0];
-      many[n] = counts[1];
-      three[n] = counts[2];
+      // the set bits of each window entry are counted as it is loaded
+      any[n] = anchor_ok[n] && window_count_r[n] != '0;
+      many[n] = anchor_ok[n] && window_count_r[n] >= COUNT_W'(2);
+      three[n] = anchor_ok[n] && window_count_r[n] >= COUNT_W'(3);
     end
     ahead[0] = '0;
     for (int n = 1; n < EMIT_N; n++) begin
@@ -388,6 +400,7 @@ module pcp_coinc_emit
       done[n] = chain;
     end
     left = bits;
+    for (int n = 0; n < EMIT_N; n++) left_count[n] = window_count_r[n];
 
     if (loss_r != '0) begin
       // loss reports of the time mark just sent, two a clock
@@ -442,12 +455,18 @@ module pcp_coinc_emit
             pick_index_nxt[1] = pick_index_nxt[1] | index[n];
             pick_k_nxt[1] = pick_k_nxt[1] | place_of(second[n]);
           end
-          if (advance) left[n] = bits[n] & ~first[n] & ~second[n];
+          if (advance) begin
+            left[n] = bits[n] & ~first[n] & ~second[n];
+            left_count[n] = window_count_r[n] - (many[n] ? COUNT_W'(2) : COUNT_W'(1));
+          end
         end
         if (second_anchor[n]) begin
           pick_index_nxt[1] = pick_index_nxt[1] | index[n];
           pick_k_nxt[1] = pick_k_nxt[1] | place_of(first[n]);
-          if (advance) left[n] = bits[n] & ~first[n];
+          if (advance) begin
+            left[n] = bits[n] & ~first[n];
+            left_count[n] = window_count_r[n] - COUNT_W'(1);
+          end
         end
       end
       for (int d = 1; d <= EMIT_N; d++) begin
@@ -465,23 +484,32 @@ module pcp_coinc_emit
       end
     end
 
-    // The window holds the masks of the next anchors, less the pairs picked. It
-    // takes the anchors decided in this clock and fills up from the masks behind it.
+    // The window holds the masks of the next anchors, less the pairs picked. An
+    // anchor is loaded from the registered masks once its decision is in them, so
+    // the decision of this clock never reaches the window in the same clock.
     for (int n = 0; n < EMIT_N; n++) begin
-      kept[n] = left[n];
-      for (int m = 0; m < 2; m++) begin
-        if (ready[m] && decide_r + seq_t'(m) == emit_seq_r[n]) kept[n] = decision[m];
-      end
-      fill[n] = {delayed_r[BUF_W'(ahead_seq[EMIT_N+n])], prompt_r[BUF_W'(ahead_seq[EMIT_N+n])]};
-      for (int m = 0; m < 2; m++) begin
-        if (ready[m] && decide_r + seq_t'(m) == ahead_seq[EMIT_N+n]) fill[n] = decision[m];
-      end
+      logic [BUF_W-1:0] own;
+      logic [BUF_W-1:0] next;
+      own = BUF_W'(emit_seq_r[n]);
+      next = BUF_W'(ahead_seq[EMIT_N+n]);
+      kept[n] = window_ok_r[n] ? left[n] : {delayed_r[own], prompt_r[own]};
+      kept_ok[n] = window_ok_r[n] || seq_before(emit_seq_r[n], decide_r);
+      kept_count[n] = window_ok_r[n] ? left_count[n] : count_bits({delayed_r[own], prompt_r[own]});
+      fill[n] = {delayed_r[next], prompt_r[next]};
+      fill_ok[n] = seq_before(ahead_seq[EMIT_N+n], decide_r);
+      fill_count[n] = count_bits(fill[n]);
     end
     for (int n = 0; n < EMIT_N; n++) begin
       window_nxt[n] = '0;
+      window_ok_nxt[n] = 1'b0;
+      window_count_nxt[n] = '0;
       for (int d = 0; d <= EMIT_N; d++) begin
-        if (shift == 3'(d))
+        if (shift == 3'(d)) begin
           window_nxt[n] = (n + d < EMIT_N) ? kept[(n+d)%EMIT_N] : fill[(n+d)%EMIT_N];
+          window_ok_nxt[n] = (n + d < EMIT_N) ? kept_ok[(n+d)%EMIT_N] : fill_ok[(n+d)%EMIT_N];
+          window_count_nxt[n] = (n + d < EMIT_N) ? kept_count[(n+d)%EMIT_N]
+              : fill_count[(n+d)%EMIT_N];
+        end
       end
     end
   end
@@ -571,6 +599,8 @@ module pcp_coinc_emit
       emit_r   <= '0;
       for (int n = 0; n < EMIT_N; n++) emit_seq_r[n] <= seq_t'(n);
       window_r <= '0;
+      window_ok_r <= '0;
+      window_count_r <= '{default: '0};
       head_r <= '0;
       out_r <= '0;
       loss_r <= '0;
@@ -581,6 +611,8 @@ module pcp_coinc_emit
       emit_r <= emit_nxt;
       emit_seq_r <= emit_seq_nxt;
       window_r <= window_nxt;
+      window_ok_r <= window_ok_nxt;
+      window_count_r <= window_count_nxt;
       head_r <= head_nxt;
       if (advance) out_r <= out_nxt;
       loss_r <= loss_nxt;
@@ -610,6 +642,14 @@ module pcp_coinc_emit
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid[1] |-> o_valid[0]);
+
+  // the registered counts follow the window masks
+  for (genvar n = 0; n < EMIT_N; n++) begin : g_count_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        window_ok_r[n] |-> window_count_r[n] == count_bits(
+        window_r[n]
+    ));
+  end
 
   // the emitter never passes the decision
   assert property (@(posedge i_clk) disable iff (!i_rst_n) emit_r == decide_r || seq_before(

@@ -2,20 +2,21 @@ module pcp_coinc_match
   import pcp_pkg::*;
   import pcp_coinc_pkg::*;
 (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  item_t                i_items      [LANES],
-    input  logic     [LANES-1:0] i_valid,
-    output logic                 o_ready,
-    input  pairing_t             i_settings   [    2],
-    input  seq_t                 i_head,
-    input  logic                 i_token_room,
-    input  logic     [      1:0] i_take,
-    output match_t               o_lanes      [LANES],
-    output logic     [LANES-1:0] o_lane_valid,
-    output logic     [      1:0] o_window_full,
-    output logic                 o_bound_valid,
-    output time_t                o_bound
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  item_t                  i_items      [LANES],
+    input  logic       [LANES-1:0] i_valid,
+    output logic                   o_ready,
+    input  pairing_t               i_settings   [    2],
+    input  seq_t                   i_head,
+    input  logic                   i_token_room,
+    input  logic       [      1:0] i_take,
+    output match_t                 o_lanes      [LANES],
+    output lane_head_t             o_heads      [LANES],
+    output logic       [LANES-1:0] o_lane_valid,
+    output logic       [      1:0] o_window_full,
+    output logic                   o_bound_valid,
+    output time_t                  o_bound
 );
 
   // input queue, oldest entry first, so that the next two entries need no read port
@@ -46,6 +47,7 @@ module pcp_coinc_match
   logic [HAND_W:0] hand_count_r;
   logic [1:0] hand_push;
   match_t hand_in[LANES];
+  lane_head_t head_r[LANES], head_nxt[LANES];
 
   stream_t item[LANES];
   logic [LANES-1:0] have;
@@ -261,8 +263,42 @@ module pcp_coinc_match
     if (hand_push[1]) hand_r[hand_wr_r+1'b1] <= hand_in[1];
   end
 
-  assign o_lanes[0]   = hand_r[hand_rd_r];
-  assign o_lanes[1]   = hand_r[hand_rd_r+1'b1];
+  function automatic lane_head_t head_of(match_t lane);
+    lane_head_t head;
+    head.stamp = lane.entry.stamp;
+    head.tag = lane.entry.tag;
+    head.single = lane.single;
+    return head;
+  endfunction
+
+  // The first two lanes of the queue after this clock's take, for each take, so
+  // that the take only selects. The delayed match reads these registers rather
+  // than the queue, whose read pointer fans out to every field.
+  always_comb begin
+    lane_head_t candidate[3][LANES];
+    for (int t = 0; t < 3; t++) begin
+      for (int p = 0; p < LANES; p++) begin
+        logic [HAND_W:0] k;
+        logic [HAND_W:0] q;
+        k = (HAND_W + 1)'(t + p);
+        q = k - hand_count_r;
+        candidate[t][p] = '0;
+        if (k < hand_count_r) candidate[t][p] = head_of(hand_r[hand_rd_r+HAND_W'(k)]);
+        else if (q == '0 && hand_push[0]) candidate[t][p] = head_of(hand_in[0]);
+        else if (q == (HAND_W + 1)'(1) && hand_push[1]) candidate[t][p] = head_of(hand_in[1]);
+      end
+    end
+    for (int p = 0; p < LANES; p++) head_nxt[p] = candidate[i_take][p];
+  end
+
+  // qualified by the hand-over count
+  always_ff @(posedge i_clk) begin
+    head_r <= head_nxt;
+  end
+
+  assign o_heads = head_r;
+  assign o_lanes[0] = hand_r[hand_rd_r];
+  assign o_lanes[1] = hand_r[hand_rd_r+1'b1];
   assign o_lane_valid = {hand_count_r >= (HAND_W + 1)'(2), hand_count_r != '0};
 
   // Every single not yet through this stage is at or after o_bound, the oldest
@@ -336,6 +372,15 @@ module pcp_coinc_match
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take <= 2'd2);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (HAND_W + 1)'(i_take) <= hand_count_r);
+
+  // the head registers follow the queue
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lane_valid[0] |-> head_r[0] == head_of(
+      hand_r[hand_rd_r]
+  ));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lane_valid[1] |-> head_r[1] == head_of(
+      hand_r[hand_rd_r+1'b1]
+  ));
 `endif
 
 endmodule

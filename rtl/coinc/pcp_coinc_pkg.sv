@@ -107,6 +107,14 @@ package pcp_coinc_pkg;
     logic [31:0]                  window_full;
   } match_t;
 
+  // the fields of a hand-over lane that the delayed match compares first, kept in
+  // registers beside the queue
+  typedef struct packed {
+    time_t stamp;
+    logic  tag;
+    logic  single;
+  } lane_head_t;
+
   // one lane after the delayed match; full counts the DELAY_FULL losses at its single
   typedef struct packed {
     match_t               match;
