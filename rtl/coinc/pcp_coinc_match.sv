@@ -263,6 +263,8 @@ module pcp_coinc_match
     if (hand_push[1]) hand_r[hand_wr_r+1'b1] <= hand_in[1];
   end
 
+  // only the time, tag and kind of a lane are read here
+  // verilator lint_off UNUSEDSIGNAL
   function automatic lane_head_t head_of(match_t lane);
     lane_head_t head;
     head.stamp = lane.entry.stamp;
@@ -270,6 +272,7 @@ module pcp_coinc_match
     head.single = lane.single;
     return head;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // The first two lanes of the queue after this clock's take, for each take, so
   // that the take only selects. The delayed match reads these registers rather
