@@ -271,6 +271,29 @@ crystals and TOF of a pair or the flag, sector, code and value of a token.
 The unit has no parameter of the build, so the 4-sector and the 16-sector
 builds contain the same coincidence unit.
 
+.. table:: Measured figures of pcp_coinc
+
+   ============================== ============================================ ==========================================
+   Figure                         Value                                        Measured by
+   ============================== ============================================ ==========================================
+   Cells, registers, area         451,922 cells, 54,668 registers,             ``tools/synth.sh`` on ``rtl/coinc_synth.f``
+                                  6,404,316 um2                                against ``syn/pcp_coinc.sdc``
+   Worst setup slack, slow corner -0.37 ns, 25 failing endpoints, worst path   as above
+                                  64 cells deep, from the hand-over head
+                                  registers to the delay-line tail pointer
+   Input rate, W = 8 ns, every    1.345 singles and 1.66 pairs per clock       ``make test-one T=coinc_rate``
+   pair passing
+   Input rate, W = 1 ns           1.638 singles per clock                      ``make test-one T=coinc_rate_input``
+   ============================== ============================================ ==========================================
+
+The unit does not yet meet the clock. Its worst paths lie in the delayed
+match, from the time of a lane through the compares with the ten delay-line
+entries, the count of passed windows and the take, to the tail and end
+pointers of the lines. A run of the same design before the passed-window
+counts were registered gave -0.01 ns on the same path, so the result moves
+by some tenths of a nanosecond between runs. No make target synthesizes the
+unit alone.
+
 Beat source and gate tagger
 ---------------------------
 
