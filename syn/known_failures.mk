@@ -2,11 +2,9 @@
 # fail. Each line has its reason. make synth lists the units it left out and
 # make synth-units prints KNOWN (or FIXED when one passes) for the others.
 
-# pcp_coinc holds register arrays above the 4,096-bit limit (the epoch hold of
-# pcp_coinc_order, the delay lines and the token queue), so its synthesis
-# stops. Its paths to and from the neighbouring units are timed only in the
-# unit runs, against the port budgets.
-SYNTH_BOXED += pcp_coinc
+# pcp_coinc alone misses the clock by 0.37 ns (25 endpoints) on the delayed
+# match: lane time, ten delay-line compares, the passed-window count and the
+# delay-line tail pointer in one clock. The path is listed in the known issues.
 SYNTH_KNOWN_FAIL += pcp_coinc
 
 # pcp_ingress alone misses the clock on commit_limit_r, the commit time plus
