@@ -755,6 +755,17 @@ be at least 267 sample periods and 512 clocks (509,293 coarse units at
 coarse units (133.5 ms). The default DETECT_LATENCY of 160 ms and
 GATE_DELAY of 200 ms are legal.
 
+Detection performance
+~~~~~~~~~~~~~~~~~~~~~
+
+Sensitivity and positive predictivity are scored by matching each reported
+R-wave to the true beat whose R peak lies within 75 ms of its R time, each
+true beat at most once. An unmatched report is a false detection and an
+unmatched true beat a miss. Beats whose R peak lies between the first rail
+sample of a lead-off and LEADOFF_RECOVER samples after its last rail sample
+are not scored, and a report timed in that stretch counts as false. The R
+time error of a matched beat is its R time less the true peak time.
+
 Lead-off
 ~~~~~~~~
 
