@@ -45,8 +45,9 @@ test or run that covers it. A row whose test is not yet written says so.
        later shadow write.
      - high
      - The class applies at the next beat boundary, which includes a
-       missed-beat close and, with no beat open, the next time mark.
-     - beat_rclass_commit, top_rclass_commit, top_reconfig_load
+       missed-beat or lead-off close and, with no beat open, the next time
+       mark.
+     - beat_rclass_commit, beat_leadoff, top_rclass_commit, top_reconfig_load
    * - DR-04
      - A 3-beat flush at ring offset 0 shifted every later burst by 48
        bytes, so bursts crossed 4 KB and the ring end.
@@ -101,15 +102,16 @@ test or run that covers it. A row whose test is not yet written says so.
      - A linear-phase band-pass at 2 kSPS that removes baseline wander needs
        about 1,650 taps and 412 ms of delay.
      - high
-     - Anti-alias and decimate first, band-pass at 500 Hz. The ECG path is not
-       part of this release.
-     - not yet written (ECG path not built)
+     - Anti-alias and decimate first, band-pass at 500 Hz, and refine the
+       peak on the full-rate signal. The latency budget is 160 ms and the
+       specification gives the smallest legal GATE_DELAY.
+     - rwave_filter_scipy, ecg_detect_1 to ecg_detect_4, top_ecg_beats
    * - DR-11
      - 2,000 beats at 128 clocks a sample is about 4e8 clocks at top level.
      - medium
      - Run the detector below the SPI port in four parallel seeds and keep a
        short top-level run with the SPI.
-     - not yet written (ECG path not built)
+     - ecg_detect_1 to ecg_detect_4, top_ecg_beats
    * - DR-12
      - The 32-entry sorter is free of forced releases only to about 10 Mcps
        in one sector.
