@@ -327,12 +327,11 @@ opener and the live single.
 The delay line holds up to DELAY_LINE_DEPTH = 64 openers whose delayed window
 has not yet closed. An opener that finds it full opens no delayed window and is
 counted as DELAY_FULL. A live single contained in more than OPEN_MAX delayed
-windows of one epoch tag is paired only with the OPEN_MAX windows of that tag
-that start earliest, and each window left out is closed and counted as
+windows is paired only with the OPEN_MAX windows that start earliest, whatever
+their epoch tags, and each window left out is closed and counted as
 DELAY_FULL. Around a commit the windows of the old and new tags are matched
-independently, each tag with its own limit of OPEN_MAX, so a live single can
-pair with up to 2 x OPEN_MAX openers there. The delay line's 64 entries are
-shared by both tags.
+side by side with their own settings, but the limit of OPEN_MAX and the delay
+line's 64 entries are shared by both tags.
 
 Pair fields
 ~~~~~~~~~~~

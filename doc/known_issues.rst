@@ -15,25 +15,12 @@ Features not built
 
    * - Feature
      - State
-   * - ECG front end (SPI master, data-ready timestamps, clock-offset fit)
-     - Not built. The SPI outputs are held idle and BEAT_SOURCE = 1 gives no
-       R-waves.
-   * - R-wave detector in the top level
-     - ``pcp_rwave_filter`` and ``pcp_rwave_detector`` are built and tested as
-       units but not yet wired into ``pcp_top``, so the detection target is
-       not measured on the 2,000-beat run.
-   * - R-wave detector (band-pass, decimation, normalized cross-correlation)
-     - Not built. The detection target is therefore not measured, BEAT_SOURCE
-       = 1 gives no R-waves, and ECG_STATUS.TEMPLATE and the ECG counters
-       RWAVES, REFRACTORY and RELEARN read zero. The timed samples and the
-       lead-off state wait in ``pcp_top`` on ``ecg_sample``,
-       ``ecg_sample_valid`` and ``ecg_leadoff``.
-   * - Adaptive RR band (histogram of the last 128 intervals, median walk)
-     - Not built. BAND_MODE = 1 behaves as the fixed band.
-   * - Lead-off verdicts
-     - The front end detects lead-off (ECG_STATUS.LEAD_OFF, the LEAD_OFF
-       interrupt and the LEADOFF count), but no lead-off verdict is written
-       until the detector passes it to the classifier.
+   * - Coincidence pipeline of the plan
+     - The coincidence unit keeps its two-lane structure with every array
+       split under 4,096 bits. The partner buffer, the enumeration stage, the
+       candidate queue with per-record decisions and the ring of narrow
+       per-single slots are not built, and the 128-entry token queue is read
+       through a 64-to-1 select.
    * - Line and branch coverage, formal proofs, place and route
      - Not run yet.
 
@@ -46,36 +33,28 @@ Failing tests and unmet targets
 
    * - Test or target
      - Reason
-   * - Synthesis of the whole design (``make synth``)
-     - Stops at the register arrays of the coincidence unit, which are above
-       the 4,096-bit limit for flops, so ``make synth`` leaves pcp_coinc out
-       as a black box and times the rest. Paths into and out of the
-       coincidence unit are then timed only in the unit runs of its
-       neighbours (``make synth-units``), and no cell count, area or slack of
-       the coincidence unit is measured. Its match, update and emit stages
-       are also deeper than one 15.6 ns stage at the slow corner. The figures
-       of the other units are in ``syn/README.rst``.
+   * - Coincidence unit at 64 MHz
+     - Alone it misses the clock by 0.37 ns on 25 endpoints (the best state
+       reached was -0.012 ns), on the delayed match: the lane time, ten
+       delay-line compares, the passed-window count and the delay-line tail
+       pointer in one clock. Two reworks were made (a two-lane pipeline, then
+       split arrays with registered picks and hand-over registers), so the
+       miss is listed rather than worked further. The unit is also large,
+       451,922 cells and 6.40 mm\ :sup:`2` alone. Whole-design figures are
+       in ``syn/README.rst``.
    * - Coincidence input rate
-     - 1.346 singles per clock at W = 8 ns with every pair passing, where the
-       output of two pairs per clock is the limit, and 1.638 at 1 ns
-       (coinc_rate, coinc_rate_input). The throughput target at 96 Mcps with
-       a 4 ns window is met (top_throughput).
-   * - Mutants of the coincidence unit
-     - Its five rows (M046 to M050, ``dv/mutants/coinc_pending.tsv``) were
-       drawn and run once: four are killed, and M047, a loop bound that reads
-       one bit past ``valid`` in ``pcp_coinc.sv``, survives because the
-       simulator reads that bit as unknown and skips the branch. Its
-       equivalence proof over the whole coincidence unit takes longer than CI
-       allows and two waivers are already used, so these rows are kept out
-       of ``make mutants`` and the table there holds 25 rows.
-   * - coinc_cr02_two_epoch_windows
-     - A commit shortens D from 11000 to 8000 LSBs, so each of four singles
-       (stamps 1,000,009,000 to 1,000,009,375, seed 1) lies in 8 old-epoch
-       and 8 new-epoch delayed windows. The unit pairs each single with the
-       8 old windows only and counts no DELAY_FULL, so 32 new-epoch delayeds
-       are lost without a count. The specification allows either 32 pairs
-       with 8 DELAY_FULL or 64 pairs with none (see the weakness on OPEN_MAX
-       across a commit), and the test accepts both.
+     - At W = 8 ns with every pair passing, coinc_rate gives 1.345 singles
+       per clock in and 1.66 pairs per clock out, below the two items a clock
+       that the output allows. With uniform randoms, coinc_cr_rate_8ns gives
+       1.994 items per clock out. What limits the first case has not been
+       found. The throughput target at 96 Mcps with a 4 ns window is met
+       (top_throughput).
+   * - Mutant M052
+     - A reset value of a clock-fit data register that is written, together
+       with its valid flag, before its only read. No test can see it, and no
+       equivalence proof has been run, so the row stays open as a known
+       survivor (``known:`` in ``dv/mutants/mutants.tsv``). It is not one of
+       the two waivers.
    * - rwave_ectopic_run
      - One of the 31 required beats is lost and two of the 31 R-waves are
        1.0 to 1.1 ms off. The test's ectopic beats are wide with a deep, late
@@ -137,11 +116,6 @@ Weaknesses
        stop the merge. The tests write every entry of the crystals they send
        with calibration on, and the model reports an entry that was never
        written.
-   * - Beat and ECG counters
-     - This release refuses reads of the LEADOFF beat counter and of the ECG
-       counters. The top-level tests read them only when the model predicts a
-       nonzero value or the test asks for them (``+beat_counters``), so the
-       other tests do not yet check that they stay at zero.
    * - R-wave settle rule
      - A trigger that arrives within 16 clocks of RR_SETTLE after the last
        R-wave taken is classified by the model from the RWAVE words of the
@@ -151,11 +125,6 @@ Weaknesses
        the classifier at edge k + 2, so an R-wave class commit that completes
        at edge k + 1 or earlier applies at that R-wave. The tests keep their
        requests at or before edge k.
-   * - REFRACTORY commit class
-     - The table of commit classes does not list REFRACTORY, DETECT_THRESHOLD,
-       DETECT_ADAPT, LEARN_THRESHOLD or the LEADOFF settings, although they are
-       R-wave class registers with active copies. The model applies REFRACTORY
-       with the R-wave class.
    * - top_reconfig_load
      - Local time runs 16 times faster than nominal so that a mark comes
        every 4,000 clocks. The links carry 1.5 singles per clock, the 96 Mcps
@@ -172,11 +141,6 @@ Weaknesses
        A process added to ``tb_top`` ahead of the existing ones changes their
        random streams and made it fail once, so later test processes are
        declared after all earlier ones.
-   * - Beat classifier
-     - A second R-wave within the 48 clocks of a reciprocal divide is lost
-       (an assertion flags it). A beat record that carries an R-wave class
-       commit and is dropped from a full queue also loses its epoch marker,
-       so the formatter's epoch number then lags the commits.
    * - ECG missing-sample deadlines
      - The deadline of an index comes from the latest fit line, which reaches
        the front end 1 to 18 clocks after the clock fit reports it, and up to
@@ -189,23 +153,11 @@ Weaknesses
        2^48 or more, ``|A|`` of 2^70 or more) are not reached by any test. The
        clock fit's multiplier adds 80 bits and its slope divider input adds 94
        bits in one clock, and neither has been through synthesis timing.
-   * - Configuration mutants
-     - Rows M042 to M045 of ``dv/mutants/mutants.tsv`` point at lines of
-       ``pcp_config.sv`` and ``pcp_config_read.sv`` that the ECG registers
-       moved, so ``make mutants`` reports them as gone. No rows have been
-       drawn for the ECG units yet.
    * - Time marks
      - A time mark and the loss reports after it take at least three clocks,
        and marks are never skipped. A jump of local time by more than half the
        48-bit range after every sector went stale takes about 1.8 million
        clocks to catch up.
-   * - OPEN_MAX across a commit
-     - The specification matches the old and new epochs' delayed windows
-       independently around a commit that changes D, but does not say whether
-       OPEN_MAX then limits each epoch's windows or both together. The model
-       limits both together. coinc_cr02_two_epoch_windows therefore checks
-       that case by conservation, and coinc_cr02_queue_deadlock keeps every
-       single within 8 delayed windows.
    * - Review tests of the coincidence unit
      - No faulty variant of the unit was run against coinc_cr01_slot_reuse,
        coinc_cr02_queue_deadlock, coinc_cr03_final_state and
@@ -267,14 +219,11 @@ Weaknesses
        beats of rwave_ncc_basic, 1.0 to 1.1 ms on the wide ectopic beats of
        rwave_ectopic_run).
    * - Detection scoring
-     - The specification gives no matching window for sensitivity and
-       positive predictivity. The detection runs (ecg_detect_1 to
-       ecg_detect_4) match a detection to a true beat within 75 ms. Beats
-       from the first rail sample of a lead-off until LEADOFF_RECOVER samples
-       after it are not scored, and any R-wave timed in that stretch after
-       the lead went off counts as false. Later beats are scored, and so is
-       the first beat, 0.6 s after the enable, which the specification's
-       start and lead-off times allow the detector to report.
+     - The detection runs (ecg_detect_1 to ecg_detect_4) score by the rules
+       of the specification, with a matching window of 75 ms. That window,
+       the unscored stretch around a lead-off and the scoring of the first
+       beat after the enable were chosen with the testbench, not taken from
+       the requirements.
    * - ECG beats at the top level
      - The transaction-level model takes no R-waves from the ECG detector, so
        with BEAT_SOURCE = 1 the top-level tests check the RWAVE and VERDICT

@@ -6,10 +6,6 @@
 # STALE_TIMEOUT of 64 clocks or more keeps configurations out of this case
 KNOWN_FAIL += merge_marker_flood
 
-# a single inside 8 old-epoch and 8 new-epoch delayed windows after a commit
-# that shortens D is paired with the 8 old windows only, and the 8 new windows
-# give neither a pair nor a DELAY_FULL count
-KNOWN_FAIL += coinc_cr02_two_epoch_windows
 
 # the ectopic beats of this test are wide with a deep, late S wave; the hum sums that
 # the peak refinement works on move their refined peak by 1.0 to 1.1 ms, so two of

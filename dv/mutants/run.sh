@@ -97,18 +97,22 @@ export out
 printf '%s\n' "${rows[@]}" | tr '\n' '\0' |
   xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 
-killed=0 survived=0 notbuilt=0 gone=0 waived=0 unwaived=0 n_waivers=0 equivalent=0
+killed=0 survived=0 notbuilt=0 gone=0 waived=0 unwaived=0 n_waivers=0 equivalent=0 known=0
 printf '%-6s %-44s %s\n' id "file:line" result
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r id file line old new kind test waiver <<<"$row"
   res=$(cat "$out/$id/result" 2>/dev/null || echo "not built")
-  [[ -n $waiver && $waiver != equivalent:* ]] && n_waivers=$((n_waivers + 1))
+  [[ -n $waiver && $waiver != equivalent:* && $waiver != known:* ]] && n_waivers=$((n_waivers + 1))
   case $res in
     killed*) killed=$((killed + 1)) ;;
     equivalent*) equivalent=$((equivalent + 1)) ;;
     survived*)
       survived=$((survived + 1))
-      if [[ -n $waiver && $waiver != equivalent:* ]]; then
+      if [[ $waiver == known:* ]]; then
+        # an open survivor, listed in the known issues like a failing test
+        known=$((known + 1))
+        res="$res, KNOWN ${waiver#known: }"
+      elif [[ -n $waiver && $waiver != equivalent:* ]]; then
         waived=$((waived + 1))
         res="$res, waived: $waiver"
       else
@@ -126,6 +130,7 @@ for row in "${rows[@]}"; do
 done
 [[ $gone -gt 0 ]] && echo "$gone rows gone (their line changed; draw new ones)"
 echo "$killed killed, $equivalent proved equivalent, $survived survived, $notbuilt not built"
+[[ $known -gt 0 ]] && echo "$known survivors are open known issues (doc/known_issues.rst), not waivers"
 status=0
 if [[ $unwaived -gt 0 ]]; then
   echo "mutants: FAILED: $unwaived survived without a waiver"

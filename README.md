@@ -9,20 +9,21 @@ Every acquisition setting can be changed during a scan and takes effect at a
 time mark or a beat boundary that the list-mode records.
 
 ```
- sector links (AXI4-Stream x N)
-   │
-   ▼
- pcp_ingress x N ── crystal table x N      R-trigger ─► pcp_trigger
-   │  (checks, tag, calibration,                            │
-   │   energy window, sorter)                               ▼
-   ▼                                               pcp_beat_classifier
- pcp_merge  (tournament tree, watermarks,                   │ beat events
-   │         stale sectors, time marks)                     │
-   ▼                                                        │
- pcp_coinc  (sliding prompt and delayed windows,            │
-   │         mask, policies, epoch order)                   │
-   ▼                                                        │
- pcp_gate_tagger ◄──────────────────────────────────────────┘
+ sector links (AXI4-Stream x N)                 ECG ADC (SPI)      R-trigger
+   │                                                 │                 │
+   ▼                                                 ▼                 ▼
+ pcp_ingress x N ── crystal table x N        pcp_ecg_frontend     pcp_trigger
+   │  (checks, tag, calibration,                     │                 │
+   │   energy window, sorter)                pcp_ecg_clockfit          │
+   ▼                                                 │                 │
+ pcp_merge  (tournament tree, watermarks,    pcp_rwave_filter          │
+   │         stale sectors, time marks)              │                 │
+   ▼                                         pcp_rwave_detector        │
+ pcp_coinc  (sliding prompt and delayed              │                 │
+   │         windows, mask, policies,                ▼                 ▼
+   │         epoch order)                       pcp_beat_classifier (source,
+   ▼                                             refractory, RR history, band)
+ pcp_gate_tagger ◄───────────────────────────────────┘ beat events
    │  (beat records, gates, per-gate counts)
    ▼
  pcp_listmode_fmt (64-bit words, epoch counts)
@@ -46,9 +47,19 @@ time mark or a beat boundary that the list-mode records.
 - Sliding prompt and delayed windows of 1 to 8 ns (delay 32 to 256 ns),
   sector-pair field-of-view mask, multiples policies DISCARD, ALL and BEST,
   and TOF difference.
-- Beats from the external R-trigger with programmable latency, fixed RR band,
-  missed-beat detection, 1 to 32 gates, and per-gate counts for accepted and
-  rejected beats.
+- ECG acquisition from a 24-bit SPI ADC with data-ready timestamps exact to
+  the clock, missing-sample and overrun counts, lead-off detection, and a
+  running least-squares fit over 4,096 samples that places every sample on
+  scanner time.
+- R-wave detection by a 64-tap normalized cross-correlation against a
+  learned template, after a median spike filter, an anti-alias filter,
+  decimation to 500 Hz and a band-pass, with an adaptive threshold,
+  refractory period and parabolic peak refinement.
+- Beats from the ECG detector or the external R-trigger, a refractory rule
+  for both, a fixed RR band or an adaptive band around the median of a
+  256-bin histogram of the last 128 intervals, missed-beat and lead-off
+  verdicts, 1 to 32 gates, and per-gate counts for accepted and rejected
+  beats.
 - 64-bit list-mode words with epoch markers and per-epoch counts, written by a
   128-bit AXI4 master into a ring in host memory (16-beat bursts, 8
   outstanding, watermark interrupt, counted drops).
@@ -60,6 +71,7 @@ The specification is [doc/interface.rst](doc/interface.rst), the division
 into units is [doc/microarchitecture.rst](doc/microarchitecture.rst), and the
 design review is [doc/design_review.rst](doc/design_review.rst). The C
 register header is [sw/include/pcp_regs.h](sw/include/pcp_regs.h).
+Synthesis is described in [syn/README.rst](syn/README.rst).
 
 ## Building and testing
 
@@ -72,8 +84,12 @@ make ci
 It runs `make lint` (Verilator `-Wall` and slang on the 4-sector 512-crystal
 build and the default build), `make elab` (synthesis front end, refusing
 latches, combinational loops, undriven and multiply driven nets),
-`make mutants` and `make test`. The tools that run each step, and their
-versions, are listed in [tools/README.rst](tools/README.rst).
+`make mutants`, `make test-verilator` (top-level tests with the testbench
+built by Verilator) and `make test`. The ECG reference scripts need Python
+with NumPy and SciPy, which `.ci/run` installs when they are missing.
+`make synth` and `make synth-units` synthesize the design and its units and
+run outside CI. The tools that run each step, and their versions, are listed
+in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
