@@ -37,12 +37,22 @@ include dv/top_ecg/tests.mk
 .PHONY: ci lint lint-common elab elab-common test test-one test-verilator mutants clean format format-check
 # pattern targets stay off .PHONY, since make skips implicit rules for phony targets
 
-# test runs last so that its count is the closing line
+# The steps run side by side, each into its own log, and the logs are printed
+# in order once all have ended, so test's count is still the closing line.
+# mutants and test-verilator take fewer jobs so that test keeps most cores.
+CI_STEPS := lint elab mutants test-verilator test
 ci:
-	@failed=""; \
-	for step in lint elab mutants test-verilator test; do \
+	@rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci; \
+	for step in $(CI_STEPS); do \
+	  ( $(MAKE) $$step MUTANT_JOBS=2 > $(BUILD)/ci/$$step.log 2>&1; \
+	    echo $$? > $(BUILD)/ci/$$step.rc ) & \
+	done; \
+	wait; \
+	failed=""; \
+	for step in $(CI_STEPS); do \
 	  echo "=== make $$step"; \
-	  $(MAKE) $$step || failed="$$failed $$step"; \
+	  cat $(BUILD)/ci/$$step.log; \
+	  [[ $$(cat $(BUILD)/ci/$$step.rc 2>/dev/null) == 0 ]] || failed="$$failed $$step"; \
 	done; \
 	if [[ -n "$$failed" ]]; then echo "ci: FAILED:$$failed" >&2; exit 1; fi
 
@@ -102,9 +112,16 @@ elab-%:
 	@echo "elab $*: clean (build/elab/$*.v)"
 
 # tests
+# the longest tests start first, so that none of them is left running alone
+LONG_TESTS := ecg_detect_1 ecg_detect_2 ecg_detect_3 ecg_detect_4 top_ecg_leadoff_long \
+              top_ecg_beats top_ecg_refractory top_ecg_clockfit top_ecg_frontend \
+              top_reconfig_load top_reconfig_load_2 top_throughput merge_stale_jump top_random \
+              top_stress_8ns top_default_build
+TEST_ORDER = $(foreach t,$(LONG_TESTS),$(filter $(t),$(TESTS))) $(filter-out $(LONG_TESTS),$(TESTS))
+
 test:
 	@rm -rf $(TEST_OUT); mkdir -p $(TEST_OUT)
-	@$(MAKE) -k -j$(NPROC) $(addprefix run-test-,$(TESTS)) || true
+	@$(MAKE) -k -j$(NPROC) $(addprefix run-test-,$(TEST_ORDER)) || true
 	@tools/summarize.sh "$(TEST_OUT)" "$(KNOWN_FAIL)" $(TESTS)
 
 run-test-%:
