@@ -49,12 +49,19 @@ Failing tests and unmet targets
        1.994 items per clock out. What limits the first case has not been
        found. The throughput target at 96 Mcps with a 4 ns window is met
        (top_throughput).
-   * - Mutant M052
-     - A reset value of a clock-fit data register that is written, together
-       with its valid flag, before its only read. No test can see it, and no
-       equivalence proof has been run, so the row stays open as a known
-       survivor (``known:`` in ``dv/mutants/mutants.tsv``). It is not one of
-       the two waivers.
+   * - Open mutant survivors
+     - Of the rows of ``dv/mutants/mutants.tsv``, M047 and M055 (loop bounds
+       one past the valid bits of the coincidence buffer and past the two
+       lanes of the window stage, which the simulator reads as unknown),
+       M052 (a reset value of a clock-fit data register) and M059
+       (a reset value of the detector's period register) survive. The two
+       reset values are written before their first read, so no test can see
+       them, and no equivalence proof has been run for them. The proof of
+       M047 over the whole coincidence unit has not finished within the time
+       CI allows, and that of M055 on the window stage alone did not finish
+       in the few minutes tried. They are marked ``known:`` and are not among the two
+       waivers, so the table does not yet meet the rule that every survivor
+       is killed, proved equivalent or one of at most two waivers.
    * - rwave_ectopic_run
      - One of the 31 required beats is lost and two of the 31 R-waves are
        1.0 to 1.1 ms off. The test's ectopic beats are wide with a deep, late
