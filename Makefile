@@ -39,12 +39,12 @@ include dv/top_ecg/tests.mk
 
 # The steps run side by side, each into its own log, and the logs are printed
 # in order once all have ended, so test's count is still the closing line.
-# mutants and test-verilator take fewer jobs so that test keeps most cores.
+# mutants take half the cores and test-verilator two, so that test keeps most.
 CI_STEPS := lint elab mutants test-verilator test
 ci:
 	@rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci; \
 	for step in $(CI_STEPS); do \
-	  ( $(MAKE) $$step MUTANT_JOBS=2 > $(BUILD)/ci/$$step.log 2>&1; \
+	  ( $(MAKE) $$step MUTANT_JOBS=$$(( $(NPROC) / 2 > 1 ? $(NPROC) / 2 : 1 )) > $(BUILD)/ci/$$step.log 2>&1; \
 	    echo $$? > $(BUILD)/ci/$$step.rc ) & \
 	done; \
 	wait; \
