@@ -95,17 +95,19 @@ in [tools/README.rst](tools/README.rst).
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Tests | 141 passed, 0 failed, 2 known failures | `make test` |
-| Throughput, 16 sectors, 4 ns, ALL, mask passing 40 of 136 sector pairs, sink ready on half the clocks | 96.5 Mcps offered, 95.7 Mcps accepted, 13.7 Mcps prompts and 5.5 Mcps delayeds, nothing lost, list-mode equal to the model | `make test` (top_throughput) |
-| Overload, 8 ns, every pair passing | 69.8 Mcps sustained, 67.9 Mcps prompts and 65.8 Mcps delayeds, backpressure only, no loss counter moved | `make test` (top_stress_8ns) |
+| Throughput, 16 sectors, 4 ns, ALL, mask passing 40 of 136 sector pairs, sink ready on half the clocks | 96.5 Mcps offered, 95.7 Mcps accepted, 13.73 Mcps prompts and 5.50 Mcps delayeds, nothing lost, list-mode equal to the model word for word | `make test` (top_throughput) |
+| Reconfiguration under load, 16 sectors at 96 Mcps, sink ready on half the clocks, commits at random times | 9 time-mark and 7 R-wave class commits applied (24 refused while pending), list-mode equal to the model word for word, per-epoch counts summing to the totals | `make test` (top_reconfig_load, top_reconfig_load_2) |
+| R-wave detection, 2,000 synthetic beats in four seeds of 500 with wander, hum, muscle noise, ectopic beats, pacing spikes, amplitude steps and a lead-off | per seed: sensitivity 100.0 %, 99.80 %, 100.0 %, 99.59 %; positive predictivity 100.0 %, 100.0 %, 99.80 %, 99.80 %; R time within 1 ms in at least 99.80 % of beats; latency at most 133.7 ms | `make test` (ecg_detect_1 to ecg_detect_4) |
+| Clock fit against a real-valued least-squares fit | 0.513 LSB worst over 12,000 samples, every sample equal to the specification's integer rule | `make test` (ecg_fit) |
+| Overload, 8 ns, every pair passing | backpressure only, no loss counter moved | `make test` (top_stress_8ns) |
 | Merge output, 16 sectors loaded | 2.000 singles per clock | `make test` (merge_rate_16) |
-| Coincidence input, 8 ns, every pair passing | 1.346 singles per clock in, 1.66 pairs per clock out | `make test` (coinc_rate) |
-| Coincidence input, 1 ns | 1.638 singles per clock in | `make test` (coinc_rate_input) |
-| Coincidence input, 96 Mcps, 4 ns, D = 256 ns | 1.500 singles per clock, all that was offered | `make test` (coinc_cr04_delay_rate) |
-| Coincidence output, 8 ns, uniform randoms, every pair passing | 1.994 items per clock out, 1.301 singles per clock in | `make test` (coinc_cr_rate_8ns) |
+| Coincidence unit, 8 ns, every pair passing | 1.345 singles per clock in, 1.66 pairs per clock out | `make test` (coinc_rate) |
+| Coincidence unit, 8 ns, uniform randoms, every pair passing | 1.994 items per clock out | `make test` (coinc_cr_rate_8ns) |
+| Coincidence unit, 96 Mcps, 4 ns, D = 256 ns | 1.500 singles per clock, all that was offered | `make test` (coinc_cr04_delay_rate) |
 | DMA writer | 2.000 words per clock, 1.000 with WREADY on half the clocks | `make test` (dma_full_rate, dma_half_ready_rate) |
 | Sorter, 1 us disorder | no forced release up to 16 Mcps in one sector, first at 20 Mcps | `make test` (ingress_sorter_rate) |
-| Mutants | 22 killed, 1 proved equivalent, 2 waived, of 25 rows | `make mutants` |
+| Top-level tests under Verilator | top_smoke, top_random, top_throughput and top_registers pass | `make test-verilator` |
+| Synthesis at 64 MHz, slow corner | see [syn/README.rst](syn/README.rst); the coincidence unit misses the clock by 0.37 ns alone | `make synth`, `make synth-units` |
 
 ## Known issues
 
