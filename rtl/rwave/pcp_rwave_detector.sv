@@ -179,7 +179,8 @@ module pcp_rwave_detector
       (((VALUE_W + 3)'(ncc_lead) <<< 2) >= (VALUE_W + 3)'(TALL_QUARTERS) * (VALUE_W + 3)'(amplitude_r));
   assign amplitude_above = (mode_r == MODE_NCC) ? tall_above : boot_above;
   assign boot_better = ncc_lead > cand_value_r;
-  assign ncc_gate = ((REF_W + ENERGY_GATE_SHIFT)'(ncc_energy) << ENERGY_GATE_SHIFT) >= energy_ref_r;
+  assign ncc_gate = ((REF_W + ENERGY_GATE_SHIFT)'(ncc_energy) << ENERGY_GATE_SHIFT) >=
+      (REF_W + ENERGY_GATE_SHIFT)'(energy_ref_r);
   assign ncc_floor = ((VALUE_W + LEAD_FLOOR_SHIFT)'(ncc_lead) <<< LEAD_FLOOR_SHIFT) >=
       (VALUE_W + LEAD_FLOOR_SHIFT)'(amplitude_r);
   assign ncc_above = metric_above && ncc_gate && ncc_floor;
