@@ -42,6 +42,13 @@ Failing tests and unmet targets
        miss is listed rather than worked further. The unit is also large,
        451,922 cells and 6.40 mm\ :sup:`2` alone. Whole-design figures are
        in ``syn/README.rst``.
+   * - Whole-design synthesis figures
+     - ``make synth`` now takes the whole design, the coincidence unit
+       included, but its figures on the present RTL have not been recorded:
+       the tables in ``syn/README.rst`` predate the coincidence rework and the
+       ECG units. Setup at 64 MHz on every endpoint of both builds is
+       therefore not shown, and it cannot hold while the coincidence unit
+       alone misses by 0.37 ns.
    * - Coincidence input rate
      - At W = 8 ns with every pair passing, coinc_rate gives 1.345 singles
        per clock in and 1.66 pairs per clock out, below the two items a clock
