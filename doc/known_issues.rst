@@ -42,13 +42,16 @@ Failing tests and unmet targets
        miss is listed rather than worked further. The unit is also large,
        451,922 cells and 6.40 mm\ :sup:`2` alone. Whole-design figures are
        in ``syn/README.rst``.
-   * - Whole-design synthesis figures
-     - ``make synth`` now takes the whole design, the coincidence unit
-       included, but its figures on the present RTL have not been recorded:
-       the tables in ``syn/README.rst`` predate the coincidence rework and the
-       ECG units. Setup at 64 MHz on every endpoint of both builds is
-       therefore not shown, and it cannot hold while the coincidence unit
-       alone misses by 0.37 ns.
+   * - Timing at 64 MHz
+     - ``make synth`` takes the whole default build (1,296,452 cells,
+       28.14 mm²) but misses the clock by 3.976 ns on 1,037 endpoints. The
+       failing units are the R-wave filter (-3.98 ns, a 48-bit accumulate),
+       the R-wave detector (-3.93 ns, the metric product), the ECG front end
+       (-3.75 ns, the counters), the clock fit (-3.14 ns), the coincidence
+       unit (-1.87 ns in the whole design) and the beat classifier (-1.21 ns,
+       the band numerator). The ECG units were not yet pipelined against
+       synthesis. The small build has not been synthesized on the present
+       RTL.
    * - Coincidence input rate
      - At W = 8 ns with every pair passing, coinc_rate gives 1.345 singles
        per clock in and 1.66 pairs per clock out, below the two items a clock
