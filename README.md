@@ -107,7 +107,7 @@ in [tools/README.rst](tools/README.rst).
 | DMA writer | 2.000 words per clock, 1.000 with WREADY on half the clocks | `make test` (dma_full_rate, dma_half_ready_rate) |
 | Sorter, 1 us disorder | no forced release up to 16 Mcps in one sector, first at 20 Mcps | `make test` (ingress_sorter_rate) |
 | Top-level tests under Verilator | top_smoke, top_random, top_throughput and top_registers pass | `make test-verilator` |
-| Synthesis at 64 MHz, slow corner | see [syn/README.rst](syn/README.rst); the coincidence unit misses the clock by 0.37 ns alone | `make synth`, `make synth-units` |
+| Synthesis at 64 MHz, slow corner, default build | 1,296,452 cells, 28.14 mm², clock missed by 3.976 ns on 1,037 of 176,737 endpoints (ECG units, R-wave filter and detector, coincidence unit, beat classifier; see [syn/README.rst](syn/README.rst)) | `make synth` |
 
 ## Known issues
 
