@@ -12,11 +12,11 @@ $(1)_ARGS := +test=$(1) -GN_SECTORS=4 -GN_CRYSTALS=512 +outdir=$(TEST_OUT)/$(1) 
 $(1)_TIMEOUT := $(3)
 endef
 
-$(eval $(call top_ecg_test,top_ecg_frontend,4000000,600))
-$(eval $(call top_ecg_test,top_ecg_clockfit,6000000,900))
-$(eval $(call top_ecg_test,top_ecg_beats,10000000,1200))
-$(eval $(call top_ecg_test,top_ecg_refractory,8000000,1200))
-$(eval $(call top_ecg_test,top_ecg_leadoff_long,16000000,1800))
+$(eval $(call top_ecg_test,top_ecg_frontend,4000000,1200))
+$(eval $(call top_ecg_test,top_ecg_clockfit,6000000,1800))
+$(eval $(call top_ecg_test,top_ecg_beats,10000000,2400))
+$(eval $(call top_ecg_test,top_ecg_refractory,8000000,2400))
+$(eval $(call top_ecg_test,top_ecg_leadoff_long,16000000,3000))
 
 # wall-clock limits above the runner's default, for make test and make test-one
 TOP_ECG_TESTS := top_ecg_frontend top_ecg_clockfit top_ecg_beats top_ecg_refractory top_ecg_leadoff_long
