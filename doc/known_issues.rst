@@ -72,6 +72,14 @@ Failing tests and unmet targets
        in the few minutes tried. They are marked ``known:`` and are not among the two
        waivers, so the table does not yet meet the rule that every survivor
        is killed, proved equivalent or one of at most two waivers.
+   * - top_ecg_beats, top_ecg_refractory, top_ecg_clockfit, top_ecg_leadoff_long
+     - These top-level runs carry a sample every 130 clocks through pcp_top
+       and take tens of minutes. On a loaded 8-core machine the first three
+       reached their wall-clock limits before ending, and top_ecg_leadoff_long
+       missed three beats after the first eight with the detector as it was
+       before its second tuning. None has yet passed on the merged design.
+       top_ecg_frontend passes. Their limits were raised, and
+       ecg_detect_1 to ecg_detect_4 measure the detector below the SPI port.
    * - rwave_ectopic_run
      - One of the 31 required beats is lost and two of the 31 R-waves are
        1.0 to 1.1 ms off. The test's ectopic beats are wide with a deep, late
