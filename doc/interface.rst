@@ -477,8 +477,9 @@ Clock fit
 ~~~~~~~~~
 
 The clock fit is the linear-regression estimate of the offset between two
-free-running clocks (DSL synchronization thesis, section 3.2.6.3), applied to
-the ADC's sample clock and scanner time. Over the last FIT_WINDOW = 4,096
+free-running clocks ("Implementação de Métodos de Sincronismo em FPGA para DSL
+de Quarta Geração", section 3.2.6.3), applied to the ADC's sample clock and
+scanner time. Over the last FIT_WINDOW = 4,096
 samples that have an arrival time, it fits arrival time against sample index
 by least squares, with exact integer sums that are updated by adding the
 newest sample and removing the oldest. Each sample leaves with its fitted
@@ -588,8 +589,8 @@ R-wave detection
 
 The detector filters the samples, correlates them with a template of the QRS
 complex, and reports each R peak on scanner time. The metric is the
-normalized cross-correlation detector (DSL synchronization thesis, section
-3.2.5.2), ``(sum x t)^2 / (sum x^2 * sum t^2)`` over 64 taps at 500 Hz, which
+normalized cross-correlation detector ("Implementação de Métodos de
+Sincronismo em FPGA para DSL de Quarta Geração", section 3.2.5.2), ``(sum x t)^2 / (sum x^2 * sum t^2)`` over 64 taps at 500 Hz, which
 lies between zero and one under any attenuation. It is compared with the
 threshold by cross-multiplication, so no division is made per sample. The
 template is learned from the first eight beats accepted by a bootstrap
