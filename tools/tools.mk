@@ -9,8 +9,10 @@ SIM_RANDINIT  = --two-state=random:$(1) --two-state-module $(2)
 # testbenches under Verilator, with assertions and timing
 # The C++ is built without optimization: at the default -Os the top-level bench
 # took over 20 CPU minutes to compile, and the tests run in far less.
-VERILATOR_BUILD := verilator --binary --timing --assert --timescale 1ns/1ps --quiet-exit \
-                   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# -MAKEFLAGS replaces the flags that verilator gives the C++ make, its -j among
+# them, so the job count is passed again here.
+VERILATOR_BUILD = verilator --binary --timing --assert --timescale 1ns/1ps --quiet-exit \
+                  -MAKEFLAGS "-j $(VL_JOBS) OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # lint
 VERILATOR_LINT := verilator --lint-only -Wall --quiet
