@@ -152,6 +152,9 @@ test-verilator:
 	@$(MAKE) -k -j2 $(addprefix run-vl-,$(VERILATOR_TESTS)) || true
 	@tools/summarize.sh "$(VL_OUT)/tests" "$(VERILATOR_KNOWN_FAIL)" $(VERILATOR_TESTS)
 
+# the testbench is built without optimization, so its runs get a longer limit
+run-vl-%: export TEST_TIMEOUT := 1200
+
 .SECONDEXPANSION:
 run-vl-%: $$(call vl_binary,$$*)
 	@TEST_OUT=$(VL_OUT)/tests tools/run_verilator_test.sh '$*' '$<' '$(or $($*_SEED),1)' \
