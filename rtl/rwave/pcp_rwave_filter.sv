@@ -12,9 +12,16 @@ module pcp_rwave_filter
     output logic          o_filtered_valid
 );
 
-  localparam int TAP_W = $clog2(BP_TAPS);
+  localparam int AA_FOLDS = (AA_TAPS + 1) / 2;
+  localparam int BP_FOLDS = (BP_TAPS + 1) / 2;
+  localparam int TAP_W = $clog2(BP_FOLDS);
   localparam int PHASE_W = $clog2(DECIMATE);
-  localparam logic signed [MAC_W-1:0] ROUND_HALF = MAC_W'(1) <<< (COEF_FRAC - 1);
+  localparam int PAIR_W = VALUE_W + 1;
+  localparam int COEF_LOW_W = COEF_W / 2;
+  localparam int COEF_HIGH_W = COEF_W - COEF_LOW_W;
+  localparam int PART_W = PAIR_W + COEF_HIGH_W;
+  localparam int HALF_W = MAC_W / 2;
+  localparam logic [HALF_W-1:0] ROUND_HALF = HALF_W'(1) << (COEF_FRAC - 1);
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -23,6 +30,7 @@ module pcp_rwave_filter
     ST_AA,
     ST_AA_DONE,
     ST_HUM,
+    ST_HUM_DELTA,
     ST_PAIR,
     ST_BP,
     ST_BP_DONE
@@ -37,6 +45,7 @@ module pcp_rwave_filter
   value_t hum50_line_r[HUM_50_TAPS];
   logic signed [HUM_SUM_W-1:0] hum60_line_r[HUM_60_TAPS];
   logic signed [HUM_SUM_W-1:0] hum_sum_r;
+  logic signed [HUM_SUM_W:0] hum_delta_r;
   logic signed [HUM_PAIR_W-1:0] hum_pair_r;
   full_t full_r;
   value_t aa_out_r;
@@ -46,33 +55,44 @@ module pcp_rwave_filter
   value_t median;
   logic [MEDIAN_TAPS-1:0] is_median, is_median_r;
 
-  // mac pipeline
+  // mac pipeline: folded operand, two partial products, product, split sum
   logic [TAP_W-1:0] tap_r;
   logic issue_r;
   logic last_issue;
+  logic tap_valid_r, tap_last_r;
+  value_t tap_near_r, tap_far_r;
+  logic signed [COEF_W-1:0] tap_coef_r;
   logic op_valid_r, op_last_r;
-  value_t op_data_r;
-  logic signed [COEF_W-1:0] op_coef_r;
+  logic signed [PAIR_W-1:0] op_data_r;
+  logic signed [COEF_LOW_W-1:0] op_low_r;
+  logic signed [COEF_HIGH_W-1:0] op_high_r;
+  logic part_valid_r, part_last_r;
+  logic signed [PART_W-1:0] part_low_r, part_high_r;
   logic prod_valid_r, prod_last_r;
   logic signed [PRODUCT_W-1:0] prod_r;
-  logic signed [MAC_W-1:0] acc_r;
+  logic low_valid_r, low_last_r;
+  logic [HALF_W-1:0] acc_low_r;
+  logic signed [HALF_W-1:0] acc_high_r;
+  logic signed [HALF_W-1:0] high_part_r;
+  logic carry_r;
   logic acc_done_r;
-  logic signed [MAC_W-1:0] acc_sum;
+  logic [HALF_W:0] low_sum;
+  logic signed [MAC_W-1:0] acc;
   value_t mac_result;
-  value_t tap_data;
+  value_t tap_near, tap_far;
   logic signed [COEF_W-1:0] tap_coef;
 
   logic signed [HUM_SUM_W-1:0] hum_sum_nxt;
   logic signed [HUM_PAIR_W-1:0] hum_pair_nxt;
 
-  function automatic value_t saturate_mac(logic signed [MAC_W-1:0] acc);
+  // the rounding half is loaded into the sum at the start of a pass
+  function automatic value_t saturate_mac(logic signed [MAC_W-1:0] sum);
     logic signed [MAC_W-1:0] scaled;
-    scaled = (acc + ROUND_HALF) >>> COEF_FRAC;
+    scaled = sum >>> COEF_FRAC;
     if (scaled > MAC_W'(2 ** (VALUE_W - 1) - 1)) return value_t'(2 ** (VALUE_W - 1) - 1);
     if (scaled < -MAC_W'(2 ** (VALUE_W - 1))) return value_t'(-(2 ** (VALUE_W - 1)));
     return value_t'(scaled);
   endfunction
-
 
   // median of nine: the entry with four smaller, ranked in one clock and taken in the next
   always_comb begin
@@ -97,21 +117,25 @@ module pcp_rwave_filter
     end
   end
 
-  // operand of the current tap; the loops keep every read inside the arrays
+  // taps k and TAPS-1-k share a coefficient, so each step takes their sum; the loops
+  // keep every read inside the arrays
   always_comb begin
-    tap_data = '0;
+    tap_near = '0;
+    tap_far  = '0;
     tap_coef = '0;
     if (state_r == ST_BP) begin
-      for (int i = 0; i < BP_TAPS; i++) begin
+      for (int i = 0; i < BP_FOLDS; i++) begin
         if (tap_r == TAP_W'(i)) begin
-          tap_data = bp_line_r[i];
+          tap_near = bp_line_r[i];
+          tap_far  = (i == BP_TAPS - 1 - i) ? '0 : bp_line_r[BP_TAPS-1-i];
           tap_coef = BP_COEF[i];
         end
       end
     end else begin
-      for (int i = 0; i < AA_TAPS; i++) begin
+      for (int i = 0; i < AA_FOLDS; i++) begin
         if (tap_r == TAP_W'(i)) begin
-          tap_data = aa_line_r[i];
+          tap_near = aa_line_r[i];
+          tap_far  = (i == AA_TAPS - 1 - i) ? '0 : aa_line_r[AA_TAPS-1-i];
           tap_coef = AA_COEF[i];
         end
       end
@@ -119,30 +143,31 @@ module pcp_rwave_filter
   end
 
   // sequence
-  assign last_issue = (state_r == ST_AA) ? (tap_r == TAP_W'(AA_TAPS - 1)) :
-      (tap_r == TAP_W'(BP_TAPS - 1));
+  assign last_issue = (state_r == ST_AA) ? (tap_r == TAP_W'(AA_FOLDS - 1)) :
+      (tap_r == TAP_W'(BP_FOLDS - 1));
 
   always_comb begin
     state_nxt = state_r;
     case (state_r)
-      ST_IDLE:    if (i_sample_valid) state_nxt = ST_RANK;
-      ST_RANK:    state_nxt = ST_MEDIAN;
-      ST_MEDIAN:  state_nxt = ST_AA;
-      ST_AA:      if (acc_done_r) state_nxt = ST_AA_DONE;
-      ST_AA_DONE: state_nxt = ST_HUM;
-      ST_HUM:     state_nxt = ST_PAIR;
-      ST_PAIR:    state_nxt = (phase_r == PHASE_W'(DECIMATE - 1)) ? ST_BP : ST_IDLE;
-      ST_BP:      if (acc_done_r) state_nxt = ST_BP_DONE;
-      ST_BP_DONE: state_nxt = ST_IDLE;
-      default:    state_nxt = ST_IDLE;
+      ST_IDLE:      if (i_sample_valid) state_nxt = ST_RANK;
+      ST_RANK:      state_nxt = ST_MEDIAN;
+      ST_MEDIAN:    state_nxt = ST_AA;
+      ST_AA:        if (acc_done_r) state_nxt = ST_AA_DONE;
+      ST_AA_DONE:   state_nxt = ST_HUM;
+      ST_HUM:       state_nxt = ST_HUM_DELTA;
+      ST_HUM_DELTA: state_nxt = ST_PAIR;
+      ST_PAIR:      state_nxt = (phase_r == PHASE_W'(DECIMATE - 1)) ? ST_BP : ST_IDLE;
+      ST_BP:        if (acc_done_r) state_nxt = ST_BP_DONE;
+      ST_BP_DONE:   state_nxt = ST_IDLE;
+      default:      state_nxt = ST_IDLE;
     endcase
   end
 
-  assign acc_sum = acc_r + MAC_W'(prod_r);
-  assign mac_result = saturate_mac(acc_r);
+  assign low_sum = acc_low_r + prod_r[HALF_W-1:0];
+  assign acc = {acc_high_r, acc_low_r};
+  assign mac_result = saturate_mac(acc);
   assign hum_sum_nxt = hum_sum_r + HUM_SUM_W'(aa_out_r) - HUM_SUM_W'(hum50_line_r[HUM_50_TAPS-1]);
-  assign hum_pair_nxt = hum_pair_r + HUM_PAIR_W'(hum_sum_r) -
-      HUM_PAIR_W'(hum60_line_r[HUM_60_TAPS-1]);
+  assign hum_pair_nxt = hum_pair_r + HUM_PAIR_W'(hum_delta_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
@@ -151,6 +176,7 @@ module pcp_rwave_filter
       sample_r     <= '0;
       phase_r      <= '0;
       hum_sum_r    <= '0;
+      hum_delta_r  <= '0;
       hum_pair_r   <= '0;
       full_r       <= '0;
       aa_out_r     <= '0;
@@ -159,14 +185,29 @@ module pcp_rwave_filter
       out_valid_r  <= 1'b0;
       tap_r        <= '0;
       issue_r      <= 1'b0;
+      tap_valid_r  <= 1'b0;
+      tap_last_r   <= 1'b0;
+      tap_near_r   <= '0;
+      tap_far_r    <= '0;
+      tap_coef_r   <= '0;
       op_valid_r   <= 1'b0;
       op_last_r    <= 1'b0;
       op_data_r    <= '0;
-      op_coef_r    <= '0;
+      op_low_r     <= '0;
+      op_high_r    <= '0;
+      part_valid_r <= 1'b0;
+      part_last_r  <= 1'b0;
+      part_low_r   <= '0;
+      part_high_r  <= '0;
       prod_valid_r <= 1'b0;
       prod_last_r  <= 1'b0;
       prod_r       <= '0;
-      acc_r        <= '0;
+      low_valid_r  <= 1'b0;
+      low_last_r   <= 1'b0;
+      acc_low_r    <= '0;
+      acc_high_r   <= '0;
+      high_part_r  <= '0;
+      carry_r      <= 1'b0;
       acc_done_r   <= 1'b0;
       for (int i = 0; i < MEDIAN_TAPS; i++) raw_line_r[i] <= '0;
       for (int i = 0; i < AA_TAPS; i++) aa_line_r[i] <= '0;
@@ -190,29 +231,53 @@ module pcp_rwave_filter
       if (state_r == ST_MEDIAN) begin
         aa_line_r[0] <= median;
         for (int i = 1; i < AA_TAPS; i++) aa_line_r[i] <= aa_line_r[i-1];
-        issue_r <= 1'b1;
-        tap_r   <= '0;
-        acc_r   <= '0;
+        issue_r    <= 1'b1;
+        tap_r      <= '0;
+        acc_low_r  <= ROUND_HALF;
+        acc_high_r <= '0;
       end
 
-      // operands, product, sum
+      // taps, then their sum and the coefficient digits
       if (issue_r) begin
-        op_valid_r <= 1'b1;
-        op_last_r <= last_issue;
-        op_data_r <= tap_data;
-        op_coef_r <= tap_coef;
-        tap_r <= tap_r + 1'b1;
+        tap_valid_r <= 1'b1;
+        tap_last_r  <= last_issue;
+        tap_near_r  <= tap_near;
+        tap_far_r   <= tap_far;
+        tap_coef_r  <= tap_coef;
+        tap_r       <= tap_r + 1'b1;
         if (last_issue) issue_r <= 1'b0;
       end else begin
-        op_valid_r <= 1'b0;
-        op_last_r  <= 1'b0;
+        tap_valid_r <= 1'b0;
+        tap_last_r  <= 1'b0;
       end
-      prod_valid_r <= op_valid_r;
-      prod_last_r  <= op_last_r;
-      prod_r       <= op_data_r * op_coef_r;
+
+      op_valid_r   <= tap_valid_r;
+      op_last_r    <= tap_last_r;
+      op_data_r    <= PAIR_W'(tap_near_r) + PAIR_W'(tap_far_r);
+      op_low_r     <= tap_coef_r[COEF_LOW_W-1:0];
+      op_high_r    <= tap_coef_r[COEF_W-1:COEF_LOW_W] + COEF_HIGH_W'(tap_coef_r[COEF_LOW_W-1]);
+
+      // partial products on two signed digits of the coefficient
+      part_valid_r <= op_valid_r;
+      part_last_r  <= op_last_r;
+      part_low_r   <= op_data_r * op_low_r;
+      part_high_r  <= op_data_r * op_high_r;
+
+      prod_valid_r <= part_valid_r;
+      prod_last_r  <= part_last_r;
+      prod_r       <= PRODUCT_W'(part_low_r) + (PRODUCT_W'(part_high_r) <<< COEF_LOW_W);
+
+      // sum in two halves, the low carry added to the high half a clock later
+      low_valid_r  <= prod_valid_r;
+      low_last_r   <= prod_last_r;
       if (prod_valid_r) begin
-        acc_r <= acc_sum;
-        if (prod_last_r) acc_done_r <= 1'b1;
+        acc_low_r   <= low_sum[HALF_W-1:0];
+        carry_r     <= low_sum[HALF_W];
+        high_part_r <= HALF_W'(MAC_W'(prod_r) >>> HALF_W);
+      end
+      if (low_valid_r) begin
+        acc_high_r <= acc_high_r + high_part_r + HALF_W'(carry_r);
+        if (low_last_r) acc_done_r <= 1'b1;
       end
 
       // anti-alias output, hum sums, decimation
@@ -224,6 +289,10 @@ module pcp_rwave_filter
         hum_sum_r <= hum_sum_nxt;
       end
 
+      if (state_r == ST_HUM_DELTA) begin
+        hum_delta_r <= (HUM_SUM_W + 1)'(hum_sum_r) - (HUM_SUM_W + 1)'(hum60_line_r[HUM_60_TAPS-1]);
+      end
+
       if (state_r == ST_PAIR) begin
         hum60_line_r[0] <= hum_sum_r;
         for (int i = 1; i < HUM_60_TAPS; i++) hum60_line_r[i] <= hum60_line_r[i-1];
@@ -233,9 +302,10 @@ module pcp_rwave_filter
         if (phase_r == PHASE_W'(DECIMATE - 1)) begin
           bp_line_r[0] <= aa_out_r;
           for (int i = 1; i < BP_TAPS; i++) bp_line_r[i] <= bp_line_r[i-1];
-          issue_r <= 1'b1;
-          tap_r   <= '0;
-          acc_r   <= '0;
+          issue_r    <= 1'b1;
+          tap_r      <= '0;
+          acc_low_r  <= ROUND_HALF;
+          acc_high_r <= '0;
         end else begin
           band_valid_r <= 1'b0;
           out_valid_r  <= 1'b1;
@@ -258,6 +328,30 @@ module pcp_rwave_filter
     o_filtered.sample     = sample_r;
   end
   assign o_filtered_valid = out_valid_r;
+
+  // the high digit takes a carry from the low one, so it must not overflow
+  for (genvar i = 0; i < AA_TAPS; i++) begin : g_aa_digits
+    if (AA_COEF[i] >= COEF_W'(2 ** (COEF_W - 1) - 2 ** (COEF_LOW_W - 1))) begin : g_error
+      $error("pcp_rwave_filter: anti-alias tap out of the digit range");
+    end
+  end
+  for (genvar i = 0; i < BP_TAPS; i++) begin : g_bp_digits
+    if (BP_COEF[i] >= COEF_W'(2 ** (COEF_W - 1) - 2 ** (COEF_LOW_W - 1))) begin : g_error
+      $error("pcp_rwave_filter: band-pass tap out of the digit range");
+    end
+  end
+
+  // folding needs symmetric taps
+  for (genvar i = 0; i < AA_TAPS; i++) begin : g_aa_symmetric
+    if (AA_COEF[i] != AA_COEF[AA_TAPS-1-i]) begin : g_error
+      $error("pcp_rwave_filter: anti-alias taps are not symmetric");
+    end
+  end
+  for (genvar i = 0; i < BP_TAPS; i++) begin : g_bp_symmetric
+    if (BP_COEF[i] != BP_COEF[BP_TAPS-1-i]) begin : g_error
+      $error("pcp_rwave_filter: band-pass taps are not symmetric");
+    end
+  end
 
   // a sample arrives only while the previous one is done
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)

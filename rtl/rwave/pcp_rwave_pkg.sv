@@ -3,7 +3,7 @@ package pcp_rwave_pkg;
   // filter
   localparam int VALUE_W = pcp_pkg::ECG_SAMPLE_W;
   localparam int MEDIAN_TAPS = 9;
-  localparam int PRODUCT_W = 42;
+  localparam int PRODUCT_W = 43;
   localparam int MAC_W = 48;
   localparam int DECIMATE = 4;
   localparam int HUM_50_TAPS = 40;
