@@ -20,7 +20,18 @@ module pcp_rwave_metric
 );
 
   localparam int PROD_W = 2 * MANT_W;
+  localparam int DIGIT_W = MANT_W / 3;
+  localparam int PART_W = MANT_W + DIGIT_W;
+  localparam int PAIR_W = PART_W + DIGIT_W;
   localparam int THRESHOLD_FRAC = 16;
+
+  typedef enum logic [2:0] {
+    STEP_OPERAND,
+    STEP_PART,
+    STEP_PAIR,
+    STEP_PRODUCT,
+    STEP_STORE
+  } step_t;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -34,7 +45,10 @@ module pcp_rwave_metric
   } state_t;
 
   state_t state_r;
-  logic wait_r;
+  step_t  step_r;
+  logic [MANT_W-1:0] op_a_r, op_b_r;
+  logic [PART_W-1:0] part_low_r, part_mid_r, part_high_r;
+  logic [PAIR_W-1:0] pair_r;
   logic [CROSS_W-1:0] magnitude_r;
   logic [WINDOW_ENERGY_W-1:0] energy_r;
   logic [WINDOW_ENERGY_W-1:0] template_energy_r;
@@ -87,7 +101,8 @@ module pcp_rwave_metric
   endfunction
 
 
-  // one 24x24 product per step, normalized in the next clock
+  // one 24x24 product per five clocks: operands, three 24x8 partial products, two
+  // sums, then the normalized result
   always_comb begin
     mul_a = cross_mag_r;
     mul_b = cross_mag_r;
@@ -125,7 +140,13 @@ module pcp_rwave_metric
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r           <= ST_IDLE;
-      wait_r            <= 1'b0;
+      step_r            <= STEP_OPERAND;
+      op_a_r            <= '0;
+      op_b_r            <= '0;
+      part_low_r        <= '0;
+      part_mid_r        <= '0;
+      part_high_r       <= '0;
+      pair_r            <= '0;
       magnitude_r       <= '0;
       energy_r          <= '0;
       template_energy_r <= '0;
@@ -162,18 +183,30 @@ module pcp_rwave_metric
         template_mag  <= normalize_energy(template_energy_r, 0);
         threshold_mag <= normalize_energy(threshold_r, THRESHOLD_FRAC);
         state_r       <= ST_SQUARE;
-        wait_r        <= 1'b0;
+        step_r        <= STEP_OPERAND;
       end else if (state_r == ST_DONE) begin
         above_r <= positive_r && at_least(square_r, level_r);
         done_r  <= 1'b1;
         state_r <= ST_IDLE;
-      end else if (!wait_r) begin
-        prod_r      <= mul_a.mant * mul_b.mant;
+      end else if (step_r == STEP_OPERAND) begin
+        op_a_r      <= mul_a.mant;
+        op_b_r      <= mul_b.mant;
         prod_expo_r <= mul_a.expo + mul_b.expo;
         prod_zero_r <= (mul_a.mant == '0) || (mul_b.mant == '0);
-        wait_r      <= 1'b1;
+        step_r      <= STEP_PART;
+      end else if (step_r == STEP_PART) begin
+        part_low_r  <= op_a_r * op_b_r[DIGIT_W-1:0];
+        part_mid_r  <= op_a_r * op_b_r[2*DIGIT_W-1:DIGIT_W];
+        part_high_r <= op_a_r * op_b_r[MANT_W-1:2*DIGIT_W];
+        step_r      <= STEP_PAIR;
+      end else if (step_r == STEP_PAIR) begin
+        pair_r <= PAIR_W'(part_low_r) + (PAIR_W'(part_mid_r) << DIGIT_W);
+        step_r <= STEP_PRODUCT;
+      end else if (step_r == STEP_PRODUCT) begin
+        prod_r <= PROD_W'(pair_r) + (PROD_W'(part_high_r) << (2 * DIGIT_W));
+        step_r <= STEP_STORE;
       end else begin
-        wait_r <= 1'b0;
+        step_r <= STEP_OPERAND;
         case (state_r)
           ST_SQUARE: begin
             square_r <= mul_out;

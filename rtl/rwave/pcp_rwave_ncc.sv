@@ -23,6 +23,12 @@ module pcp_rwave_ncc
   localparam int STEP_W = 7;
   localparam int SHIFT_W = 5;
   localparam int MUL_W = 2 * VALUE_W;
+  localparam int DIGIT_W = VALUE_W / 3;
+  localparam int PART_W = VALUE_W + DIGIT_W + 1;
+  localparam int PAIR_W = PART_W + DIGIT_W;
+  localparam int SUM_W = MUL_W + 8;
+  localparam int SUM_HALF_W = SUM_W / 2;
+  localparam int ENERGY_HALF_W = WINDOW_ENERGY_W / 2;
   localparam logic [STEP_W-1:0] STEP_SQUARE_NEW = STEP_W'(0);
   localparam logic [STEP_W-1:0] STEP_SQUARE_OLD = STEP_W'(1);
   localparam logic [STEP_W-1:0] STEP_CROSS_FIRST = STEP_W'(2);
@@ -44,6 +50,7 @@ module pcp_rwave_ncc
   value_t line_r[LINE_LEN];
   logic signed [TEMPLATE_SUM_W-1:0] learn_sum_r[NCC_TAPS];
   logic [SHIFT_W-1:0] template_shift_r;
+  logic [ENERGY_HALF_W-1:0] energy_low_r, energy_high_r;
   logic [WINDOW_ENERGY_W-1:0] energy_r;
   logic signed [CROSS_W-1:0] cross_r;
   logic [TEMPLATE_ENERGY_W-1:0] template_energy_r;
@@ -53,15 +60,32 @@ module pcp_rwave_ncc
   logic template_done_r;
   logic shift_pending_r;
 
-  // multiplier pipeline
+  // multiplier pipeline: operands, partial products, product, split sums
   logic op_valid_r, op_last_r;
   kind_t op_kind_r;
-  logic signed [VALUE_W-1:0] op_a_r, op_b_r;
+  logic signed [VALUE_W-1:0] op_a_r;
+  logic signed [VALUE_W-1:0] op_b_r;
+  logic part_valid_r, part_last_r;
+  kind_t part_kind_r;
+  logic signed [PART_W-1:0] part_low_r, part_mid_r;
+  logic signed [PART_W-2:0] part_high_r;
+  logic pair_valid_r, pair_last_r;
+  kind_t pair_kind_r;
+  logic signed [PAIR_W-1:0] pair_r;
+  logic signed [PART_W-2:0] pair_high_r;
   logic prod_valid_r, prod_last_r;
   kind_t prod_kind_r;
   logic signed [MUL_W-1:0] prod_r;
-  logic signed [MUL_W+7:0] sum_r;
-  logic [MUL_W-1:0] square_new_r;
+  logic low_valid_r, low_last_r;
+  kind_t low_kind_r;
+  logic [SUM_HALF_W-1:0] sum_low_r, sum_high_r;
+  logic [SUM_HALF_W-1:0] high_part_r;
+  logic carry_r;
+  logic [ENERGY_HALF_W:0] energy_low_sum;
+  logic [SUM_HALF_W:0] sum_low_sum;
+  logic [WINDOW_ENERGY_W-1:0] energy_term;
+  logic [SUM_W-1:0] sum_term;
+  logic [SUM_W-1:0] sum_total;
 
   logic [TEMPLATE_SUM_W-1:0] magnitude_or;
   logic [SHIFT_W-1:0] shift_nxt;
@@ -108,7 +132,8 @@ module pcp_rwave_ncc
       for (int i = 0; i < LINE_LEN; i++) line_r[i] <= '0;
       for (int i = 0; i < NCC_TAPS; i++) learn_sum_r[i] <= '0;
       template_shift_r  <= '0;
-      energy_r          <= '0;
+      energy_low_r      <= '0;
+      energy_high_r     <= '0;
       cross_r           <= '0;
       template_energy_r <= '0;
       mode_r            <= MODE_IDLE;
@@ -121,12 +146,28 @@ module pcp_rwave_ncc
       op_kind_r         <= KIND_CROSS;
       op_a_r            <= '0;
       op_b_r            <= '0;
+      part_valid_r      <= 1'b0;
+      part_last_r       <= 1'b0;
+      part_kind_r       <= KIND_CROSS;
+      part_low_r        <= '0;
+      part_mid_r        <= '0;
+      part_high_r       <= '0;
+      pair_valid_r      <= 1'b0;
+      pair_last_r       <= 1'b0;
+      pair_kind_r       <= KIND_CROSS;
+      pair_r            <= '0;
+      pair_high_r       <= '0;
       prod_valid_r      <= 1'b0;
       prod_last_r       <= 1'b0;
       prod_kind_r       <= KIND_CROSS;
       prod_r            <= '0;
-      sum_r             <= '0;
-      square_new_r      <= '0;
+      low_valid_r       <= 1'b0;
+      low_last_r        <= 1'b0;
+      low_kind_r        <= KIND_CROSS;
+      sum_low_r         <= '0;
+      sum_high_r        <= '0;
+      high_part_r       <= '0;
+      carry_r           <= 1'b0;
     end else begin
       done_r          <= 1'b0;
       template_done_r <= 1'b0;
@@ -136,9 +177,10 @@ module pcp_rwave_ncc
       if (i_band_valid) begin
         line_r[0] <= i_band;
         for (int i = 1; i < LINE_LEN; i++) line_r[i] <= line_r[i-1];
-        mode_r <= MODE_SAMPLE;
-        step_r <= '0;
-        sum_r  <= '0;
+        mode_r     <= MODE_SAMPLE;
+        step_r     <= '0;
+        sum_low_r  <= '0;
+        sum_high_r <= '0;
       end
 
       // template learning
@@ -159,7 +201,8 @@ module pcp_rwave_ncc
         template_shift_r <= shift_nxt;
         mode_r           <= MODE_TEMPLATE;
         step_r           <= '0;
-        sum_r            <= '0;
+        sum_low_r        <= '0;
+        sum_high_r       <= '0;
       end
 
       // operands
@@ -197,26 +240,53 @@ module pcp_rwave_ncc
         if (issue_last) mode_r <= MODE_IDLE;
       end
 
-      // products
-      prod_valid_r <= op_valid_r;
-      prod_last_r  <= op_last_r;
-      prod_kind_r  <= op_kind_r;
-      prod_r       <= op_a_r * op_b_r;
+      // partial products on three 8-bit digits, the top one signed, and their sums
+      part_valid_r <= op_valid_r;
+      part_last_r  <= op_last_r;
+      part_kind_r  <= op_kind_r;
+      part_low_r   <= op_a_r * signed'({1'b0, op_b_r[DIGIT_W-1:0]});
+      part_mid_r   <= op_a_r * signed'({1'b0, op_b_r[2*DIGIT_W-1:DIGIT_W]});
+      part_high_r  <= op_a_r * signed'(op_b_r[VALUE_W-1:2*DIGIT_W]);
 
-      // sums
+      pair_valid_r <= part_valid_r;
+      pair_last_r  <= part_last_r;
+      pair_kind_r  <= part_kind_r;
+      pair_r       <= PAIR_W'(part_low_r) + (PAIR_W'(part_mid_r) <<< DIGIT_W);
+      pair_high_r  <= part_high_r;
+
+      prod_valid_r <= pair_valid_r;
+      prod_last_r  <= pair_last_r;
+      prod_kind_r  <= pair_kind_r;
+      prod_r       <= MUL_W'(pair_r) + (MUL_W'(pair_high_r) <<< (2 * DIGIT_W));
+
+      // sums in two halves, each low carry added to the high half a clock later; the
+      // new square adds to the energy and the one leaving the window subtracts
+      low_valid_r  <= prod_valid_r;
+      low_last_r   <= prod_last_r;
+      low_kind_r   <= prod_kind_r;
       if (prod_valid_r) begin
-        case (prod_kind_r)
-          KIND_SQUARE_NEW: square_new_r <= MUL_W'(prod_r);
-          KIND_SQUARE_OLD:
-          energy_r <= energy_r + WINDOW_ENERGY_W'(square_new_r) - WINDOW_ENERGY_W'(prod_r);
-          default: sum_r <= sum_r + (MUL_W + 8)'(prod_r);
-        endcase
-        if (prod_last_r) begin
-          if (prod_kind_r == KIND_TEMPLATE) begin
-            template_energy_r <= TEMPLATE_ENERGY_W'(sum_r + (MUL_W + 8)'(prod_r));
+        if (prod_kind_r == KIND_SQUARE_NEW || prod_kind_r == KIND_SQUARE_OLD) begin
+          energy_low_r <= energy_low_sum[ENERGY_HALF_W-1:0];
+          carry_r      <= energy_low_sum[ENERGY_HALF_W];
+          high_part_r  <= SUM_HALF_W'(energy_term[WINDOW_ENERGY_W-1:ENERGY_HALF_W]);
+        end else begin
+          sum_low_r   <= sum_low_sum[SUM_HALF_W-1:0];
+          carry_r     <= sum_low_sum[SUM_HALF_W];
+          high_part_r <= sum_term[SUM_W-1:SUM_HALF_W];
+        end
+      end
+      if (low_valid_r) begin
+        if (low_kind_r == KIND_SQUARE_NEW || low_kind_r == KIND_SQUARE_OLD) begin
+          energy_high_r <= energy_high_r + ENERGY_HALF_W'(high_part_r) + ENERGY_HALF_W'(carry_r);
+        end else begin
+          sum_high_r <= sum_total[SUM_W-1:SUM_HALF_W];
+        end
+        if (low_last_r) begin
+          if (low_kind_r == KIND_TEMPLATE) begin
+            template_energy_r <= TEMPLATE_ENERGY_W'(sum_total);
             template_done_r   <= 1'b1;
           end else begin
-            cross_r <= CROSS_W'(sum_r + (MUL_W + 8)'(prod_r));
+            cross_r <= CROSS_W'(sum_total);
             done_r  <= 1'b1;
           end
         end
@@ -224,13 +294,24 @@ module pcp_rwave_ncc
     end
   end
 
-  assign o_done            = done_r;
-  assign o_cross           = cross_r;
-  assign o_energy          = energy_r;
-  assign o_lead            = line_r[PEAK_LEAD];
-  assign o_template_done   = template_done_r;
+  // the leaving square enters as its complement with a carry in
+  assign energy_term = (prod_kind_r == KIND_SQUARE_OLD) ? ~WINDOW_ENERGY_W'(unsigned'(prod_r)) :
+      WINDOW_ENERGY_W'(unsigned'(prod_r));
+  assign energy_low_sum = energy_low_r + energy_term[ENERGY_HALF_W-1:0] +
+      (ENERGY_HALF_W + 1)'(prod_kind_r == KIND_SQUARE_OLD);
+  assign sum_term = SUM_W'(prod_r);
+  assign sum_low_sum = sum_low_r + sum_term[SUM_HALF_W-1:0];
+  assign sum_total = {sum_high_r + high_part_r + SUM_HALF_W'(carry_r), sum_low_r};
+  assign energy_r = {energy_high_r, energy_low_r};
+
+  assign o_done = done_r;
+  assign o_cross = cross_r;
+  assign o_energy = energy_r;
+  assign o_lead = line_r[PEAK_LEAD];
+  assign o_template_done = template_done_r;
   assign o_template_energy = template_energy_r;
-  assign o_busy            = (mode_r != MODE_IDLE) || op_valid_r || prod_valid_r || shift_pending_r;
+  assign o_busy = (mode_r != MODE_IDLE) || op_valid_r || part_valid_r || pair_valid_r ||
+      prod_valid_r || low_valid_r || shift_pending_r;
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart) i_band_valid |-> !o_busy)
   else $error("pcp_rwave_ncc: band sample while busy");
