@@ -24,6 +24,15 @@ module pcp_rwave_detector
   localparam int METRIC_W = 16;
   localparam int QUOTIENT_W = MANT_W + METRIC_W + 1;
   localparam int REF_W = WINDOW_ENERGY_W;
+  localparam int REF_HALF_W = REF_W / 2;
+  localparam int ENERGY_GATE_W = REF_W + ENERGY_GATE_SHIFT;
+  localparam int ENERGY_GATE_HALF_W = ENERGY_GATE_W / 2;
+  localparam int TIME_HALF_W = TIME_W / 2;
+  localparam int PERIOD_HALF_W = ECG_PERIOD_W / 2;
+  localparam int LAG_BITS = $clog2(CAND_LAG + 1);
+  localparam int LAG_PART_W = PERIOD_HALF_W + LAG_BITS;
+  localparam int CAND_SPAN_W = ECG_PERIOD_W + LAG_BITS;
+  localparam int BLEND_DELAY = 3;
   localparam logic signed [VALUE_W:0] RAIL_HIGH = (VALUE_W + 1)'(2 ** (VALUE_W - 1) - 1);
   localparam logic signed [VALUE_W:0] RAIL_LOW = -(VALUE_W + 1)'(2 ** (VALUE_W - 1));
 
@@ -103,7 +112,34 @@ module pcp_rwave_detector
   logic unused_bits;
   logic rwave_valid_r, leadoff_valid_r;
   time_t rwave_time_r, leadoff_time_r;
-  logic [ECG_PERIOD_W+8-1:0] cand_span;
+  logic [CAND_SPAN_W-1:ECG_PERIOD_FRAC_W] cand_span;
+
+  // registered terms of the settings and state
+  coarse_t refractory_r;
+  logic [7:0] learn_threshold_r, detect_adapt_r;
+  logic [15:0] detect_threshold_r;
+  logic signed [VALUE_W+4:0] boot_low_r, boot_high_r;
+  logic [31:0] boot_level_r;
+  logic [15:0] threshold_r;
+  logic boot_above_r, tall_above_r, ncc_floor_r, boot_better_r;
+  logic  recover_r;
+  time_t recover_stamp_r;
+  logic [LAG_PART_W-1:0] span_low_r, span_high_r;
+  logic [TIME_HALF_W-1:0] cand_time_low_r, cand_time_high_r;
+  logic cand_borrow_r;
+  logic refractory_borrow_r, guard_borrow_r;
+  logic [TIME_HALF_W-1:0] refractory_diff, guard_diff;
+
+  // energy reference blend and gate
+  logic [REF_W-1:0] ref_quarter, raw_quarter;
+  logic [REF_HALF_W-1:0] keep_low_r, keep_high_r, blend_low_r, blend_high_r;
+  logic keep_borrow_r, blend_carry_r;
+  logic [REF_HALF_W:0] keep_low, blend_low;
+  logic [REF_W-1:0] energy_blend;
+  logic [BLEND_DELAY-1:0] declare_delay_r;
+  logic energy_update;
+  logic [ENERGY_GATE_W-1:0] gate_energy, gate_ref;
+  logic gate_low_r, gate_high_above_r, gate_high_equal_r;
 
   // rails, as the front end judges lead-off
   assign sample_value = (VALUE_W + 1)'(i_filtered.sample.value);
@@ -130,8 +166,52 @@ module pcp_rwave_detector
       .o_busy           (ncc_busy)
   );
 
-  assign adapted = 16'((24'(i_settings.detect_adapt) * 24'(peak_metric_r)) >> 8);
-  assign threshold = (adapted > i_settings.detect_threshold) ? adapted : i_settings.detect_threshold;
+  assign adapted   = 16'((24'(detect_adapt_r) * 24'(peak_metric_r)) >> 8);
+  assign threshold = (adapted > detect_threshold_r) ? adapted : detect_threshold_r;
+
+  // Settings are registered, and the terms taken from them and from the state a clock
+  // later. They settle long before a band sample is judged, so only a change of the
+  // settings in the last few clocks before a decision can be seen late.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      refractory_r       <= '0;
+      learn_threshold_r  <= '0;
+      detect_adapt_r     <= '0;
+      detect_threshold_r <= '0;
+      boot_low_r         <= '0;
+      boot_high_r        <= '0;
+      boot_level_r       <= '0;
+      threshold_r        <= '0;
+      recover_r          <= 1'b0;
+      recover_stamp_r    <= '0;
+    end else begin
+      refractory_r       <= i_settings.refractory;
+      learn_threshold_r  <= i_settings.learn_threshold;
+      detect_adapt_r     <= i_settings.detect_adapt;
+      detect_threshold_r <= i_settings.detect_threshold;
+      boot_low_r         <= amplitude_r * signed'({1'b0, learn_threshold_r[3:0]});
+      boot_high_r        <= amplitude_r * signed'({1'b0, learn_threshold_r[7:4]});
+      boot_level_r       <= 32'(boot_low_r) + (32'(boot_high_r) << 4);
+      threshold_r        <= threshold;
+      recover_r          <= i_filtered_valid && !i_filtered.sample.leadoff && leadoff_r;
+      recover_stamp_r    <= i_filtered.sample.stamp;
+    end
+  end
+
+  // comparisons of the lead sample with the amplitude and the candidate
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      boot_above_r  <= 1'b0;
+      tall_above_r  <= 1'b0;
+      ncc_floor_r   <= 1'b0;
+      boot_better_r <= 1'b0;
+    end else begin
+      boot_above_r  <= boot_above;
+      tall_above_r  <= tall_above;
+      ncc_floor_r   <= ncc_floor;
+      boot_better_r <= boot_better;
+    end
+  end
   assign metric_start = ncc_done && (mode_r == MODE_NCC);
 
   pcp_rwave_metric u_metric (
@@ -141,7 +221,7 @@ module pcp_rwave_detector
       .i_cross          (ncc_cross),
       .i_energy         (ncc_energy),
       .i_template_energy(template_energy_r),
-      .i_threshold      (threshold),
+      .i_threshold      (threshold_r),
       .i_cand_square    (cand_square_r),
       .i_cand_energy    (cand_energy_r),
       .o_done           (metric_done),
@@ -153,43 +233,108 @@ module pcp_rwave_detector
   );
 
   // refractory, judged at the candidate's R sample
-  // registered in steps, long settled when the band sample is judged
+  // Every wide sum here is split into halves, the carry or borrow of the low half taken
+  // by the high half a clock later. The terms change only at band records, reported
+  // R-waves and lead-off recovery, and are settled long before the band sample is judged.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
-      cand_span       <= '0;
-      cand_time       <= '0;
-      refractory_end  <= '0;
-      refractory_free <= 1'b1;
-      guard_end       <= '0;
-      guard_free      <= 1'b1;
+      span_low_r          <= '0;
+      span_high_r         <= '0;
+      cand_span           <= '0;
+      cand_time_low_r     <= '0;
+      cand_time_high_r    <= '0;
+      cand_borrow_r       <= 1'b0;
+      refractory_end      <= '0;
+      refractory_borrow_r <= 1'b0;
+      refractory_free     <= 1'b1;
+      guard_end           <= '0;
+      guard_borrow_r      <= 1'b0;
+      guard_free          <= 1'b1;
     end else begin
-      cand_span       <= (ECG_PERIOD_W + 8)'(period_r) * (ECG_PERIOD_W + 8)'(CAND_LAG);
-      cand_time       <= stamp_r - time_t'(cand_span >> ECG_PERIOD_FRAC_W);
-      refractory_end  <= last_time_r + (time_t'(i_settings.refractory) << COARSE_SHIFT);
-      refractory_free <= !last_valid_r || time_at_or_before(refractory_end, cand_time);
+      span_low_r <= LAG_PART_W'(period_r[PERIOD_HALF_W-1:0]) * LAG_PART_W'(CAND_LAG);
+      span_high_r <= LAG_PART_W'(period_r[ECG_PERIOD_W-1:PERIOD_HALF_W]) * LAG_PART_W'(CAND_LAG);
+      cand_span <= {
+        span_high_r + LAG_PART_W'(span_low_r[LAG_PART_W-1:PERIOD_HALF_W]),
+        span_low_r[PERIOD_HALF_W-1:ECG_PERIOD_FRAC_W]
+      };
+
+      {cand_borrow_r, cand_time_low_r} <= {1'b0, stamp_r[TIME_HALF_W-1:0]} -
+          {1'b0, cand_span[ECG_PERIOD_FRAC_W+:TIME_HALF_W]};
+      cand_time_high_r <= stamp_r[TIME_W-1:TIME_HALF_W] -
+          TIME_HALF_W'(cand_span[CAND_SPAN_W-1:ECG_PERIOD_FRAC_W+TIME_HALF_W]) -
+          TIME_HALF_W'(cand_borrow_r);
+
+      refractory_end <= last_time_r + (time_t'(refractory_r) << COARSE_SHIFT);
+      refractory_borrow_r <= cand_time[TIME_HALF_W-1:0] < refractory_end[TIME_HALF_W-1:0];
+      refractory_free <= !last_valid_r || !refractory_diff[TIME_HALF_W-1];
       // a tall t-wave lies inside the guard, where the amplitude condition is needed too
-      guard_end       <= last_time_r + (time_t'(i_settings.refractory) << (COARSE_SHIFT + 1));
-      guard_free      <= !last_valid_r || time_at_or_before(guard_end, cand_time);
+      guard_end <= last_time_r + (time_t'(refractory_r) << (COARSE_SHIFT + 1));
+      guard_borrow_r <= cand_time[TIME_HALF_W-1:0] < guard_end[TIME_HALF_W-1:0];
+      guard_free <= !last_valid_r || !guard_diff[TIME_HALF_W-1];
     end
   end
 
+  assign cand_time = {cand_time_high_r, cand_time_low_r};
+  assign refractory_diff = cand_time[TIME_W-1:TIME_HALF_W] - refractory_end[TIME_W-1:TIME_HALF_W] -
+      TIME_HALF_W'(refractory_borrow_r);
+  assign guard_diff = cand_time[TIME_W-1:TIME_HALF_W] - guard_end[TIME_W-1:TIME_HALF_W] -
+      TIME_HALF_W'(guard_borrow_r);
+
+  // energy reference blend, settled BLEND_DELAY clocks after its terms change, and
+  // the energy gate in halves
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      keep_low_r        <= '0;
+      keep_high_r       <= '0;
+      keep_borrow_r     <= 1'b0;
+      blend_low_r       <= '0;
+      blend_high_r      <= '0;
+      blend_carry_r     <= 1'b0;
+      declare_delay_r   <= '0;
+      gate_low_r        <= 1'b0;
+      gate_high_above_r <= 1'b0;
+      gate_high_equal_r <= 1'b0;
+    end else begin
+      keep_low_r <= keep_low[REF_HALF_W-1:0];
+      keep_borrow_r <= keep_low[REF_HALF_W];
+      keep_high_r       <= energy_ref_r[REF_W-1:REF_HALF_W] - ref_quarter[REF_W-1:REF_HALF_W] -
+          REF_HALF_W'(keep_borrow_r);
+      blend_low_r <= blend_low[REF_HALF_W-1:0];
+      blend_carry_r <= blend_low[REF_HALF_W];
+      blend_high_r <= keep_high_r + raw_quarter[REF_W-1:REF_HALF_W] + REF_HALF_W'(blend_carry_r);
+      declare_delay_r <= {declare_delay_r[BLEND_DELAY-2:0], declare_r};
+      gate_low_r <= gate_energy[ENERGY_GATE_HALF_W-1:0] >= gate_ref[ENERGY_GATE_HALF_W-1:0];
+      gate_high_above_r <= gate_energy[ENERGY_GATE_W-1:ENERGY_GATE_HALF_W] > gate_ref[ENERGY_GATE_W-1:ENERGY_GATE_HALF_W];
+      gate_high_equal_r <= gate_energy[ENERGY_GATE_W-1:ENERGY_GATE_HALF_W] == gate_ref[ENERGY_GATE_W-1:ENERGY_GATE_HALF_W];
+    end
+  end
+
+  assign ref_quarter = energy_ref_r >> 2;
+  assign raw_quarter = cand_raw_energy_r >> 2;
+  assign keep_low = {1'b0, energy_ref_r[REF_HALF_W-1:0]} - {1'b0, ref_quarter[REF_HALF_W-1:0]};
+  assign blend_low = {1'b0, keep_low_r} + {1'b0, raw_quarter[REF_HALF_W-1:0]};
+  assign energy_blend = {blend_high_r, blend_low_r};
+  assign energy_update = declare_delay_r[BLEND_DELAY-1];
+  assign gate_energy = ENERGY_GATE_W'(ncc_energy) << ENERGY_GATE_SHIFT;
+  assign gate_ref = ENERGY_GATE_W'(energy_ref_r);
+
   assign boot_above = !ncc_lead[VALUE_W-1] && (ncc_lead != '0) &&
-      ((32'(unsigned'(ncc_lead)) << 8) >= 32'(i_settings.learn_threshold) * 32'(amplitude_r));
+      ((32'(unsigned'(ncc_lead)) << 8) >= boot_level_r);
   assign tall_above = !ncc_lead[VALUE_W-1] &&
       (((VALUE_W + 3)'(ncc_lead) <<< 2) >= (VALUE_W + 3)'(TALL_QUARTERS) * (VALUE_W + 3)'(amplitude_r));
-  assign amplitude_above = (mode_r == MODE_NCC) ? tall_above : boot_above;
+  assign amplitude_above = (mode_r == MODE_NCC) ? tall_above_r : boot_above_r;
   assign boot_better = ncc_lead > cand_value_r;
-  assign ncc_gate = ((REF_W + ENERGY_GATE_SHIFT)'(ncc_energy) << ENERGY_GATE_SHIFT) >=
-      (REF_W + ENERGY_GATE_SHIFT)'(energy_ref_r);
+  // the gate terms are settled before the metric is done
+  assign ncc_gate = gate_high_above_r || (gate_high_equal_r && gate_low_r);
   assign ncc_floor = ((VALUE_W + LEAD_FLOOR_SHIFT)'(ncc_lead) <<< LEAD_FLOOR_SHIFT) >=
       (VALUE_W + LEAD_FLOOR_SHIFT)'(amplitude_r);
-  assign ncc_above = metric_above && ncc_gate && ncc_floor;
+  assign ncc_above = metric_above && ncc_gate && ncc_floor_r;
   // past the bootstrap, a tall beat of another shape is still taken on its amplitude
   assign above = amplitude_above || ((mode_r == MODE_NCC) && ncc_above);
   always_comb begin
-    if (mode_r != MODE_NCC) better = boot_better;
+    if (mode_r != MODE_NCC) better = boot_better_r;
     else if (cand_ncc_r) better = ncc_above && metric_better;
-    else better = ncc_above || boot_better;
+    else better = ncc_above || boot_better_r;
   end
 
   assign refine_start = declare_r;
@@ -304,12 +449,14 @@ module pcp_rwave_detector
         if (!i_filtered.sample.leadoff && leadoff_r) begin
           relearn_r <= relearn_r + 1'b1;
           last_valid_r <= 1'b1;
-          last_time_r <= i_filtered.sample.stamp - (time_t'(i_settings.refractory) << COARSE_SHIFT);
           cand_valid_r <= 1'b0;
           silent_r <= '0;
           armed_r <= 1'b0;
         end
       end
+
+      // the recovery time is set a clock later, from registered terms
+      if (recover_r) last_time_r <= recover_stamp_r - (time_t'(refractory_r) << COARSE_SHIFT);
 
       // the band sample is judged once its sums are in
       if ((ncc_done && mode_r != MODE_NCC) || metric_done) begin
@@ -372,15 +519,18 @@ module pcp_rwave_detector
       if (declare_r) begin
         silent_r <= '0;
         suppress_r <= 1'b0;
-        energy_ref_valid_r <= 1'b1;
-        energy_ref_r <= energy_ref_valid_r ?
-            energy_ref_r - (energy_ref_r >> 2) + (cand_raw_energy_r >> 2) : cand_raw_energy_r;
         amplitude_r <= amplitude_r - (amplitude_r >>> 2) + (cand_value_r >>> 2);
         if (mode_r == MODE_BOOT) begin
           learn_add_r <= 1'b1;
           beats_r     <= beats_r + 1'b1;
           if (beats_r == BEATS_W'(LEARN_BEATS - 1)) learn_close_r <= 1'b1;
         end
+      end
+
+      // the energy reference of the declared peak, once its blend has settled
+      if (energy_update) begin
+        energy_ref_valid_r <= 1'b1;
+        energy_ref_r       <= energy_ref_valid_r ? energy_blend : cand_raw_energy_r;
       end
 
       if (ncc_template_done) begin
@@ -410,7 +560,7 @@ module pcp_rwave_detector
                         i_settings.rr_high, i_settings.rr_nominal, i_settings.missed_limit,
                         i_settings.detect_latency, i_settings.band_below, i_settings.band_above,
                         i_settings.leadoff_time, i_settings.leadoff_recover, ncc_busy,
-                        div_remainder};
+                        div_remainder, span_low_r[ECG_PERIOD_FRAC_W-1:0]};
 
   assign o_rwave_valid = rwave_valid_r;
   assign o_rwave_time = rwave_time_r;

@@ -20,11 +20,18 @@ module pcp_rwave_refine
   localparam int ADDR_W = $clog2(HISTORY_DEPTH);
   localparam int INDEX_W = $clog2(WINDOW_LEN);
   localparam int POINT_W = HUM_PAIR_W + 1;
-  localparam int NUM_W = POINT_W + 1 + DELTA_FRAC;
-  localparam int DEN_W = POINT_W + 3;
-  localparam int HALF_W = ECG_PERIOD_W / 2;
-  localparam int SPAN_W = LAG_W + ECG_PERIOD_W;
+  // The vertex offset diff / (2 curve) in units of 2^-DELTA_FRAC is divided as
+  // (diff << (DELTA_FRAC - 1)) / curve, the same quotient on a narrower divider.
+  localparam int NUM_W = POINT_W + DELTA_FRAC;
+  localparam int DEN_W = POINT_W + 1;
+  localparam int CHUNK_W = 8;
+  localparam int CHUNKS = ECG_PERIOD_W / CHUNK_W;
+  localparam int CHUNK_COUNT_W = $clog2(CHUNKS + 1);
+  localparam int CHUNK_PROD_W = LAG_W + CHUNK_W;
+  localparam int UPPER_W = CHUNK_PROD_W + 1 - CHUNK_W;
   localparam int SPAN_SHIFT = DELTA_FRAC + ECG_PERIOD_FRAC_W;
+  localparam int TIME_HALF_W = TIME_W / 2;
+  localparam int ROUNDED_W = UPPER_W + ECG_PERIOD_W - SPAN_SHIFT;
   localparam logic [NUM_W-1:0] DELTA_LIMIT = NUM_W'(1) << (DELTA_FRAC - 1);
   localparam logic [ADDR_W-1:0] READ_BACK = ADDR_W'(WINDOW_READ_LAG);
   localparam int FILL_W = $clog2(WINDOW_READ_LAG + WINDOW_LEN + 1);
@@ -33,13 +40,14 @@ module pcp_rwave_refine
     ST_IDLE,
     ST_SEARCH,
     ST_POINTS,
+    ST_SIDES,
+    ST_CURVE,
     ST_DIVIDE,
     ST_WAIT,
     ST_LAG,
-    ST_SPAN_LOW,
-    ST_SPAN_HIGH,
-    ST_OFFSET,
-    ST_TIME
+    ST_SPAN,
+    ST_TIME_LOW,
+    ST_TIME_HIGH
   } state_t;
 
   // history ring and window
@@ -61,16 +69,28 @@ module pcp_rwave_refine
   logic [INDEX_W-1:0] index_r, best_r;
   logic signed [POINT_W-1:0] best_value_r;
   logic signed [POINT_W-1:0] point_at, point_newer, point_older;
+  logic signed [POINT_W-1:0] newer_r, older_r;
+  logic signed [POINT_W:0] sides_r;
   logic signed [POINT_W+1:0] diff_r;
   logic signed [POINT_W+2:0] curve_r;
   logic negative_r;
   time_t stamp_r;
   logic [ECG_PERIOD_W-1:0] period_r;
   logic [LAG_W-1:0] lag_r;
-  logic [SPAN_W-1:0] span_r;
-  logic [2*HALF_W-1:0] half_product_r;
   logic done_r;
   time_t time_r;
+
+  // lag times period, one 8-bit chunk of the period per clock
+  logic [CHUNK_COUNT_W-1:0] chunk_r;
+  logic chunk_valid_r;
+  logic [CHUNK_PROD_W-1:0] chunk_prod_r;
+  logic [UPPER_W-1:0] upper_r;
+  logic [ECG_PERIOD_W-1:0] span_low_r;
+  logic [UPPER_W+CHUNK_W-1:0] chunk_sum;
+  logic [ROUNDED_W-1:0] rounded;
+  logic round_up;
+  logic [TIME_HALF_W:0] time_low;
+  logic time_borrow_r;
   logic div_start;
   logic div_busy, div_done, div_zero;
   logic [NUM_W-1:0] div_quotient;
@@ -78,8 +98,6 @@ module pcp_rwave_refine
   logic [DELTA_FRAC:0] delta;
   logic [POINT_W+1:0] diff_magnitude;
   logic unused_bits;
-  logic [LAG_W-1:0] half_operand_a;
-  logic [HALF_W-1:0] half_operand_b;
 
   assign ram_en   = i_rst_n && (write_r || read_r);
   assign ram_we   = write_r;
@@ -163,8 +181,8 @@ module pcp_rwave_refine
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_start    (div_start),
-      .i_num      (NUM_W'(diff_magnitude) << DELTA_FRAC),
-      .i_den      (DEN_W'(curve_r) << 1),
+      .i_num      (NUM_W'(diff_magnitude) << (DELTA_FRAC - 1)),
+      .i_den      (DEN_W'(curve_r)),
       .o_busy     (div_busy),
       .o_done     (div_done),
       .o_quotient (div_quotient),
@@ -175,27 +193,39 @@ module pcp_rwave_refine
   assign diff_magnitude = diff_r[POINT_W+1] ? unsigned'(-diff_r) : unsigned'(diff_r);
   assign delta = (div_quotient > DELTA_LIMIT) ? (DELTA_FRAC + 1)'(DELTA_LIMIT) :
       (DELTA_FRAC + 1)'(div_quotient);
-  assign unused_bits = ^{ram_rdata[HISTORY_W-1:HUM_PAIR_W], div_busy, div_zero, div_remainder};
-  assign half_operand_a = lag_r;
-  assign half_operand_b = (state_r == ST_SPAN_LOW) ? period_r[HALF_W-1:0] :
-      period_r[ECG_PERIOD_W-1:HALF_W];
+  assign unused_bits = ^{ram_rdata[HISTORY_W-1:HUM_PAIR_W], div_busy, div_zero, div_remainder,
+                        span_low_r[SPAN_SHIFT-2:0]};
+
+  // each chunk product adds to the upper bits, and the lowest 8 shift out
+  assign chunk_sum = (UPPER_W + CHUNK_W)'(upper_r) + (UPPER_W + CHUNK_W)'(chunk_prod_r);
+
+  // t = stamp - round(span / 2^SPAN_SHIFT), the subtraction in halves
+  assign rounded = {upper_r, span_low_r[ECG_PERIOD_W-1:SPAN_SHIFT]};
+  assign round_up = span_low_r[SPAN_SHIFT-1];
+  assign time_low = {1'b0, stamp_r[TIME_HALF_W-1:0]} - {1'b0, rounded[TIME_HALF_W-1:0]} -
+      (TIME_HALF_W + 1)'(round_up);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
-      state_r        <= ST_IDLE;
-      index_r        <= '0;
-      best_r         <= '0;
-      best_value_r   <= '0;
-      diff_r         <= '0;
-      curve_r        <= '0;
-      negative_r     <= 1'b0;
-      stamp_r        <= '0;
-      period_r       <= '0;
-      lag_r          <= '0;
-      span_r         <= '0;
-      half_product_r <= '0;
-      done_r         <= 1'b0;
-      time_r         <= '0;
+      state_r       <= ST_IDLE;
+      index_r       <= '0;
+      best_r        <= '0;
+      best_value_r  <= '0;
+      diff_r        <= '0;
+      curve_r       <= '0;
+      negative_r    <= 1'b0;
+      stamp_r       <= '0;
+      period_r      <= '0;
+      lag_r         <= '0;
+      newer_r       <= '0;
+      older_r       <= '0;
+      sides_r       <= '0;
+      chunk_r       <= '0;
+      upper_r       <= '0;
+      span_low_r    <= '0;
+      time_borrow_r <= 1'b0;
+      done_r        <= 1'b0;
+      time_r        <= '0;
       for (int i = 0; i < WINDOW_LEN; i++) point_r[i] <= '0;
     end else begin
       done_r <= 1'b0;
@@ -222,9 +252,17 @@ module pcp_rwave_refine
           if (index_r == INDEX_W'(WINDOW_LEN - 2)) state_r <= ST_POINTS;
         end
         ST_POINTS: begin
-          diff_r <= (POINT_W + 2)'(point_newer) - (POINT_W + 2)'(point_older);
-          curve_r <= ((POINT_W + 3)'(best_value_r) <<< 1) - (POINT_W + 3)'(point_newer) -
-              (POINT_W + 3)'(point_older);
+          newer_r <= point_newer;
+          older_r <= point_older;
+          state_r <= ST_SIDES;
+        end
+        ST_SIDES: begin
+          diff_r  <= (POINT_W + 2)'(newer_r) - (POINT_W + 2)'(older_r);
+          sides_r <= (POINT_W + 1)'(newer_r) + (POINT_W + 1)'(older_r);
+          state_r <= ST_CURVE;
+        end
+        ST_CURVE: begin
+          curve_r <= ((POINT_W + 3)'(best_value_r) <<< 1) - (POINT_W + 3)'(sides_r);
           state_r <= ST_DIVIDE;
         end
         ST_DIVIDE: begin
@@ -243,24 +281,45 @@ module pcp_rwave_refine
           end else begin
             lag_r <= LAG_W'(LAG_BASE) + (LAG_W'(best_r) << DELTA_FRAC);
           end
-          state_r <= ST_SPAN_LOW;
+          chunk_r <= '0;
+          upper_r <= '0;
+          state_r <= ST_SPAN;
         end
-        ST_SPAN_LOW: begin
-          half_product_r <= (2 * HALF_W)'(half_operand_a) * (2 * HALF_W)'(half_operand_b);
-          state_r        <= ST_SPAN_HIGH;
+        ST_SPAN: begin
+          if (chunk_valid_r) begin
+            upper_r    <= chunk_sum[UPPER_W+CHUNK_W-1:CHUNK_W];
+            span_low_r <= {chunk_sum[CHUNK_W-1:0], span_low_r[ECG_PERIOD_W-1:CHUNK_W]};
+          end
+          if (chunk_r == CHUNK_COUNT_W'(CHUNKS)) begin
+            state_r <= ST_TIME_LOW;
+          end else begin
+            chunk_r  <= chunk_r + 1'b1;
+            period_r <= period_r >> CHUNK_W;
+          end
         end
-        ST_SPAN_HIGH: begin
-          span_r         <= SPAN_W'(half_product_r);
-          half_product_r <= (2 * HALF_W)'(half_operand_a) * (2 * HALF_W)'(half_operand_b);
-          state_r        <= ST_TIME;
+        ST_TIME_LOW: begin
+          time_r[TIME_HALF_W-1:0] <= time_low[TIME_HALF_W-1:0];
+          time_borrow_r <= time_low[TIME_HALF_W];
+          state_r <= ST_TIME_HIGH;
         end
         default: begin
-          time_r  <= stamp_r - time_t'((span_r + (SPAN_W'(half_product_r) << HALF_W) +
-              (SPAN_W'(1) << (SPAN_SHIFT - 1))) >> SPAN_SHIFT);
+          time_r[TIME_W-1:TIME_HALF_W] <= stamp_r[TIME_W-1:TIME_HALF_W] -
+              TIME_HALF_W'(rounded[ROUNDED_W-1:TIME_HALF_W]) - TIME_HALF_W'(time_borrow_r);
           done_r <= 1'b1;
           state_r <= ST_IDLE;
         end
       endcase
+    end
+  end
+
+  // chunk products, the period shifted down a chunk a clock
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      chunk_valid_r <= 1'b0;
+      chunk_prod_r  <= '0;
+    end else begin
+      chunk_valid_r <= (state_r == ST_SPAN) && (chunk_r != CHUNK_COUNT_W'(CHUNKS));
+      chunk_prod_r  <= CHUNK_PROD_W'(lag_r) * CHUNK_PROD_W'(period_r[CHUNK_W-1:0]);
     end
   end
 
@@ -275,5 +334,9 @@ module pcp_rwave_refine
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
       i_record |-> !write_r && !read_r)
   else $error("pcp_rwave_refine: records too close");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
+      div_start |-> (curve_r >>> DEN_W) == '0)
+  else $error("pcp_rwave_refine: curvature wider than the divider");
 
 endmodule
