@@ -22,6 +22,10 @@ module tb_pcp_rwave #(
   localparam real MATCH_SPAN = 75.0 * MS;
   localparam real LATENCY_SAMPLES = 265.0;
   localparam longint LATENCY_CLOCKS = 512;
+  // the filter's limit per sample, and the clocks from the declaring band sample to the
+  // r-wave within the detection latency
+  localparam longint FILTER_CLOCKS = 110;
+  localparam longint DECLARE_CLOCKS = 256;
 
   logic clk, clk_rst_n, rst_n;
   logic restart;
@@ -216,6 +220,50 @@ module tb_pcp_rwave #(
       full_hist[record] = real'(filtered.full);
       if (filtered.band_valid) last_band_record = record;
       record++;
+    end
+  end
+
+  // clocks through the filter and the detector
+  longint band_record_cycle;
+  int timed_records, band_record_sample;
+  longint filter_band_max, filter_other_max, judged_max, rwave_max, declare_max;
+  initial begin
+    band_record_cycle = 0;
+    timed_records = 0;
+    band_record_sample = 0;
+    filter_band_max = 0;
+    filter_other_max = 0;
+    judged_max = 0;
+    rwave_max = 0;
+    declare_max = 0;
+  end
+  always @(posedge clk) begin
+    if (rst_n && !restart) begin
+      if (filtered_valid) begin
+        longint clocks;
+        clocks = cycle - sent_cycle[timed_records];
+        check(clocks <= FILTER_CLOCKS, $sformatf(
+              "sample %0d filtered in %0d clocks", timed_records, clocks));
+        if (filtered.band_valid) begin
+          if (clocks > filter_band_max) filter_band_max = clocks;
+          band_record_cycle  = cycle;
+          band_record_sample = timed_records;
+        end else if (clocks > filter_other_max) begin
+          filter_other_max = clocks;
+        end
+        timed_records++;
+      end
+      if (dut.decide_r && cycle - band_record_cycle > judged_max) begin
+        judged_max = cycle - band_record_cycle;
+      end
+      if (rwave_valid) begin
+        longint clocks;
+        if (cycle - band_record_cycle > rwave_max) rwave_max = cycle - band_record_cycle;
+        clocks = cycle - sent_cycle[band_record_sample];
+        if (clocks > declare_max) declare_max = clocks;
+        check(clocks <= DECLARE_CLOCKS, $sformatf(
+              "r-wave %0d clocks after its declaring sample %0d", clocks, band_record_sample));
+      end
     end
   end
 
@@ -424,6 +472,11 @@ module tb_pcp_rwave #(
                rwaves, required, found, extras);
       $display("r-waves within 1 ms %0d of %0d, worst %f ms", within_ms, rwaves - extras, worst_ms);
       $display("refinements checked %0d", refined);
+      $display(
+          "filter clocks: band %0d, others %0d; band sample judged %0d clocks after its record",
+          filter_band_max, filter_other_max, judged_max);
+      $display("r-wave at most %0d clocks after its band record, %0d after its sample", rwave_max,
+               declare_max);
       $display("metric decisions judged %0d, above %0d; lead-offs %0d; counts %0d %0d", decided,
                above_count, leadoffs, counts[0], counts[1]);
       if (CHECK_FILTER)
