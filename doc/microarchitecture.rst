@@ -466,14 +466,33 @@ R-wave filter and detector
 
 ``pcp_rwave_filter`` works on one sample at a time. It ranks the nine values
 of the median window in one clock and takes the median in the next, then runs
-the 33 anti-alias products and, on every fourth sample, the 59 band-pass
-products through one 24x18 multiplier, with operand, product and sum
-registers. The anti-alias output is registered and the two hum sums are
-updated in the two clocks after it.
-A sample with a band value takes 105 clocks from input to record, the others
-about 45. The delay lines are shift registers in flops: nine raw values, 33
-median outputs, 59 decimated values (1,416 bits), 40 anti-alias outputs and
-33 first hum sums (990 bits).
+the anti-alias filter and, on every fourth sample, the band-pass filter on one
+multiplier. Both filters are symmetric, so taps k and N-1-k are added before
+they are multiplied, which leaves 17 anti-alias and 30 band-pass steps. A step
+passes six registers:
+
+.. table:: Filter multiply-accumulate pipeline
+
+   ========== ================================================================
+   Register   Content
+   ========== ================================================================
+   Taps       The two taps and the coefficient, selected by the step count
+   Operand    The 25-bit tap sum, and the coefficient as two signed 9-bit
+              digits (the high digit adds the sign bit of the low one)
+   Parts      The two 25x9 partial products
+   Product    Their sum, 43 bits
+   Low half   Bits 23 to 0 of the 48-bit sum and their carry
+   High half  Bits 47 to 24, with the carry of the step before
+   ========== ================================================================
+
+The low half starts each filter at 2^16, so the rounding needs no add and the
+output is the saturated sum shifted right by 17. The anti-alias output is
+registered, the first hum sum and the difference for the second are formed in
+the next two clocks, and the second hum sum in the clock after. In ``make
+test-one T=rwave_ncc_basic``, which prints them, a sample with a band value
+takes 69 clocks from input to record and the others 32. The delay lines are
+shift registers in flops: nine raw values, 33 median outputs, 59 decimated
+values (1,416 bits), 40 anti-alias outputs and 33 first hum sums (990 bits).
 
 ``pcp_rwave_detector`` holds the control (learning, bootstrap, peak search,
 refractory period, lead-off, counters) and four parts:
@@ -484,24 +503,40 @@ refractory period, lead-off, counters) and four parts:
    Part                  Content
    ===================== ===================================================================
    ``pcp_rwave_ncc``     Band line of 72 samples (1,728 bits), template sums of 64 x 27 bits
-                         (1,728 bits), exact energy, one 24x24 multiplier; 66 products per
-                         band sample (two squares and the cross sum), 64 for the template
-                         energy
+                         (1,728 bits), exact energy, one multiplier; 66 products per band
+                         sample (two squares and the cross sum), 64 for the template energy
    ``pcp_rwave_metric``  Threshold and candidate comparisons on 24-bit mantissas with
-                         exponents, five products on one 24x24 multiplier, 12 clocks
+                         exponents, five products on one multiplier in 5 clocks each,
+                         27 clocks in all
    ``pcp_rwave_refine``  History of the hum sums in ``pcp_ram_1p`` (512 x 64, one write and
                          one read per sample), the 11-entry window and its copy taken at
-                         each band record, the parabola divider (47 by 39 bits) and the
-                         lag-times-period product as two 24x24 products
+                         each band record, the parabola divider (46 by 37 bits) and the
+                         lag-times-period product as six 19x8 products, one a clock
    ``pcp_divider``       The declared peak's metric (41 by 24 bits)
    ===================== ===================================================================
 
-A band record is judged about 85 clocks after it arrives, and an R-wave
-leaves at most 149 clocks after its band record, so the detector keeps up
-with a sample every 128 clocks. The window copy is needed because at that
-rate the next record shifts the window before the declaration is made. The
-template is the accumulated sum scaled by a shift on the fly, so no second
-template array is kept.
+The multipliers of the correlation and the metric form a 24x24 product from
+three 24x8 partial products in one clock (the top digit signed in the
+correlation), add two of them in the next and the third in the clock after.
+The correlation then adds each product to its energy or cross sum in halves of
+27 and 28 bits, the high half a clock after the low one, and subtracts the
+square that leaves the window as its complement with a carry in.
+
+The detector registers the settings it uses, and forms their products with
+the state a clock later. Its wide sums are split in the same way: the
+candidate's R time (the 48-bit stamp less the lag of 228 samples), the
+refractory and guard comparisons, the blended energy reference and the
+energy gate. These terms change only at band records, declarations and
+reported R-waves, and settle within a few clocks, long before the next band
+sample is judged. The blended energy reference is written three clocks after
+the declaration, once its sum has settled.
+
+In ``make test-one T=rwave_ncc_basic`` a band record is judged at most 101
+clocks after it arrives and an R-wave leaves at most 174 clocks after its band
+record, so the detector keeps up with a sample every 128 clocks. The window
+copy is needed because at that rate the next record shifts the window before
+the declaration is made. The template is the accumulated sum scaled by a
+shift on the fly, so no second template array is kept.
 
 The floating-point model ``dv/rwave/rwave_model.py`` follows the detector's
 rules and serves for tuning (``dv/rwave/tune.py``); the tests check the
