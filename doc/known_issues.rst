@@ -51,7 +51,14 @@ Failing tests and unmet targets
        unit (-1.87 ns in the whole design) and the beat classifier (-1.21 ns,
        the band numerator). The ECG units were not yet pipelined against
        synthesis. The small build has not been synthesized on the present
-       RTL.
+       RTL. The R-wave filter and detector have since been pipelined, and
+       ``make synth`` has not been run again. Alone (``make synth-units``,
+       default build) the filter meets the clock with 2.64 ns to spare, and
+       the detector misses by 0.13 ns on 27 endpoints, all in the remainder
+       register of the refinement's ``pcp_divider`` (46 by 37 bits). Runs of
+       the same divider gave -0.13 to +0.36 ns. Its step is one 38-bit
+       subtraction and a select, so it needs a change to the common divider
+       rather than to the R-wave units.
    * - Coincidence input rate
      - At W = 8 ns with every pair passing, coinc_rate gives 1.345 singles
        per clock in and 1.66 pairs per clock out, below the two items a clock

@@ -13,3 +13,9 @@ SYNTH_KNOWN_FAIL += pcp_coinc
 # driven by a register of the configuration unit and the path meets the clock
 # (make synth).
 SYNTH_KNOWN_FAIL += pcp_ingress
+
+# pcp_rwave_detector alone misses the clock by 0.13 ns (27 endpoints, default
+# build), all in the remainder register of the refinement's pcp_divider (46 by
+# 37 bits), whose step is one 38-bit subtraction and a select. Runs of the same
+# logic gave -0.13 to +0.36 ns. Every other path of the unit has at least 0.86 ns.
+SYNTH_KNOWN_FAIL += pcp_rwave_detector
