@@ -489,14 +489,14 @@ module tb_pcp_rwave #(
         );
       check(record == n_samples, "every sample gave a filtered record");
       if (CHECK_DETECT) check(found == required, "every required beat reported");
-      check(rwaves >= MIN_RWAVES, $sformatf("at least %0d r-waves", MIN_RWAVES));
+      check(rwaves >= int'(MIN_RWAVES), $sformatf("at least %0d r-waves", MIN_RWAVES));
       if (CHECK_DETECT)
         check(100 * within_ms >= 99 * (rwaves - extras), "99% of r-waves within 1 ms");
       check(counts[0] == rwaves, "RWAVES count");
       check(refined == rwaves, "every r-wave's refinement checked");
-      check(leadoffs >= MIN_LEADOFF, "lead-off reports");
+      check(leadoffs >= int'(MIN_LEADOFF), "lead-off reports");
       check(int'(counts[1]) == RELEARN, "RELEARN count");
-      check(above_count >= MIN_ABOVE, "metric above the threshold often enough");
+      check(above_count >= int'(MIN_ABOVE), "metric above the threshold often enough");
       finish(1);
     end
   end
