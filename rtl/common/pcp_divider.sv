@@ -22,18 +22,35 @@ module pcp_divider #(
   logic [NUM_W-1:0] quo_q, quo_nxt;  // numerator bits shift out, quotient bits in
   logic [DEN_W-1:0] rem_q, rem_nxt;
   logic [DEN_W-1:0] den_q, den_nxt;
+  localparam int unsigned DIFF_W = DEN_W + 2;
+  localparam int unsigned LOW_W = DIFF_W / 2;
+  localparam int unsigned HIGH_W = DIFF_W - LOW_W;
+
   logic [DEN_W:0] trial;
+  logic [DIFF_W-1:0] trial_ext;
+  logic [DIFF_W-1:0] den_ext;
+  logic [LOW_W:0] diff_low;
+  logic [HIGH_W-1:0] diff_high_nb;
+  logic [HIGH_W-1:0] diff_high_b;
   // bit DEN_W of a difference that fits is always clear
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [DEN_W+1:0] diff;
+  logic [DIFF_W-1:0] diff;
   /* verilator lint_on UNUSEDSIGNAL */
   logic fits;
 
   // the borrow of the one subtraction decides the step, so no compare chain
   // runs beside it
-  assign trial = {rem_q, quo_q[NUM_W-1]};
-  assign diff  = {1'b0, trial} - {2'b00, den_q};
-  assign fits  = !diff[DEN_W+1];
+  assign trial        = {rem_q, quo_q[NUM_W-1]};
+  assign trial_ext    = {1'b0, trial};
+  assign den_ext      = {2'b00, den_q};
+
+  // carry select on the upper half, so the borrow chain is about half the
+  // divisor width before the select of every remainder bit
+  assign diff_low     = {1'b0, trial_ext[LOW_W-1:0]} - {1'b0, den_ext[LOW_W-1:0]};
+  assign diff_high_nb = trial_ext[DIFF_W-1:LOW_W] - den_ext[DIFF_W-1:LOW_W];
+  assign diff_high_b  = trial_ext[DIFF_W-1:LOW_W] - den_ext[DIFF_W-1:LOW_W] - HIGH_W'(1);
+  assign diff         = {diff_low[LOW_W] ? diff_high_b : diff_high_nb, diff_low[LOW_W-1:0]};
+  assign fits         = !diff[DIFF_W-1];
 
   always_comb begin
     busy_nxt     = busy_q;
