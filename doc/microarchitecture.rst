@@ -363,11 +363,12 @@ bin (measured by ``make test-one T=beat_history_bins``).
 ``pcp_beat_band`` holds the band limits for the active settings and the gate
 reciprocal for the settings of the next beat, each with the inputs it was
 computed from. When the inputs change (a new median, a commit request or an
-applied commit), the limits are divided again by 100 on one ``pcp_divider``
-and the reciprocal on another. The classifier takes an R-wave only when both
-match their inputs. Both are ready at most 142 clocks after an interval is
-pushed (measured by ``make test-one T=beat_adaptive_band``), well within
-RR_SETTLE. The reciprocal uses the pending settings when a commit is pending
+applied commit), the median is multiplied by both percentage factors, one
+factor bit per clock with a 32-bit add each, and the limits are divided by 100
+on one ``pcp_divider`` and the reciprocal on another. The classifier takes an
+R-wave only when both match their inputs. Both are ready at most 150 clocks
+after an interval is pushed (measured by ``make test-one
+T=beat_adaptive_band``), well within RR_SETTLE. The reciprocal uses the pending settings when a commit is pending
 that the R-wave will apply, and the active settings when the tagger's queue
 has no room for the commit's record.
 

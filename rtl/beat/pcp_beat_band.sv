@@ -20,10 +20,13 @@ module pcp_beat_band
 
   localparam int PERCENT_DEN_W = PERCENT_W - 1;
   localparam logic [PERCENT_DEN_W-1:0] PERCENT_DEN = PERCENT_DEN_W'(BAND_PERCENT_MAX);
+  localparam int FACTOR_W = PERCENT_W;
+  localparam int FACTOR_STEP_W = $clog2(FACTOR_W + 1);
 
   typedef enum logic [2:0] {
     BAND_IDLE,
     BAND_PRODUCT,
+    BAND_MULTIPLY,
     BAND_LOW,
     BAND_LOW_WAIT,
     BAND_HIGH_WAIT
@@ -47,6 +50,10 @@ module pcp_beat_band
   logic band_done_r, band_done_nxt;
   logic [BAND_NUM_W-1:0] low_num_r, low_num_nxt;
   logic [BAND_NUM_W-1:0] high_num_r, high_num_nxt;
+  logic [FACTOR_W-1:0] low_factor_r, low_factor_nxt;
+  logic [FACTOR_W-1:0] high_factor_r, high_factor_nxt;
+  logic [FACTOR_STEP_W-1:0] factor_step_r, factor_step_nxt;
+  logic [BAND_NUM_W-1:0] median_term;
   coarse_t band_low_r, band_low_nxt;
   coarse_t band_high_r, band_high_nxt;
   logic band_start;
@@ -82,6 +89,10 @@ module pcp_beat_band
     band_done_nxt = band_done_r;
     low_num_nxt = low_num_r;
     high_num_nxt = high_num_r;
+    low_factor_nxt = low_factor_r;
+    high_factor_nxt = high_factor_r;
+    factor_step_nxt = factor_step_r;
+    median_term = BAND_NUM_W'(band_key_r.median);
     band_low_nxt = band_low_r;
     band_high_nxt = band_high_r;
     band_start = 1'b0;
@@ -97,11 +108,26 @@ module pcp_beat_band
       end
 
       BAND_PRODUCT: begin
-        low_num_nxt = BAND_NUM_W'(band_key_r.median) *
-            BAND_NUM_W'(PERCENT_DEN - PERCENT_DEN_W'(band_key_r.below));
-        high_num_nxt = BAND_NUM_W'(band_key_r.median) *
-            BAND_NUM_W'({1'b0, PERCENT_DEN} + {1'b0, band_key_r.above});
-        band_state_nxt = BAND_LOW;
+        low_factor_nxt = FACTOR_W'(PERCENT_DEN - PERCENT_DEN_W'(band_key_r.below));
+        high_factor_nxt = {1'b0, PERCENT_DEN} + {1'b0, band_key_r.above};
+        factor_step_nxt = FACTOR_STEP_W'(FACTOR_W);
+        low_num_nxt = '0;
+        high_num_nxt = '0;
+        band_state_nxt = BAND_MULTIPLY;
+      end
+
+      // one factor bit per clock, most significant first
+      BAND_MULTIPLY: begin
+        low_num_nxt = {low_num_r[BAND_NUM_W-2:0], 1'b0} +
+            (low_factor_r[FACTOR_W-1] ? median_term : '0);
+        high_num_nxt = {high_num_r[BAND_NUM_W-2:0], 1'b0} +
+            (high_factor_r[FACTOR_W-1] ? median_term : '0);
+        low_factor_nxt = {low_factor_r[FACTOR_W-2:0], 1'b0};
+        high_factor_nxt = {high_factor_r[FACTOR_W-2:0], 1'b0};
+        factor_step_nxt = factor_step_r - 1'b1;
+        if (factor_step_r == FACTOR_STEP_W'(1)) begin
+          band_state_nxt = BAND_LOW;
+        end
       end
 
       BAND_LOW: begin
@@ -161,6 +187,9 @@ module pcp_beat_band
       band_done_r <= 1'b0;
       low_num_r <= '0;
       high_num_r <= '0;
+      low_factor_r <= '0;
+      high_factor_r <= '0;
+      factor_step_r <= '0;
       band_low_r <= '0;
       band_high_r <= '0;
     end else begin
@@ -169,6 +198,9 @@ module pcp_beat_band
       band_done_r <= band_done_nxt;
       low_num_r <= low_num_nxt;
       high_num_r <= high_num_nxt;
+      low_factor_r <= low_factor_nxt;
+      high_factor_r <= high_factor_nxt;
+      factor_step_r <= factor_step_nxt;
       band_low_r <= band_low_nxt;
       band_high_r <= band_high_nxt;
     end
