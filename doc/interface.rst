@@ -464,7 +464,7 @@ P. The deadline of index k is
 which is 1.5 fitted periods after the expected arrival of index k - 1. Index
 k is taken by the first arrival whose time is at or before D_k. If local time
 passes D_k without one, index k is missing, and the missing sample carries D_k
-in place of an arrival time. The front end uses a line from at most 18 clocks
+in place of an arrival time. The front end uses a line from at most 20 clocks
 after the clock fit reports it, and keeps the latest line until the next
 enable. A sample that
 the ADC leaves out before the first line has reached the front end is not

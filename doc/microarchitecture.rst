@@ -545,11 +545,19 @@ register and a half-period counter loaded with SPI_DIV at the frame start. The
 timeline assigns indices. It holds one pending arrival, the next index and the
 deadline in 48.16. In each clock it either gives the index to the pending
 arrival (timed, or an overrun while a DATA frame is busy) or declares it
-missing once the delayed local time is past the deadline, and then adds P to
-the deadline. A line update rebuilds the deadline by adding P once per clock
-for each index between the line's index and the next one (at most 15, by
-assertion), and the timeline waits meanwhile, so no arrival is judged against
-a stale deadline.
+missing once the delayed local time is past the deadline. In the next clock it
+adds P to the deadline and one to the next index. A line is registered at the
+input, and its update rebuilds the deadline by adding P once per clock for
+each index between the line's index and the next one (at most 15, by
+assertion). The timeline waits meanwhile, so no arrival is judged against a
+stale deadline.
+
+The deadline is held in two 32-bit halves, and the high half takes the carry
+of the low half one clock later. The timeline also waits for the step of the
+last decision and for that carry, so no compare of the 48-bit times runs into
+an adder. A decision therefore takes three clocks, far below the 128 clocks
+of a sample. The counters count from registered events, one clock after the
+sample leaves or the lead goes off.
 
 Assigned indices wait in a four-entry ``pcp_fifo`` for the value of their DATA
 frame. An untimed entry leaves at once with the last value, and a timed one

@@ -43,6 +43,8 @@ module pcp_ecg_frontend
   localparam int BIT_COUNT_W = $clog2(SPI_FRAME_W + 1);
   localparam logic signed [ECG_SAMPLE_W+1:0] RAIL_HIGH = (ECG_SAMPLE_W + 2)'(2 ** (ECG_SAMPLE_W - 1) - 1);
   localparam logic signed [ECG_SAMPLE_W+1:0] RAIL_LOW = -(ECG_SAMPLE_W + 2)'(2 ** (ECG_SAMPLE_W - 1));
+  localparam int DEADLINE_LOW_W = FIX_W / 2;
+  localparam int DEADLINE_HIGH_W = FIX_W - DEADLINE_LOW_W;
 
   typedef enum logic [2:0] {
     C_OFF,
@@ -100,15 +102,26 @@ module pcp_ecg_frontend
   logic data_done;
 
   // timeline
+  fit_line_t line_r;
+  logic line_update_r;
   logic [ECG_INDEX_W-1:0] next_index_r;
   logic pending_r;
   time_t pending_time_r;
-  logic [FIX_W-1:0] deadline_r;
+  logic [DEADLINE_LOW_W-1:0] deadline_low_r;
+  logic [DEADLINE_HIGH_W-1:0] deadline_high_r;
+  logic deadline_carry_r;
+  logic [DEADLINE_LOW_W:0] deadline_low_sum;
+  logic [DEADLINE_HIGH_W-1:0] deadline_high_sum;
+  logic [DEADLINE_HIGH_W-1:0] deadline_high_carried;
+  logic deadline_step;
+  logic push_step_r;
   logic deadline_ok_r;
   logic catching_r;
   logic [CATCH_UP_W-1:0] catch_up_r;
   logic [ECG_PERIOD_W-1:0] period_r;
   logic [ECG_INDEX_W-1:0] catch_distance;
+  logic [ECG_INDEX_W-1:0] catch_distance_r;
+  logic catch_start_r;
   time_t deadline_time;
   logic pending_late;
   logic deadline_passed;
@@ -152,6 +165,9 @@ module pcp_ecg_frontend
   logic [RUN_W-1:0] clear_run_nxt;
   logic emit_timed;
   logic emit_untimed;
+  logic count_timed_r;
+  logic count_overrun_r;
+  logic count_missing_r;
   logic [FRONTEND_COUNTS-1:0][31:0] counts_r;
 
   function automatic logic time_after(time_t a, time_t b);
@@ -346,9 +362,25 @@ module pcp_ecg_frontend
   // The deadline of index k is E(k-1) + 1.5 P on the latest fit line, kept in 48.16.
   // After a line update it is rebuilt by stepping P from the line's own index, one
   // step per clock, and decisions wait meanwhile so that no arrival is judged early.
-  assign deadline_time = deadline_r[FIX_W-1:ECG_PERIOD_FRAC_W];
-  assign catch_distance = next_index_r - i_line.index;
-  assign deciding = armed && !catching_r && !i_line_update;
+  // The deadline is added in two halves, the high half a clock behind the low one, and
+  // an index's step and the next index are added a clock after its decision. Decisions
+  // wait for the step and its carry, so that no compare runs into an adder.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_r        <= '0;
+      line_update_r <= 1'b0;
+    end else begin
+      line_update_r <= i_line_update;
+      if (i_line_update) begin
+        line_r <= i_line;
+      end
+    end
+  end
+
+  assign deadline_time = {deadline_high_r, deadline_low_r[DEADLINE_LOW_W-1:ECG_PERIOD_FRAC_W]};
+  assign catch_distance = next_index_r + ECG_INDEX_W'(push_step_r) - line_r.index;
+  assign deciding = armed && !catching_r && !line_update_r && !catch_start_r && !push_step_r &&
+      !deadline_carry_r;
   assign pending_late = pending_r && deadline_ok_r && time_after(pending_time_r, deadline_time);
   assign deadline_passed = deadline_ok_r && time_after(arrival_time, deadline_time);
   assign take_arrival = deciding && pending_r && !pending_late;
@@ -367,41 +399,75 @@ module pcp_ecg_frontend
 
   assign queue_push = take_arrival || take_missing;
 
+  // deadline halves
+  assign deadline_step = catching_r ? (catch_up_r != '0) : push_step_r;
+  assign deadline_low_sum = {1'b0, deadline_low_r} + {1'b0, period_r[DEADLINE_LOW_W-1:0]};
+  assign deadline_high_sum = deadline_high_r + DEADLINE_HIGH_W'(period_r >> DEADLINE_LOW_W) +
+      DEADLINE_HIGH_W'(deadline_carry_r);
+  assign deadline_high_carried = deadline_high_r + DEADLINE_HIGH_W'(deadline_carry_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      next_index_r   <= '0;
-      pending_r      <= 1'b0;
-      pending_time_r <= '0;
-      deadline_r     <= '0;
-      deadline_ok_r  <= 1'b0;
-      catching_r     <= 1'b0;
-      catch_up_r     <= '0;
-      period_r       <= '0;
-      data_busy_r    <= 1'b0;
-      data_request_r <= 1'b0;
+      deadline_low_r   <= '0;
+      deadline_high_r  <= '0;
+      deadline_carry_r <= 1'b0;
+      push_step_r      <= 1'b0;
+    end else if (line_update_r && !restart_r) begin
+      push_step_r <= 1'b0;
+      {deadline_carry_r, deadline_low_r} <= {1'b0, line_r.time_fixed[DEADLINE_LOW_W-1:0]} +
+          (DEADLINE_LOW_W + 1)'(line_r.period[DEADLINE_LOW_W:1]);
+      deadline_high_r <= line_r.time_fixed[FIX_W-1:DEADLINE_LOW_W] +
+          DEADLINE_HIGH_W'(line_r.period >> (DEADLINE_LOW_W + 1));
+    end else if (deadline_step) begin
+      push_step_r <= 1'b0;
+      {deadline_carry_r, deadline_low_r} <= deadline_low_sum;
+      deadline_high_r <= deadline_high_sum;
     end else begin
+      push_step_r      <= queue_push;
+      deadline_carry_r <= 1'b0;
+      deadline_high_r  <= deadline_high_carried;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_index_r     <= '0;
+      catch_distance_r <= '0;
+      catch_start_r    <= 1'b0;
+      pending_r        <= 1'b0;
+      pending_time_r   <= '0;
+      deadline_ok_r    <= 1'b0;
+      catching_r       <= 1'b0;
+      catch_up_r       <= '0;
+      period_r         <= '0;
+      data_busy_r      <= 1'b0;
+      data_request_r   <= 1'b0;
+    end else begin
+      catch_start_r <= 1'b0;
       if (restart_r) begin
         next_index_r  <= '0;
         deadline_ok_r <= 1'b0;
         catching_r    <= 1'b0;
-      end else if (i_line_update) begin
-        deadline_ok_r <= 1'b0;
-        catching_r <= i_line.valid;
-        deadline_r <= i_line.time_fixed + FIX_W'(i_line.period >> 1);
-        period_r <= i_line.period;
-        catch_up_r    <= (catch_distance >= ECG_INDEX_W'(2 ** CATCH_UP_W)) ? '1 :
-            catch_distance[CATCH_UP_W-1:0];
+      end else if (line_update_r) begin
+        deadline_ok_r    <= 1'b0;
+        catching_r       <= 1'b0;
+        catch_start_r    <= 1'b1;
+        catch_distance_r <= catch_distance;
+        period_r         <= line_r.period;
+      end else if (catch_start_r) begin
+        catching_r <= line_r.valid;
+        catch_up_r    <= (catch_distance_r >= ECG_INDEX_W'(2 ** CATCH_UP_W)) ? '1 :
+            catch_distance_r[CATCH_UP_W-1:0];
       end else if (catching_r) begin
         if (catch_up_r == '0) begin
           catching_r    <= 1'b0;
           deadline_ok_r <= 1'b1;
         end else begin
-          deadline_r <= deadline_r + FIX_W'(period_r);
           catch_up_r <= catch_up_r - 1'b1;
         end
-      end else if (queue_push) begin
+      end
+      if (push_step_r && !restart_r) begin
         next_index_r <= next_index_r + 1'b1;
-        deadline_r   <= deadline_r + FIX_W'(period_r);
       end
 
       if (take_arrival || !armed) begin
@@ -498,10 +564,15 @@ module pcp_ecg_frontend
       leadoff_event_r <= 1'b0;
       rail_run_r      <= '0;
       clear_run_r     <= '0;
-      counts_r        <= '0;
+      count_timed_r   <= 1'b0;
+      count_overrun_r <= 1'b0;
+      count_missing_r <= 1'b0;
     end else begin
       raw_valid_r     <= 1'b0;
       leadoff_event_r <= 1'b0;
+      count_timed_r   <= 1'b0;
+      count_overrun_r <= 1'b0;
+      count_missing_r <= 1'b0;
 
       if (data_done) begin
         data_ready_r <= 1'b1;
@@ -522,15 +593,10 @@ module pcp_ecg_frontend
         clear_run_r     <= clear_run_nxt;
         if (emit_timed) begin
           last_value_r <= head_value;
-          counts_r[ECG_COUNT_SAMPLES] <= counts_r[ECG_COUNT_SAMPLES] + 1'b1;
-        end else if (emit_untimed && head.kind == KIND_OVERRUN) begin
-          counts_r[ECG_COUNT_OVERRUN] <= counts_r[ECG_COUNT_OVERRUN] + 1'b1;
-        end else if (emit_untimed) begin
-          counts_r[ECG_COUNT_MISSING] <= counts_r[ECG_COUNT_MISSING] + 1'b1;
         end
-        if (leadoff_entry) begin
-          counts_r[ECG_COUNT_LEADOFF] <= counts_r[ECG_COUNT_LEADOFF] + 1'b1;
-        end
+        count_timed_r   <= emit_timed;
+        count_overrun_r <= emit_untimed && head.kind == KIND_OVERRUN;
+        count_missing_r <= emit_untimed && head.kind != KIND_OVERRUN;
       end
 
       if (queue_pop && !restart_r) begin
@@ -540,6 +606,28 @@ module pcp_ecg_frontend
         raw_r.arrival <= head.arrival;
         raw_r.missing <= !emit_timed;
         raw_r.leadoff <= leadoff_nxt;
+      end
+    end
+  end
+
+  // counters
+  // Each counter takes its event from a register, a clock after the decision, so that
+  // the lead-off and queue logic does not run into the 32-bit increments.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      counts_r <= '0;
+    end else begin
+      if (count_timed_r) begin
+        counts_r[ECG_COUNT_SAMPLES] <= counts_r[ECG_COUNT_SAMPLES] + 1'b1;
+      end
+      if (count_overrun_r) begin
+        counts_r[ECG_COUNT_OVERRUN] <= counts_r[ECG_COUNT_OVERRUN] + 1'b1;
+      end
+      if (count_missing_r) begin
+        counts_r[ECG_COUNT_MISSING] <= counts_r[ECG_COUNT_MISSING] + 1'b1;
+      end
+      if (leadoff_event_r) begin
+        counts_r[ECG_COUNT_LEADOFF] <= counts_r[ECG_COUNT_LEADOFF] + 1'b1;
       end
     end
   end
@@ -568,7 +656,7 @@ module pcp_ecg_frontend
 
   a_catch_up_short :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_line_update && i_line.valid && !restart_r |->
+      line_update_r && line_r.valid && !restart_r |->
       catch_distance < ECG_INDEX_W'(2 ** CATCH_UP_W))
   else $error("pcp_ecg_frontend: fit line too far behind the sample index");
 
