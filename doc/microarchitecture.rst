@@ -623,11 +623,11 @@ register set towards the next, so four samples can be in the unit at once.
    ========= ============================================================ ========
    Stage     Work                                                         Clocks
    ========= ============================================================ ========
-   Update    Move the origin, unwrap and add the newest, remove the        42
+   Update    Move the origin, unwrap and add the newest, remove the        68
              oldest (two 14-step products), write the slot
-   Moments   N sum u^2, (sum u)^2, N sum u y, -sum u sum y and N y_n on     97
+   Moments   N sum u^2, (sum u)^2, N sum u y, -sum u sum y and N y_n on     126
              one sequential multiplier, giving Dxx, Dxy and sum(y - y_n)
-   Slope     ``pcp_divider`` of 94 by 50 bits                              104
+   Slope     ``pcp_divider`` of 94 by 50 bits                              123
    Intercept P sum u on the multiplier, ``pcp_divider`` of 72 by 14         126
              bits, then the stamp and the output spacing
    ========= ============================================================ ========
@@ -638,7 +638,15 @@ test-one T=ecg_rate``, which prints them). Every stage is below 128 clocks, so
 the unit keeps up with the highest rate.
 
 The multiplier, ``pcp_ecg_multiplier``, takes one multiplier bit per clock
-into an 80-bit accumulator, so each clock has one 80-bit add. A sample
+into an 80-bit accumulator held in carry-save form, so a step is one full
+adder deep. Its sum and carry words are added a quarter (20 bits) per clock
+after the last bit, four clocks before the product is done.
+
+Every add or subtract wider than 32 bits (the 80-bit sums, the 48-bit time
+differences, Dxx, the divider numerators, the fit line and the rounded stamp)
+is made in four parts over four clocks, low part first, with the carry of each
+part in a register. Its operands stay unchanged until the last part is made.
+A sample
 without an arrival, or one with N below 2, passes every stage in a clock or
 two and follows the line that the intercept stage holds. The front end can
 pass up to three samples in successive clocks when missing or overrun samples

@@ -28,6 +28,19 @@ module pcp_ecg_clockfit
   localparam int SPACING_W = $clog2(OUTPUT_SPACING);
   localparam logic [COUNT_W-1:0] WINDOW_FULL = COUNT_W'(FIT_WINDOW);
   localparam logic [DIST_W:0] SPAN_LIMIT = (DIST_W + 1)'(FIT_SPAN);
+  localparam int CHUNKS = 4;
+  localparam int CHUNK_INDEX_W = $clog2(CHUNKS);
+  localparam logic [CHUNK_INDEX_W-1:0] LAST_CHUNK = CHUNK_INDEX_W'(CHUNKS - 1);
+  localparam int SUM_CHUNK_W = SUM_W / CHUNKS;
+  localparam int SUU_CHUNKS = 3;
+  localparam int SUU_CHUNK_W = SUU_W / SUU_CHUNKS;
+  localparam int TIME_CHUNK_W = TIME_W / CHUNKS;
+  localparam int DXX_CHUNK_W = DXX_W / CHUNKS;
+  localparam int FIX_CHUNK_W = FIX_W / CHUNKS;
+  localparam int STAMP_CHUNK_W = TIME_W / CHUNKS;
+  localparam int OFFSET_CHUNK_W = OFFSET_NUM_W / CHUNKS;
+  localparam int SLOPE_CHUNK_W = 24;
+  localparam int SLOPE_TOP_W = SLOPE_NUM_W - 3 * SLOPE_CHUNK_W;
 
   typedef enum logic [3:0] {
     U_IDLE,
@@ -57,20 +70,25 @@ module pcp_ecg_clockfit
     M_DONE
   } moment_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     S_IDLE,
+    S_NUMBER,
+    S_START,
     S_DIVIDE,
     S_DONE
   } slope_state_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     I_IDLE,
     I_MULTIPLY,
     I_SIGN,
+    I_NUMBER,
     I_START,
     I_DIVIDE,
     I_LINE,
     I_STEP,
+    I_FINISH,
+    I_ROUND,
     I_EMIT
   } intercept_state_e;
 
@@ -116,6 +134,17 @@ module pcp_ecg_clockfit
   logic span_removal_r;
   logic [SLOT_W-1:0] oldest_slot_r;
   logic [SU_W-1:0] update_neg_u;
+  logic [CHUNK_INDEX_W-1:0] update_chunk_r;
+  logic update_first;
+  logic update_last;
+  logic [SUM_W-1:0] arrival_extended;
+  logic [SUU_W-1:0] rebase_term_r;
+  logic sum_uu_carry_r;
+  logic sum_uy_carry_r;
+  logic sum_y_carry_r;
+  logic extended_carry_r;
+  logic delta_carry_r;
+  logic [SUM_W-1:0] extend_addend;
 
   // slot ram
   logic ram_en;
@@ -134,7 +163,7 @@ module pcp_ecg_clockfit
   logic moment_full_r;
   ecg_raw_t moment_sample_r;
   logic [COUNT_W-1:0] moment_count_r;
-  logic signed [SU_W-1:0] moment_sum_u_r;
+  logic [SU_W-1:0] moment_neg_u_r;
   logic [SUU_W-1:0] moment_sum_uu_r;
   logic [SUM_W-1:0] moment_sum_uy_r;
   logic [SUM_W-1:0] moment_sum_y_r;
@@ -146,6 +175,12 @@ module pcp_ecg_clockfit
   logic [SUM_W-1:0] product_r;
   logic [DXX_W-1:0] dxx_r;
   logic [SUM_W-1:0] dxy_r;
+  logic moment_add_r;
+  logic moment_add;
+  logic [CHUNK_INDEX_W-1:0] moment_chunk_r;
+  logic moment_first;
+  logic moment_last;
+  logic moment_carry_r;
   logic moment_mul_start;
   logic [SUM_W-1:0] moment_mul_a;
   logic [MUL_B_W-1:0] moment_mul_b;
@@ -167,7 +202,11 @@ module pcp_ecg_clockfit
   logic [ECG_PERIOD_W-1:0] slope_period_r;
   logic [DXY_LIMIT_W-1:0] dxy_limited;
   logic slope_start;
-  logic [SLOPE_NUM_W-1:0] slope_num;
+  logic [SLOPE_NUM_W-1:0] slope_base;
+  logic [SLOPE_NUM_W-1:0] slope_addend;
+  logic [SLOPE_NUM_W-1:0] slope_num_r;
+  logic [1:0] slope_chunk_r;
+  logic slope_carry_r;
   logic [SLOPE_DEN_W-1:0] slope_den;
   logic slope_done;
   logic [SLOPE_NUM_W-1:0] slope_quotient;
@@ -185,11 +224,27 @@ module pcp_ecg_clockfit
   logic [SUM_W-1:0] offset_r;
   logic offset_negative_r;
   logic [OFFSET_LIMIT_W-1:0] offset_magnitude_r;
+  logic offset_low_bit_r;
+  logic [COUNT_W-1:0] offset_addend_r;
+  logic [OFFSET_NUM_W-1:0] offset_num_r;
+  logic offset_adding_r;
+  logic offset_adding;
+  logic [CHUNK_INDEX_W-1:0] offset_chunk_r;
+  logic offset_first;
+  logic offset_last;
+  logic offset_carry_r;
+  logic [SUM_W-1:0] offset_base;
+  logic [OFFSET_NUM_W-1:0] offset_num_base;
+  logic [FIX_W-1:0] line_addend;
+  logic [FIX_W-1:0] line_sum;
+  logic line_new_r;
+  logic offset_saturated;
+  logic [FIX_W-1:0] arrival_fixed;
+  time_t stamp_r;
   logic offset_mul_start;
   logic offset_mul_done;
   logic [SUM_W-1:0] offset_mul_product;
   logic offset_start;
-  logic [OFFSET_NUM_W-1:0] offset_num;
   logic [OFFSET_DEN_W-1:0] offset_den;
   logic offset_done;
   // the intercept is kept modulo 2^64 like the times it is added to
@@ -208,10 +263,37 @@ module pcp_ecg_clockfit
   logic [SPACING_W-1:0] spacing_r;
   ecg_sample_t sample_r;
   logic sample_valid_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [FIX_W-1:0] emit_rounded;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [SUM_W-1:0] offset_unsigned;
+
+  // one quarter of a wide add, a + b + carry
+  function automatic logic [SUM_CHUNK_W:0] sum_chunk(logic [SUM_W-1:0] a, logic [SUM_W-1:0] b,
+                                                     logic [CHUNK_INDEX_W-1:0] chunk, logic carry);
+    return {1'b0, a[chunk*SUM_CHUNK_W+:SUM_CHUNK_W]} +
+        {1'b0, b[chunk*SUM_CHUNK_W+:SUM_CHUNK_W]} + (SUM_CHUNK_W + 1)'(carry);
+  endfunction
+
+  function automatic logic [SUU_CHUNK_W:0] suu_chunk(logic [SUU_W-1:0] a, logic [SUU_W-1:0] b,
+                                                     logic [CHUNK_INDEX_W-1:0] chunk, logic carry);
+    return {1'b0, a[chunk*SUU_CHUNK_W+:SUU_CHUNK_W]} +
+        {1'b0, b[chunk*SUU_CHUNK_W+:SUU_CHUNK_W]} + (SUU_CHUNK_W + 1)'(carry);
+  endfunction
+
+  function automatic logic [TIME_CHUNK_W:0] time_chunk(
+      time_t a, time_t b, logic [CHUNK_INDEX_W-1:0] chunk, logic carry);
+    return {1'b0, a[chunk*TIME_CHUNK_W+:TIME_CHUNK_W]} +
+        {1'b0, b[chunk*TIME_CHUNK_W+:TIME_CHUNK_W]} + (TIME_CHUNK_W + 1)'(carry);
+  endfunction
+
+  function automatic logic [DXX_CHUNK_W:0] dxx_chunk(logic [DXX_W-1:0] a, logic [DXX_W-1:0] b,
+                                                     logic [CHUNK_INDEX_W-1:0] chunk, logic carry);
+    return {1'b0, a[chunk*DXX_CHUNK_W+:DXX_CHUNK_W]} +
+        {1'b0, b[chunk*DXX_CHUNK_W+:DXX_CHUNK_W]} + (DXX_CHUNK_W + 1)'(carry);
+  endfunction
+
+  function automatic logic [FIX_CHUNK_W:0] fix_chunk(logic [FIX_W-1:0] a, logic [FIX_W-1:0] b,
+                                                     logic [CHUNK_INDEX_W-1:0] chunk, logic carry);
+    return {1'b0, a[chunk*FIX_CHUNK_W+:FIX_CHUNK_W]} +
+        {1'b0, b[chunk*FIX_CHUNK_W+:FIX_CHUNK_W]} + (FIX_CHUNK_W + 1)'(carry);
+  endfunction
 
   assign flush_n = i_rst_n && !i_restart;
 
@@ -274,7 +356,7 @@ module pcp_ecg_clockfit
   );
 
   // removal products, dist^2 and dist * y
-  assign update_mul_start = (update_state_r == U_OLD_EXTEND) ||
+  assign update_mul_start = (update_state_r == U_OLD_EXTEND && update_first) ||
       ((update_state_r == U_SQUARE) && update_mul_done);
   assign update_mul_a = (update_state_r == U_OLD_EXTEND) ? SUM_W'(dist_r) : extended_r;
 
@@ -294,9 +376,18 @@ module pcp_ecg_clockfit
   );
 
   // update stage
+  // Every add wider than 32 bits is made a quarter per clock, low quarter first, with
+  // the carry of each quarter in a register. The shorter adds go along in the first
+  // clocks.
+  assign update_first = (update_chunk_r == '0);
+  assign update_last = (update_chunk_r == LAST_CHUNK);
+  assign extend_addend = (update_state_r == U_EXTEND) ? SUM_W'(delta_r) : ~SUM_W'(delta_r);
+  assign arrival_extended = SUM_W'(update_sample_r.arrival);
+
   always_ff @(posedge i_clk) begin
     if (!flush_n) begin
       update_state_r   <= U_IDLE;
+      update_chunk_r   <= '0;
       update_sample_r  <= '0;
       count_r          <= '0;
       sum_u_r          <= '0;
@@ -313,10 +404,16 @@ module pcp_ecg_clockfit
       removing_r       <= 1'b0;
       span_removal_r   <= 1'b0;
       oldest_slot_r    <= '0;
+      rebase_term_r    <= '0;
+      sum_uu_carry_r   <= 1'b0;
+      sum_uy_carry_r   <= 1'b0;
+      sum_y_carry_r    <= 1'b0;
+      extended_carry_r <= 1'b0;
+      delta_carry_r    <= 1'b0;
       moment_full_r    <= 1'b0;
       moment_sample_r  <= '0;
       moment_count_r   <= '0;
-      moment_sum_u_r   <= '0;
+      moment_neg_u_r   <= '0;
       moment_sum_uu_r  <= '0;
       moment_sum_uy_r  <= '0;
       moment_sum_y_r   <= '0;
@@ -328,6 +425,7 @@ module pcp_ecg_clockfit
 
       case (update_state_r)
         U_IDLE: begin
+          rebase_term_r <= SUU_W'({update_neg_u, 1'b0}) + SUU_W'(count_r);
           if (!queue_empty) begin
             update_sample_r <= queue_head;
             update_state_r  <= U_REBASE;
@@ -336,60 +434,106 @@ module pcp_ecg_clockfit
 
         // move the origin one index on
         U_REBASE: begin
-          sum_u_r        <= sum_u_r - SU_W'(count_r);
-          sum_uu_r       <= sum_uu_r + SUU_W'({update_neg_u, 1'b0}) + SUU_W'(count_r);
-          sum_uy_r       <= sum_uy_r - sum_y_r;
-          dist_r         <= dist_r + 1'b1;
-          update_state_r <= U_CHECK;
+          update_chunk_r <= update_chunk_r + 1'b1;
+          if (update_first) begin
+            sum_u_r <= sum_u_r - SU_W'(count_r);
+            dist_r  <= dist_r + 1'b1;
+          end
+          if (update_chunk_r < CHUNK_INDEX_W'(SUU_CHUNKS)) begin
+            {sum_uu_carry_r, sum_uu_r[update_chunk_r*SUU_CHUNK_W+:SUU_CHUNK_W]} <=
+                suu_chunk(sum_uu_r, rebase_term_r, update_chunk_r, !update_first && sum_uu_carry_r);
+          end
+          {sum_uy_carry_r, sum_uy_r[update_chunk_r*SUM_CHUNK_W+:SUM_CHUNK_W]} <= sum_chunk(
+              sum_uy_r, ~sum_y_r, update_chunk_r, update_first || sum_uy_carry_r
+          );
+          if (update_last) begin
+            update_state_r <= U_CHECK;
+          end
         end
 
         // the oldest sample leaves once it is FIT_SPAN indices back
         U_CHECK: begin
-          span_removal_r <= (count_r != '0) && (dist_r >= SPAN_LIMIT);
-          removing_r     <= (count_r != '0) && (dist_r >= SPAN_LIMIT);
-          oldest_slot_r  <= write_slot_r - count_r[SLOT_W-1:0];
-          delta_r        <= update_sample_r.arrival - newest_arrival_r;
-          if (!update_sample_r.missing) begin
-            update_state_r <= U_EXTEND;
-          end else if (count_r != '0 && dist_r >= SPAN_LIMIT) begin
-            update_state_r <= U_READ_OLD;
-          end else begin
-            update_state_r <= U_DONE;
+          update_chunk_r <= update_chunk_r + 1'b1;
+          if (update_first) begin
+            span_removal_r <= (count_r != '0) && (dist_r >= SPAN_LIMIT);
+            removing_r     <= (count_r != '0) && (dist_r >= SPAN_LIMIT);
+            oldest_slot_r  <= write_slot_r - count_r[SLOT_W-1:0];
+          end
+          {delta_carry_r, delta_r[update_chunk_r*TIME_CHUNK_W+:TIME_CHUNK_W]} <= time_chunk(
+              update_sample_r.arrival,
+              ~newest_arrival_r,
+              update_chunk_r,
+              update_first || delta_carry_r
+          );
+          if (update_last) begin
+            if (!update_sample_r.missing) begin
+              update_state_r <= U_EXTEND;
+            end else if (span_removal_r) begin
+              update_state_r <= U_READ_OLD;
+            end else begin
+              update_state_r <= U_DONE;
+            end
           end
         end
 
         // arrival time carried on past the 48-bit wrap
         U_EXTEND: begin
-          extended_r     <= (count_r == '0) ? SUM_W'(update_sample_r.arrival) :
-              newest_ext_r + SUM_W'(delta_r);
-          update_state_r <= U_ADD;
+          update_chunk_r <= update_chunk_r + 1'b1;
+          {extended_carry_r, extended_r[update_chunk_r*SUM_CHUNK_W+:SUM_CHUNK_W]} <=
+              (count_r == '0) ?
+              {1'b0, arrival_extended[update_chunk_r*SUM_CHUNK_W+:SUM_CHUNK_W]} :
+              sum_chunk(
+              newest_ext_r, extend_addend, update_chunk_r, !update_first && extended_carry_r
+          );
+          if (update_last) begin
+            update_state_r <= U_ADD;
+          end
         end
 
         U_ADD: begin
-          sum_y_r          <= sum_y_r + extended_r;
-          newest_ext_r     <= extended_r;
-          newest_arrival_r <= update_sample_r.arrival;
-          removing_r       <= span_removal_r || (count_r == WINDOW_FULL);
-          if (count_r == '0) begin
-            dist_r <= '0;
+          update_chunk_r <= update_chunk_r + 1'b1;
+          {sum_y_carry_r, sum_y_r[update_chunk_r*SUM_CHUNK_W+:SUM_CHUNK_W]} <= sum_chunk(
+              sum_y_r, extended_r, update_chunk_r, !update_first && sum_y_carry_r
+          );
+          if (update_last) begin
+            newest_ext_r <= extended_r;
+            newest_arrival_r <= update_sample_r.arrival;
+            removing_r <= span_removal_r || (count_r == WINDOW_FULL);
+            if (count_r == '0) begin
+              dist_r <= '0;
+            end
+            if (count_r != WINDOW_FULL) begin
+              count_r <= count_r + 1'b1;
+            end
+            update_state_r <= (span_removal_r || count_r == WINDOW_FULL) ? U_READ_OLD : U_WRITE;
           end
-          if (count_r != WINDOW_FULL) begin
-            count_r <= count_r + 1'b1;
-          end
-          update_state_r <= (span_removal_r || count_r == WINDOW_FULL) ? U_READ_OLD : U_WRITE;
         end
 
         // when the window is full the oldest sample sits in the slot that the newest takes
         U_READ_OLD: update_state_r <= U_OLD;
 
+        // the slot ram holds its read data while it is not enabled
         U_OLD: begin
-          delta_r        <= newest_arrival_r - ram_rdata[TIME_W-1:0];
-          update_state_r <= U_OLD_EXTEND;
+          update_chunk_r <= update_chunk_r + 1'b1;
+          {delta_carry_r, delta_r[update_chunk_r*TIME_CHUNK_W+:TIME_CHUNK_W]} <= time_chunk(
+              newest_arrival_r,
+              ~ram_rdata[TIME_W-1:0],
+              update_chunk_r,
+              update_first || delta_carry_r
+          );
+          if (update_last) begin
+            update_state_r <= U_OLD_EXTEND;
+          end
         end
 
         U_OLD_EXTEND: begin
-          extended_r     <= newest_ext_r - SUM_W'(delta_r);
-          update_state_r <= U_SQUARE;
+          update_chunk_r <= update_chunk_r + 1'b1;
+          {extended_carry_r, extended_r[update_chunk_r*SUM_CHUNK_W+:SUM_CHUNK_W]} <= sum_chunk(
+              newest_ext_r, extend_addend, update_chunk_r, update_first || extended_carry_r
+          );
+          if (update_last) begin
+            update_state_r <= U_SQUARE;
+          end
         end
 
         U_SQUARE: begin
@@ -407,17 +551,29 @@ module pcp_ecg_clockfit
 
         // the oldest sample sits at u = -dist
         U_REMOVE: begin
-          sum_u_r  <= sum_u_r + SU_W'(dist_r);
-          sum_uu_r <= sum_uu_r - square_r;
-          sum_uy_r <= sum_uy_r + update_mul_product;
-          sum_y_r  <= sum_y_r - extended_r;
-          if (span_removal_r) begin
-            count_r <= count_r - 1'b1;
+          update_chunk_r <= update_chunk_r + 1'b1;
+          if (update_first) begin
+            sum_u_r <= sum_u_r + SU_W'(dist_r);
           end
-          if (!update_sample_r.missing) begin
-            update_state_r <= U_WRITE;
-          end else begin
-            update_state_r <= (count_r == COUNT_W'(1)) ? U_DONE : U_READ_NEXT;
+          if (update_chunk_r < CHUNK_INDEX_W'(SUU_CHUNKS)) begin
+            {sum_uu_carry_r, sum_uu_r[update_chunk_r*SUU_CHUNK_W+:SUU_CHUNK_W]} <=
+                suu_chunk(sum_uu_r, ~square_r, update_chunk_r, update_first || sum_uu_carry_r);
+          end
+          {sum_uy_carry_r, sum_uy_r[update_chunk_r*SUM_CHUNK_W+:SUM_CHUNK_W]} <= sum_chunk(
+              sum_uy_r, update_mul_product, update_chunk_r, !update_first && sum_uy_carry_r
+          );
+          {sum_y_carry_r, sum_y_r[update_chunk_r*SUM_CHUNK_W+:SUM_CHUNK_W]} <= sum_chunk(
+              sum_y_r, ~extended_r, update_chunk_r, update_first || sum_y_carry_r
+          );
+          if (update_last) begin
+            if (span_removal_r) begin
+              count_r <= count_r - 1'b1;
+            end
+            if (!update_sample_r.missing) begin
+              update_state_r <= U_WRITE;
+            end else begin
+              update_state_r <= (count_r == COUNT_W'(1)) ? U_DONE : U_READ_NEXT;
+            end
           end
         end
 
@@ -439,7 +595,7 @@ module pcp_ecg_clockfit
             moment_full_r   <= 1'b1;
             moment_sample_r <= update_sample_r;
             moment_count_r  <= count_r;
-            moment_sum_u_r  <= sum_u_r;
+            moment_neg_u_r  <= update_neg_u;
             moment_sum_uu_r <= sum_uu_r;
             moment_sum_uy_r <= sum_uy_r;
             moment_sum_y_r  <= sum_y_r;
@@ -454,7 +610,11 @@ module pcp_ecg_clockfit
   end
 
   // moments: Dxx = N Suu - Su^2, Dxy = N Suy - Su Sy, Sv = Sy - N y_n
-  assign moment_neg_u = SU_W'(-moment_sum_u_r);
+  // The add after a product starts with its done and takes a quarter per clock.
+  assign moment_add   = moment_mul_done || moment_add_r;
+  assign moment_first = (moment_chunk_r == '0);
+  assign moment_last  = (moment_chunk_r == LAST_CHUNK);
+  assign moment_neg_u = moment_neg_u_r;
 
   always_comb begin
     moment_mul_start = 1'b0;
@@ -473,7 +633,7 @@ module pcp_ecg_clockfit
         moment_mul_steps = MUL_STEPS_W'(MUL_B_W);
       end
       M_SUM_SQUARE: begin
-        moment_mul_start = moment_mul_done;
+        moment_mul_start = moment_add && moment_last;
         moment_mul_a     = moment_sum_uy_r;
       end
       M_COUNT_CROSS: begin
@@ -483,7 +643,7 @@ module pcp_ecg_clockfit
         moment_mul_steps = MUL_STEPS_W'(MUL_B_W);
       end
       M_SUM_CROSS: begin
-        moment_mul_start = moment_mul_done;
+        moment_mul_start = moment_add && moment_last;
         moment_mul_a     = moment_newest_r;
       end
       default: ;
@@ -508,6 +668,9 @@ module pcp_ecg_clockfit
   always_ff @(posedge i_clk) begin
     if (!flush_n) begin
       moment_state_r <= M_IDLE;
+      moment_add_r   <= 1'b0;
+      moment_chunk_r <= '0;
+      moment_carry_r <= 1'b0;
       product_r      <= '0;
       dxx_r          <= '0;
       dxy_r          <= '0;
@@ -536,9 +699,18 @@ module pcp_ecg_clockfit
           end
         end
         M_SUM_SQUARE: begin
-          if (moment_mul_done) begin
-            dxx_r          <= DXX_W'(product_r - moment_mul_product);
-            moment_state_r <= M_COUNT_CROSS;
+          if (moment_add) begin
+            moment_add_r <= !moment_last;
+            moment_chunk_r <= moment_chunk_r + 1'b1;
+            {moment_carry_r, dxx_r[moment_chunk_r*DXX_CHUNK_W+:DXX_CHUNK_W]} <= dxx_chunk(
+                product_r[DXX_W-1:0],
+                ~moment_mul_product[DXX_W-1:0],
+                moment_chunk_r,
+                moment_first || moment_carry_r
+            );
+            if (moment_last) begin
+              moment_state_r <= M_COUNT_CROSS;
+            end
           end
         end
         M_COUNT_CROSS: begin
@@ -548,15 +720,27 @@ module pcp_ecg_clockfit
           end
         end
         M_SUM_CROSS: begin
-          if (moment_mul_done) begin
-            dxy_r          <= product_r + moment_mul_product;
-            moment_state_r <= M_COUNT_NEWEST;
+          if (moment_add) begin
+            moment_add_r <= !moment_last;
+            moment_chunk_r <= moment_chunk_r + 1'b1;
+            {moment_carry_r, dxy_r[moment_chunk_r*SUM_CHUNK_W+:SUM_CHUNK_W]} <= sum_chunk(
+                product_r, moment_mul_product, moment_chunk_r, !moment_first && moment_carry_r
+            );
+            if (moment_last) begin
+              moment_state_r <= M_COUNT_NEWEST;
+            end
           end
         end
         M_COUNT_NEWEST: begin
-          if (moment_mul_done) begin
-            product_r      <= moment_sum_y_r - moment_mul_product;
-            moment_state_r <= M_DONE;
+          if (moment_add) begin
+            moment_add_r <= !moment_last;
+            moment_chunk_r <= moment_chunk_r + 1'b1;
+            {moment_carry_r, product_r[moment_chunk_r*SUM_CHUNK_W+:SUM_CHUNK_W]} <= sum_chunk(
+                moment_sum_y_r, ~moment_mul_product, moment_chunk_r, moment_first || moment_carry_r
+            );
+            if (moment_last) begin
+              moment_state_r <= M_DONE;
+            end
           end
         end
         M_DONE: begin
@@ -587,10 +771,10 @@ module pcp_ecg_clockfit
     end
   end
 
-  assign slope_num = {dxy_limited, (ECG_PERIOD_FRAC_W + 1)'(0)} + SLOPE_NUM_W'(slope_dxx_r);
+  assign slope_base = {dxy_limited, (ECG_PERIOD_FRAC_W + 1)'(0)};
+  assign slope_addend = SLOPE_NUM_W'(slope_dxx_r);
   assign slope_den = {slope_dxx_r[SLOPE_DEN_W-2:0], 1'b0};
-  assign slope_start = (slope_state_r == S_IDLE) && slope_full_r && !slope_sample_r.missing &&
-      (slope_count_r >= COUNT_W'(2));
+  assign slope_start = (slope_state_r == S_START);
 
   pcp_divider #(
       .NUM_W(SLOPE_NUM_W),
@@ -599,7 +783,7 @@ module pcp_ecg_clockfit
       .i_clk      (i_clk),
       .i_rst_n    (flush_n),
       .i_start    (slope_start),
-      .i_num      (slope_num),
+      .i_num      (slope_num_r),
       .i_den      (slope_den),
       .o_busy     (slope_busy),
       .o_done     (slope_done),
@@ -611,6 +795,9 @@ module pcp_ecg_clockfit
   always_ff @(posedge i_clk) begin
     if (!flush_n) begin
       slope_state_r   <= S_IDLE;
+      slope_num_r     <= '0;
+      slope_chunk_r   <= '0;
+      slope_carry_r   <= 1'b0;
       slope_period_r  <= '0;
       offset_full_r   <= 1'b0;
       offset_sample_r <= '0;
@@ -627,9 +814,43 @@ module pcp_ecg_clockfit
         S_IDLE: begin
           if (slope_full_r) begin
             slope_period_r <= '0;
-            slope_state_r  <= slope_start ? S_DIVIDE : S_DONE;
+            slope_chunk_r <= '0;
+            slope_state_r  <= (!slope_sample_r.missing && slope_count_r >= COUNT_W'(2)) ?
+                S_NUMBER : S_DONE;
           end
         end
+
+        // numerator a quarter per clock, low quarter first
+        S_NUMBER: begin
+          slope_chunk_r <= slope_chunk_r + 1'b1;
+          case (slope_chunk_r)
+            2'd0: begin
+              {slope_carry_r, slope_num_r[SLOPE_CHUNK_W-1:0]} <=
+                  {1'b0, slope_base[SLOPE_CHUNK_W-1:0]} + {1'b0, slope_addend[SLOPE_CHUNK_W-1:0]};
+            end
+            2'd1: begin
+              {slope_carry_r, slope_num_r[SLOPE_CHUNK_W+:SLOPE_CHUNK_W]} <=
+                  {1'b0, slope_base[SLOPE_CHUNK_W+:SLOPE_CHUNK_W]} +
+                  {1'b0, slope_addend[SLOPE_CHUNK_W+:SLOPE_CHUNK_W]} +
+                  (SLOPE_CHUNK_W + 1)'(slope_carry_r);
+            end
+            2'd2: begin
+              {slope_carry_r, slope_num_r[2*SLOPE_CHUNK_W+:SLOPE_CHUNK_W]} <=
+                  {1'b0, slope_base[2*SLOPE_CHUNK_W+:SLOPE_CHUNK_W]} +
+                  {1'b0, slope_addend[2*SLOPE_CHUNK_W+:SLOPE_CHUNK_W]} +
+                  (SLOPE_CHUNK_W + 1)'(slope_carry_r);
+            end
+            default: begin
+              slope_num_r[SLOPE_NUM_W-1:3*SLOPE_CHUNK_W] <=
+                  slope_base[SLOPE_NUM_W-1:3*SLOPE_CHUNK_W] +
+                  slope_addend[SLOPE_NUM_W-1:3*SLOPE_CHUNK_W] + SLOPE_TOP_W'(slope_carry_r);
+              slope_state_r <= S_START;
+            end
+          endcase
+        end
+
+        S_START: slope_state_r <= S_DIVIDE;
+
         S_DIVIDE: begin
           if (slope_done) begin
             slope_period_r <= (slope_quotient[SLOPE_NUM_W-1:ECG_PERIOD_W] != '0) ? '1 :
@@ -673,9 +894,7 @@ module pcp_ecg_clockfit
   );
 
   assign offset_start = (offset_state_r == I_START);
-  assign offset_num = {offset_magnitude_r, 1'b0} + OFFSET_NUM_W'(offset_count_r) -
-      OFFSET_NUM_W'(offset_negative_r);
-  assign offset_den = {offset_count_r, 1'b0};
+  assign offset_den   = {offset_count_r, 1'b0};
 
   pcp_divider #(
       .NUM_W(OFFSET_NUM_W),
@@ -684,7 +903,7 @@ module pcp_ecg_clockfit
       .i_clk      (i_clk),
       .i_rst_n    (flush_n),
       .i_start    (offset_start),
-      .i_num      (offset_num),
+      .i_num      (offset_num_r),
       .i_den      (offset_den),
       .o_busy     (offset_busy),
       .o_done     (offset_done),
@@ -693,7 +912,11 @@ module pcp_ecg_clockfit
       .o_div_zero (offset_zero)
   );
 
-  assign offset_unsigned = offset_r[SUM_W-1] ? -offset_r : offset_r;
+  // |A| saturates at 2^70, and a negative A has |A| = ~A + 1
+  assign offset_saturated = offset_r[SUM_W-1] ?
+      (offset_r[SUM_W-1:OFFSET_LIMIT_W] != '1) || (offset_r[OFFSET_LIMIT_W-1:0] == '0) :
+      (offset_r[SUM_W-1:OFFSET_LIMIT_W] != '0);
+  assign arrival_fixed = {offset_sample_r.arrival, ECG_PERIOD_FRAC_W'(0)};
 
   // samples leave at least OUTPUT_SPACING clocks apart, as the detector expects
   assign emit_now = (offset_state_r == I_EMIT) && (spacing_r == '0);
@@ -707,14 +930,29 @@ module pcp_ecg_clockfit
       spacing_r <= spacing_r - 1'b1;
     end
   end
-  assign emit_rounded = emit_fixed_r + FIX_W'(2 ** (ECG_PERIOD_FRAC_W - 1));
+
+  // every add wider than 32 bits is made a quarter per clock, low quarter first
+  assign offset_adding = offset_mul_done || offset_adding_r;
+  assign offset_first = (offset_chunk_r == '0);
+  assign offset_last = (offset_chunk_r == LAST_CHUNK);
+  assign offset_base = {offset_sv_r, ECG_PERIOD_FRAC_W'(0)};
+  assign offset_num_base = {1'b0, offset_magnitude_r, offset_low_bit_r};
+  assign line_addend = (offset_state_r == I_LINE) ? relative_r : FIX_W'(line_r.period);
+  assign line_sum = (offset_state_r == I_LINE) ? arrival_fixed : line_step_r;
 
   always_ff @(posedge i_clk) begin
     if (!flush_n) begin
       offset_state_r     <= I_IDLE;
+      offset_adding_r    <= 1'b0;
+      offset_chunk_r     <= '0;
+      offset_carry_r     <= 1'b0;
+      line_new_r         <= 1'b0;
       offset_r           <= '0;
       offset_negative_r  <= 1'b0;
       offset_magnitude_r <= '0;
+      offset_low_bit_r   <= 1'b0;
+      offset_addend_r    <= '0;
+      offset_num_r       <= '0;
       relative_r         <= '0;
       line_r             <= '0;
       line_step_r        <= '0;
@@ -722,6 +960,7 @@ module pcp_ecg_clockfit
       emit_fixed_r       <= '0;
       emit_period_r      <= '0;
       emit_from_line_r   <= 1'b0;
+      stamp_r            <= '0;
       fit_valid_r        <= 1'b0;
       sample_r           <= '0;
       sample_valid_r     <= 1'b0;
@@ -737,51 +976,113 @@ module pcp_ecg_clockfit
         end
 
         I_MULTIPLY: begin
-          if (offset_mul_done) begin
-            offset_r       <= {offset_sv_r, ECG_PERIOD_FRAC_W'(0)} + offset_mul_product;
-            offset_state_r <= I_SIGN;
+          if (offset_adding) begin
+            offset_adding_r <= !offset_last;
+            offset_chunk_r <= offset_chunk_r + 1'b1;
+            {offset_carry_r, offset_r[offset_chunk_r*SUM_CHUNK_W+:SUM_CHUNK_W]} <= sum_chunk(
+                offset_base, offset_mul_product, offset_chunk_r, !offset_first && offset_carry_r
+            );
+            if (offset_last) begin
+              offset_state_r <= I_SIGN;
+            end
           end
         end
 
+        // 2|A| + N - neg, made from ~A and a low bit when A is negative
         I_SIGN: begin
           offset_negative_r <= offset_r[SUM_W-1];
-          offset_magnitude_r <= (offset_unsigned[SUM_W-1:OFFSET_LIMIT_W] != '0) ? '1 :
-              offset_unsigned[OFFSET_LIMIT_W-1:0];
-          offset_state_r <= I_START;
+          if (offset_saturated) begin
+            offset_magnitude_r <= '1;
+          end else if (offset_r[SUM_W-1]) begin
+            offset_magnitude_r <= ~offset_r[OFFSET_LIMIT_W-1:0];
+          end else begin
+            offset_magnitude_r <= offset_r[OFFSET_LIMIT_W-1:0];
+          end
+          offset_low_bit_r <= offset_r[SUM_W-1] && !offset_saturated;
+          offset_addend_r <= (offset_r[SUM_W-1] && offset_saturated) ? offset_count_r - 1'b1 :
+              offset_count_r;
+          offset_state_r <= I_NUMBER;
+        end
+
+        I_NUMBER: begin
+          offset_chunk_r <= offset_chunk_r + 1'b1;
+          {offset_carry_r, offset_num_r[offset_chunk_r*OFFSET_CHUNK_W+:OFFSET_CHUNK_W]} <=
+              {1'b0, offset_num_base[offset_chunk_r*OFFSET_CHUNK_W+:OFFSET_CHUNK_W]} +
+              (offset_first ? (OFFSET_CHUNK_W + 1)'(offset_addend_r) :
+                              (OFFSET_CHUNK_W + 1)'(offset_carry_r));
+          if (offset_last) begin
+            offset_state_r <= I_START;
+          end
         end
 
         I_START: offset_state_r <= I_DIVIDE;
 
+        // a negative intercept is ~q here, and its + 1 is the carry into the line
         I_DIVIDE: begin
           if (offset_done) begin
-            relative_r <= offset_negative_r ? -FIX_W'(offset_quotient) : FIX_W'(offset_quotient);
+            relative_r <= offset_negative_r ? ~FIX_W'(offset_quotient) : FIX_W'(offset_quotient);
             offset_state_r <= I_LINE;
           end
         end
 
         I_LINE: begin
-          line_r.valid      <= 1'b1;
-          line_r.index      <= offset_sample_r.index;
-          line_r.time_fixed <= {offset_sample_r.arrival, ECG_PERIOD_FRAC_W'(0)} + relative_r;
-          line_r.period     <= offset_period_r;
-          line_step_r       <= {offset_sample_r.arrival, ECG_PERIOD_FRAC_W'(0)} + relative_r;
-          line_update_r     <= 1'b1;
-          emit_fixed_r      <= {offset_sample_r.arrival, ECG_PERIOD_FRAC_W'(0)} + relative_r;
-          emit_period_r     <= offset_period_r;
-          emit_from_line_r  <= 1'b1;
-          offset_state_r    <= I_EMIT;
+          offset_chunk_r <= offset_chunk_r + 1'b1;
+          {offset_carry_r, line_step_r[offset_chunk_r*FIX_CHUNK_W+:FIX_CHUNK_W]} <= fix_chunk(
+              line_sum,
+              line_addend,
+              offset_chunk_r,
+              offset_first ? offset_negative_r : offset_carry_r
+          );
+          if (offset_last) begin
+            line_r.valid <= 1'b1;
+            line_r.index <= offset_sample_r.index;
+            line_r.period <= offset_period_r;
+            emit_period_r <= offset_period_r;
+            emit_from_line_r <= 1'b1;
+            line_new_r <= 1'b1;
+            offset_state_r <= I_FINISH;
+          end
         end
 
         // every sample without a fit of its own steps along the latest line, and one
         // without an arrival leaves on it
         I_STEP: begin
-          emit_from_line_r <= line_r.valid && offset_sample_r.missing;
-          emit_period_r    <= (line_r.valid && offset_sample_r.missing) ? line_r.period : '0;
-          if (line_r.valid) begin
-            line_step_r  <= line_step_r + FIX_W'(line_r.period);
-            emit_fixed_r <= line_step_r + FIX_W'(line_r.period);
+          offset_chunk_r <= offset_chunk_r + 1'b1;
+          if (offset_first) begin
+            emit_from_line_r <= line_r.valid && offset_sample_r.missing;
+            emit_period_r    <= (line_r.valid && offset_sample_r.missing) ? line_r.period : '0;
           end
-          offset_state_r <= I_EMIT;
+          if (line_r.valid) begin
+            {offset_carry_r, line_step_r[offset_chunk_r*FIX_CHUNK_W+:FIX_CHUNK_W]} <=
+                fix_chunk(line_sum, line_addend, offset_chunk_r, !offset_first && offset_carry_r);
+          end
+          if (offset_last) begin
+            offset_state_r <= I_FINISH;
+          end
+        end
+
+        I_FINISH: begin
+          line_new_r <= 1'b0;
+          if (line_new_r) begin
+            line_r.time_fixed <= line_step_r;
+            line_update_r     <= 1'b1;
+          end
+          if (line_r.valid) begin
+            emit_fixed_r <= line_step_r;
+          end
+          offset_state_r <= I_ROUND;
+        end
+
+        // stamp rounded half up from 48.16
+        I_ROUND: begin
+          offset_chunk_r <= offset_chunk_r + 1'b1;
+          {offset_carry_r, stamp_r[offset_chunk_r*STAMP_CHUNK_W+:STAMP_CHUNK_W]} <=
+              {1'b0, emit_fixed_r[ECG_PERIOD_FRAC_W+offset_chunk_r*STAMP_CHUNK_W+:STAMP_CHUNK_W]} +
+              (STAMP_CHUNK_W + 1)'(offset_first ? emit_fixed_r[ECG_PERIOD_FRAC_W-1] :
+                                                  offset_carry_r);
+          if (offset_last) begin
+            offset_state_r <= I_EMIT;
+          end
         end
 
         I_EMIT: begin
@@ -789,8 +1090,7 @@ module pcp_ecg_clockfit
             sample_valid_r <= 1'b1;
             sample_r.value <= offset_sample_r.value;
             sample_r.index <= offset_sample_r.index;
-            sample_r.stamp   <= emit_from_line_r ? emit_rounded[FIX_W-1:ECG_PERIOD_FRAC_W] :
-              offset_sample_r.arrival;
+            sample_r.stamp <= emit_from_line_r ? stamp_r : offset_sample_r.arrival;
             sample_r.period <= emit_period_r;
             sample_r.missing <= offset_sample_r.missing;
             sample_r.leadoff <= offset_sample_r.leadoff;
