@@ -625,7 +625,7 @@ register set towards the next, so four samples can be in the unit at once.
    ========= ============================================================ ========
    Update    Move the origin, unwrap and add the newest, remove the        68
              oldest (two 14-step products), write the slot
-   Moments   N sum u^2, (sum u)^2, N sum u y, -sum u sum y and N y_n on     126
+   Moments   N sum u^2, (sum u)^2, N sum u y, -sum u sum y and N y_n on     123
              one sequential multiplier, giving Dxx, Dxy and sum(y - y_n)
    Slope     ``pcp_divider`` of 94 by 50 bits                              123
    Intercept P sum u on the multiplier, ``pcp_divider`` of 72 by 14         126
@@ -646,6 +646,8 @@ Every add or subtract wider than 32 bits (the 80-bit sums, the 48-bit time
 differences, Dxx, the divider numerators, the fit line and the rounded stamp)
 is made in four parts over four clocks, low part first, with the carry of each
 part in a register. Its operands stay unchanged until the last part is made.
+The moments stage takes each product that ends Dxx, Dxy or sum(y - y_n) into a
+register at its done, and makes the add while the next product is formed.
 A sample
 without an arrival, or one with N below 2, passes every stage in a clock or
 two and follows the line that the intercept stage holds. The front end can

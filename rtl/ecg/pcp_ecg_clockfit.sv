@@ -70,6 +70,12 @@ module pcp_ecg_clockfit
     M_DONE
   } moment_state_e;
 
+  typedef enum logic [1:0] {
+    TARGET_DXX,
+    TARGET_DXY,
+    TARGET_SV
+  } add_target_e;
+
   typedef enum logic [2:0] {
     S_IDLE,
     S_NUMBER,
@@ -176,11 +182,12 @@ module pcp_ecg_clockfit
   logic [DXX_W-1:0] dxx_r;
   logic [SUM_W-1:0] dxy_r;
   logic moment_add_r;
-  logic moment_add;
   logic [CHUNK_INDEX_W-1:0] moment_chunk_r;
   logic moment_first;
   logic moment_last;
   logic moment_carry_r;
+  add_target_e add_target_r;
+  logic [SUM_W-1:0] moment_term_r;
   logic moment_mul_start;
   logic [SUM_W-1:0] moment_mul_a;
   logic [MUL_B_W-1:0] moment_mul_b;
@@ -610,8 +617,8 @@ module pcp_ecg_clockfit
   end
 
   // moments: Dxx = N Suu - Su^2, Dxy = N Suy - Su Sy, Sv = Sy - N y_n
-  // The add after a product starts with its done and takes a quarter per clock.
-  assign moment_add   = moment_mul_done || moment_add_r;
+  // The add after a product takes the product into a register at its done and is made
+  // a quarter per clock, while the next product is formed.
   assign moment_first = (moment_chunk_r == '0);
   assign moment_last  = (moment_chunk_r == LAST_CHUNK);
   assign moment_neg_u = moment_neg_u_r;
@@ -633,7 +640,7 @@ module pcp_ecg_clockfit
         moment_mul_steps = MUL_STEPS_W'(MUL_B_W);
       end
       M_SUM_SQUARE: begin
-        moment_mul_start = moment_add && moment_last;
+        moment_mul_start = moment_mul_done;
         moment_mul_a     = moment_sum_uy_r;
       end
       M_COUNT_CROSS: begin
@@ -643,7 +650,7 @@ module pcp_ecg_clockfit
         moment_mul_steps = MUL_STEPS_W'(MUL_B_W);
       end
       M_SUM_CROSS: begin
-        moment_mul_start = moment_add && moment_last;
+        moment_mul_start = moment_mul_done;
         moment_mul_a     = moment_newest_r;
       end
       default: ;
@@ -669,6 +676,8 @@ module pcp_ecg_clockfit
     if (!flush_n) begin
       moment_state_r <= M_IDLE;
       moment_add_r   <= 1'b0;
+      add_target_r   <= TARGET_DXX;
+      moment_term_r  <= '0;
       moment_chunk_r <= '0;
       moment_carry_r <= 1'b0;
       product_r      <= '0;
@@ -686,6 +695,30 @@ module pcp_ecg_clockfit
         slope_full_r <= 1'b0;
       end
 
+      // Dxx = N Suu - Su^2, Dxy = N Suy - Su Sy and Sv = Sy - N y_n
+      if (moment_add_r) begin
+        moment_add_r   <= !moment_last;
+        moment_chunk_r <= moment_chunk_r + 1'b1;
+        case (add_target_r)
+          TARGET_DXX: begin
+            {moment_carry_r, dxx_r[moment_chunk_r*DXX_CHUNK_W+:DXX_CHUNK_W]} <= dxx_chunk(
+                product_r[DXX_W-1:0],
+                ~moment_term_r[DXX_W-1:0],
+                moment_chunk_r,
+                moment_first || moment_carry_r
+            );
+          end
+          TARGET_DXY: begin
+            {moment_carry_r, dxy_r[moment_chunk_r*SUM_CHUNK_W+:SUM_CHUNK_W]} <= sum_chunk(
+                product_r, moment_term_r, moment_chunk_r, !moment_first && moment_carry_r);
+          end
+          default: begin
+            {moment_carry_r, product_r[moment_chunk_r*SUM_CHUNK_W+:SUM_CHUNK_W]} <= sum_chunk(
+                moment_sum_y_r, ~moment_term_r, moment_chunk_r, moment_first || moment_carry_r);
+          end
+        endcase
+      end
+
       case (moment_state_r)
         M_IDLE: begin
           if (moment_full_r) begin
@@ -699,18 +732,11 @@ module pcp_ecg_clockfit
           end
         end
         M_SUM_SQUARE: begin
-          if (moment_add) begin
-            moment_add_r <= !moment_last;
-            moment_chunk_r <= moment_chunk_r + 1'b1;
-            {moment_carry_r, dxx_r[moment_chunk_r*DXX_CHUNK_W+:DXX_CHUNK_W]} <= dxx_chunk(
-                product_r[DXX_W-1:0],
-                ~moment_mul_product[DXX_W-1:0],
-                moment_chunk_r,
-                moment_first || moment_carry_r
-            );
-            if (moment_last) begin
-              moment_state_r <= M_COUNT_CROSS;
-            end
+          if (moment_mul_done) begin
+            moment_add_r   <= 1'b1;
+            add_target_r   <= TARGET_DXX;
+            moment_term_r  <= moment_mul_product;
+            moment_state_r <= M_COUNT_CROSS;
           end
         end
         M_COUNT_CROSS: begin
@@ -720,27 +746,21 @@ module pcp_ecg_clockfit
           end
         end
         M_SUM_CROSS: begin
-          if (moment_add) begin
-            moment_add_r <= !moment_last;
-            moment_chunk_r <= moment_chunk_r + 1'b1;
-            {moment_carry_r, dxy_r[moment_chunk_r*SUM_CHUNK_W+:SUM_CHUNK_W]} <= sum_chunk(
-                product_r, moment_mul_product, moment_chunk_r, !moment_first && moment_carry_r
-            );
-            if (moment_last) begin
-              moment_state_r <= M_COUNT_NEWEST;
-            end
+          if (moment_mul_done) begin
+            moment_add_r   <= 1'b1;
+            add_target_r   <= TARGET_DXY;
+            moment_term_r  <= moment_mul_product;
+            moment_state_r <= M_COUNT_NEWEST;
           end
         end
         M_COUNT_NEWEST: begin
-          if (moment_add) begin
-            moment_add_r <= !moment_last;
-            moment_chunk_r <= moment_chunk_r + 1'b1;
-            {moment_carry_r, product_r[moment_chunk_r*SUM_CHUNK_W+:SUM_CHUNK_W]} <= sum_chunk(
-                moment_sum_y_r, ~moment_mul_product, moment_chunk_r, moment_first || moment_carry_r
-            );
-            if (moment_last) begin
-              moment_state_r <= M_DONE;
-            end
+          if (moment_mul_done) begin
+            moment_add_r  <= 1'b1;
+            add_target_r  <= TARGET_SV;
+            moment_term_r <= moment_mul_product;
+          end
+          if (moment_add_r && moment_last && add_target_r == TARGET_SV) begin
+            moment_state_r <= M_DONE;
           end
         end
         M_DONE: begin
