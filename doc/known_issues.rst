@@ -49,9 +49,19 @@ Failing tests and unmet targets
        the R-wave detector (-3.93 ns, the metric product), the ECG front end
        (-3.75 ns, the counters), the clock fit (-3.14 ns), the coincidence
        unit (-1.87 ns in the whole design) and the beat classifier (-1.21 ns,
-       the band numerator). The ECG units were not yet pipelined against
-       synthesis. The small build has not been synthesized on the present
+       the band numerator). These figures predate the pipelining of the ECG
+       front end, the clock fit and the band numerator (see Clock fit at
+       64 MHz). The small build has not been synthesized on the present
        RTL.
+   * - Clock fit at 64 MHz
+     - Alone (``make synth-units SYNTH_UNITS=pcp_ecg_clockfit
+       BUILDS=default``) the clock fit misses the clock by 1.96 ns on 50
+       endpoints, all in its slope divider, the shared ``pcp_divider`` of 94
+       by 50 bits. One divider step is a 51-bit subtract and the select of
+       the remainder in one clock. Every path of the clock fit's own logic
+       meets the clock. The ECG front end and the beat classifier meet the
+       clock alone. None of the three has been through a whole-design run
+       since their adds were split.
    * - Coincidence input rate
      - At W = 8 ns with every pair passing, coinc_rate gives 1.345 singles
        per clock in and 1.66 pairs per clock out, below the two items a clock
@@ -168,16 +178,17 @@ Weaknesses
        declared after all earlier ones.
    * - ECG missing-sample deadlines
      - The deadline of an index comes from the latest fit line, which reaches
-       the front end 1 to 18 clocks after the clock fit reports it, and up to
+       the front end 3 to 20 clocks after the clock fit reports it, and up to
        600 clocks after its sample left the front end. An arrival within that
        many clocks of a deadline can be judged against the older line, and a
        sample left out before the first line has arrived is not detected. The
        unit tests keep arrivals clear of the deadlines.
    * - Clock-fit limits
      - The saturating paths (a negative Dxy, Dxy of 2^77 or more, a period of
-       2^48 or more, ``|A|`` of 2^70 or more) are not reached by any test. The
-       clock fit's multiplier adds 80 bits and its slope divider input adds 94
-       bits in one clock, and neither has been through synthesis timing.
+       2^48 or more, ``|A|`` of 2^70 or more) are not reached by any test.
+       This includes the rule that forms the numerator of a saturated
+       negative ``|A|`` as 2 (2^70 - 1) + N - 1, which was written from the
+       specification and has only been read, not run.
    * - Time marks
      - A time mark and the loss reports after it take at least three clocks,
        and marks are never skipped. A jump of local time by more than half the

@@ -13,3 +13,9 @@ SYNTH_KNOWN_FAIL += pcp_coinc
 # driven by a register of the configuration unit and the path meets the clock
 # (make synth).
 SYNTH_KNOWN_FAIL += pcp_ingress
+
+# pcp_ecg_clockfit alone misses the clock by 1.96 ns (50 endpoints), every one
+# of them inside its slope divider, the shared pcp_divider of 94 by 50 bits:
+# one divider step is a 51-bit subtract and its select (rem_q to rem_q). Every
+# path of the clock fit's own logic meets the clock.
+SYNTH_KNOWN_FAIL += pcp_ecg_clockfit
