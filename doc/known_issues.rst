@@ -188,7 +188,7 @@ Weaknesses
        2^48 or more, ``|A|`` of 2^70 or more) are not reached by any test.
        This includes the rule that forms the numerator of a saturated
        negative ``|A|`` as 2 (2^70 - 1) + N - 1, which was written from the
-       specification and has only been read, not run.
+       specification and has not been run in simulation.
    * - Time marks
      - A time mark and the loss reports after it take at least three clocks,
        and marks are never skipped. A jump of local time by more than half the
