@@ -657,8 +657,9 @@ keeps the 128-clock spacing of the ECG path, so a burst waits in the
 intercept stage.
 
 Resources: the slot RAM maps onto four RM_IHPSG13_1P_4096x16 macros. The
-elaboration report of ``make elab`` (default build) holds 3,747 register bits
-in the clock fit and 787 in the front end. The 106-bit input queue of four
+register declarations of the elaboration report of ``make elab`` (default
+build) add up to 4,934 bits in the clock fit and 1,217 in the front end, the
+arrays of the input queues included. The 106-bit input queue of four
 entries and the 82-bit index queue of four entries are the largest arrays in
 flops.
 
