@@ -695,7 +695,7 @@ module pcp_ecg_clockfit
         slope_full_r <= 1'b0;
       end
 
-      // Dxx = N Suu - Su^2, Dxy = N Suy - Su Sy and Sv = Sy - N y_n
+      // add after a product
       if (moment_add_r) begin
         moment_add_r   <= !moment_last;
         moment_chunk_r <= moment_chunk_r + 1'b1;
