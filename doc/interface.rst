@@ -464,7 +464,7 @@ P. The deadline of index k is
 which is 1.5 fitted periods after the expected arrival of index k - 1. Index
 k is taken by the first arrival whose time is at or before D_k. If local time
 passes D_k without one, index k is missing, and the missing sample carries D_k
-in place of an arrival time. The front end uses a line from at most 18 clocks
+in place of an arrival time. The front end uses a line from at most 20 clocks
 after the clock fit reports it, and keeps the latest line until the next
 enable. A sample that
 the ADC leaves out before the first line has reached the front end is not
@@ -544,7 +544,7 @@ worst case over 12,000 samples is 0.513 LSBs (``make test-one T=ecg_fit``),
 and 0.528 LSBs with one sample in three (``make test-one T=ecg_sparse``).
 
 Samples leave the clock fit at least 128 clocks apart, each at most 600
-clocks after it left the front end (471 clocks measured, ``make test-one
+clocks after it left the front end (545 clocks measured, ``make test-one
 T=ecg_fit``). The line of a timed sample is reported before the sample
 leaves.
 

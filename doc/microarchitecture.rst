@@ -363,11 +363,12 @@ bin (measured by ``make test-one T=beat_history_bins``).
 ``pcp_beat_band`` holds the band limits for the active settings and the gate
 reciprocal for the settings of the next beat, each with the inputs it was
 computed from. When the inputs change (a new median, a commit request or an
-applied commit), the limits are divided again by 100 on one ``pcp_divider``
-and the reciprocal on another. The classifier takes an R-wave only when both
-match their inputs. Both are ready at most 142 clocks after an interval is
-pushed (measured by ``make test-one T=beat_adaptive_band``), well within
-RR_SETTLE. The reciprocal uses the pending settings when a commit is pending
+applied commit), the median is multiplied by both percentage factors, one
+factor bit per clock with a 32-bit add each, and the limits are divided by 100
+on one ``pcp_divider`` and the reciprocal on another. The classifier takes an
+R-wave only when both match their inputs. Both are ready at most 150 clocks
+after an interval is pushed (measured by ``make test-one
+T=beat_adaptive_band``), well within RR_SETTLE. The reciprocal uses the pending settings when a commit is pending
 that the R-wave will apply, and the active settings when the tagger's queue
 has no room for the commit's record.
 
@@ -579,11 +580,19 @@ register and a half-period counter loaded with SPI_DIV at the frame start. The
 timeline assigns indices. It holds one pending arrival, the next index and the
 deadline in 48.16. In each clock it either gives the index to the pending
 arrival (timed, or an overrun while a DATA frame is busy) or declares it
-missing once the delayed local time is past the deadline, and then adds P to
-the deadline. A line update rebuilds the deadline by adding P once per clock
-for each index between the line's index and the next one (at most 15, by
-assertion), and the timeline waits meanwhile, so no arrival is judged against
-a stale deadline.
+missing once the delayed local time is past the deadline. In the next clock it
+adds P to the deadline and one to the next index. A line is registered at the
+input, and its update rebuilds the deadline by adding P once per clock for
+each index between the line's index and the next one (at most 15, by
+assertion). The timeline waits meanwhile, so no arrival is judged against a
+stale deadline.
+
+The deadline is held in two 32-bit halves, and the high half takes the carry
+of the low half one clock later. The timeline also waits for the step of the
+last decision and for that carry, so no compare of the 48-bit times runs into
+an adder. A decision therefore takes three clocks, far below the 128 clocks
+of a sample. The counters count from registered events, one clock after the
+sample leaves or the lead goes off.
 
 Assigned indices wait in a four-entry ``pcp_fifo`` for the value of their DATA
 frame. An untimed entry leaves at once with the last value, and a timed one
@@ -649,11 +658,11 @@ register set towards the next, so four samples can be in the unit at once.
    ========= ============================================================ ========
    Stage     Work                                                         Clocks
    ========= ============================================================ ========
-   Update    Move the origin, unwrap and add the newest, remove the        42
+   Update    Move the origin, unwrap and add the newest, remove the        68
              oldest (two 14-step products), write the slot
-   Moments   N sum u^2, (sum u)^2, N sum u y, -sum u sum y and N y_n on     97
+   Moments   N sum u^2, (sum u)^2, N sum u y, -sum u sum y and N y_n on     123
              one sequential multiplier, giving Dxx, Dxy and sum(y - y_n)
-   Slope     ``pcp_divider`` of 94 by 50 bits                              104
+   Slope     ``pcp_divider`` of 94 by 50 bits                              123
    Intercept P sum u on the multiplier, ``pcp_divider`` of 72 by 14         126
              bits, then the stamp and the output spacing
    ========= ============================================================ ========
@@ -664,7 +673,17 @@ test-one T=ecg_rate``, which prints them). Every stage is below 128 clocks, so
 the unit keeps up with the highest rate.
 
 The multiplier, ``pcp_ecg_multiplier``, takes one multiplier bit per clock
-into an 80-bit accumulator, so each clock has one 80-bit add. A sample
+into an 80-bit accumulator held in carry-save form, so a step is one full
+adder deep. Its sum and carry words are added a quarter (20 bits) per clock
+after the last bit, four clocks before the product is done.
+
+Every add or subtract wider than 32 bits (the 80-bit sums, the 48-bit time
+differences, Dxx, the divider numerators, the fit line and the rounded stamp)
+is made in four parts over four clocks, low part first, with the carry of each
+part in a register. Its operands stay unchanged until the last part is made.
+The moments stage takes each product that ends Dxx, Dxy or sum(y - y_n) into a
+register at its done, and makes the add while the next product is formed.
+A sample
 without an arrival, or one with N below 2, passes every stage in a clock or
 two and follows the line that the intercept stage holds. The front end can
 pass up to three samples in successive clocks when missing or overrun samples
@@ -673,8 +692,9 @@ keeps the 128-clock spacing of the ECG path, so a burst waits in the
 intercept stage.
 
 Resources: the slot RAM maps onto four RM_IHPSG13_1P_4096x16 macros. The
-elaboration report of ``make elab`` (default build) holds 3,747 register bits
-in the clock fit and 787 in the front end. The 106-bit input queue of four
+register declarations of the elaboration report of ``make elab`` (default
+build) add up to 4,934 bits in the clock fit and 1,217 in the front end, the
+arrays of the input queues included. The 106-bit input queue of four
 entries and the 82-bit index queue of four entries are the largest arrays in
 flops.
 

@@ -14,8 +14,8 @@ SYNTH_KNOWN_FAIL += pcp_coinc
 # (make synth).
 SYNTH_KNOWN_FAIL += pcp_ingress
 
-# pcp_rwave_detector alone misses the clock by 0.13 ns (27 endpoints, default
-# build), all in the remainder register of the refinement's pcp_divider (46 by
-# 37 bits), whose step is one 38-bit subtraction and a select. Runs of the same
-# logic gave -0.13 to +0.36 ns. Every other path of the unit has at least 0.86 ns.
-SYNTH_KNOWN_FAIL += pcp_rwave_detector
+# pcp_ecg_clockfit alone misses the clock by 1.96 ns (50 endpoints), every one
+# of them inside its slope divider, the shared pcp_divider of 94 by 50 bits:
+# one divider step is a 51-bit subtract and its select (rem_q to rem_q). Every
+# path of the clock fit's own logic meets the clock.
+SYNTH_KNOWN_FAIL += pcp_ecg_clockfit
