@@ -42,7 +42,9 @@ cd "$root" || finish 2
 timeout --kill-after=10 "$timeout_s" "${cmd[@]}" >"$log" 2>&1 </dev/null
 rc=$?
 # processor time of the run, so that CI can be planned whatever the load
-times | tail -n 1 >"$out/$name.cpu"
+# outside a pipeline, where times would speak for a subshell with no children
+times >"$out/$name.cpu"
+sed -i '$!d' "$out/$name.cpu"
 
 if [[ $rc -eq 124 || $rc -eq 137 ]]; then
   echo "run_test: wall-clock timeout after ${timeout_s}s" >>"$log"
