@@ -5,9 +5,9 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 2
 table=${1:-dv/mutants/mutants.tsv}
+history=dv/mutants/history.tsv
 out=$root/build/mutants
 jobs=${MUTANT_JOBS:-$(nproc 2>/dev/null || echo 2)}
-export TEST_TIMEOUT=${TEST_TIMEOUT:-300}
 max_waivers=2
 
 rows=()
@@ -20,27 +20,99 @@ if [[ ${#rows[@]} -eq 0 ]]; then
 fi
 
 rm -rf "$out"
-mkdir -p "$out"
+mkdir -p "$out/baseline"
 
-# baselines on the real rtl
-# the test column may name several tests, tried in order
-tests=$(printf '%s\n' "${rows[@]}" | cut -f7 | tr ' ' '\n' | sort -u)
-bad_base=0
-printf '%s\n' $tests | xargs -P "$jobs" -I{} make test-one T={} TEST_OUT="$out/baseline" >/dev/null 2>&1
-for t in $tests; do
-  if [[ $(cat "$out/baseline/$t.rc" 2>/dev/null) != 0 ]]; then
-    echo "mutants: baseline $t does not pass on rtl/ ($out/baseline/$t.log)"
-    bad_base=1
-  fi
-done
-if [[ $bad_base -ne 0 ]]; then
-  echo "mutants: FAILED (baselines)"
-  exit 1
-fi
+# order of each row's tests
+# The test that killed the row last time goes first, then the rest from the
+# cheapest up, by their processor time in the last run. A test's wall-clock
+# limit is ten times that time plus two minutes, 300 s for a test not yet timed.
+touch "$history"
+order_tests() {
+  local id=$1
+  shift
+  awk -v id="$id" -v list="$*" '
+    FNR == NR && $1 == "kill" && $2 == id { first = $3 }
+    FNR == NR && $1 == "cpu" { cpu[$2] = $3 }
+    FNR == NR { next }
+    END {
+      n = split(list, t, " ")
+      for (i = 1; i <= n; i++) {
+        key = (t[i] == first) ? -1 : ((t[i] in cpu) ? cpu[t[i]] : 1e9)
+        limit = (t[i] in cpu) ? int(120 + 10 * cpu[t[i]]) : 300
+        if (limit > 900) limit = 900
+        printf "%s %d %s:%d\n", key, i, t[i], limit
+      }
+    }' FS='\t' "$history" /dev/null | sort -g -k1,1 -k2,2n | awk '{ printf "%s ", $3 }'
+}
+
+# tests on the real rtl, run only when a mutant fails one of them
+# A failure on a mutant counts as a kill only if the same test passes here.
+# Each test runs here at most once, whichever row asks first.
+baseline() {
+  local t=$1 limit=$2
+  (
+    flock 9
+    if [[ ! -f $out/baseline/$t.rc ]]; then
+      TEST_TIMEOUT=$limit make test-one T="$t" TEST_OUT="$out/baseline" >/dev/null 2>&1
+    fi
+  ) 9>"$out/baseline/$t.lock"
+  cat "$out/baseline/$t.rc" 2>/dev/null || echo none
+}
+
+# proof that the mutated copy equals the real rtl
+# It runs from the row's folder, with gold/ the real rtl and gate/ the copy.
+prove() {
+  local dir=$1 proof=$2 rc
+  mkdir -p "$dir/equiv"
+  cp -a rtl "$dir/equiv/gold"
+  cp -a "$dir/rtl" "$dir/equiv/gate"
+  case $proof in
+    *.eqy)
+      cp "$proof" "$dir/equiv/proof.eqy"
+      (
+        cd "$dir/equiv" || exit 2
+        timeout --kill-after=10 900 eqy -f proof.eqy -j 1 >proof.log 2>&1
+        rc=$?
+        times >proof.times
+        exit $rc
+      )
+      rc=$?
+      ;;
+    *.sby)
+      cp "$proof" "$dir/equiv/proof.sby"
+      (
+        cd "$dir/equiv" || exit 2
+        timeout --kill-after=10 900 sby -f proof.sby >proof.log 2>&1
+        rc=$?
+        times >proof.times
+        exit $rc
+      )
+      rc=$?
+      ;;
+    *.py)
+      # a script for yosys's Python, which writes PASS to the file status
+      cp "$proof" "$dir/equiv/proof.py"
+      (
+        cd "$dir/equiv" || exit 2
+        PYTHONDONTWRITEBYTECODE=1 PROOF_LIB=$root/dv/mutants/equiv timeout --kill-after=10 900 yosys -q -l proof.log -y proof.py >/dev/null 2>&1
+        rc=$?
+        times >proof.times
+        [[ $rc -eq 0 && $(cat status 2>/dev/null) == PASS ]]
+      )
+      rc=$?
+      ;;
+    *)
+      echo "no way to run $proof" >"$dir/equiv/proof.log"
+      rc=2
+      ;;
+  esac
+  [[ -f $dir/equiv/proof.times ]] && sed '$!d' "$dir/equiv/proof.times" >"$dir/proof.cpu"
+  return $rc
+}
 
 run_one() {
-  local row=$1 id file line old new kind test waiver dir cur rc result t
-  IFS=$'\t' read -r id file line old new kind test waiver <<<"$row"
+  local row=$1 order id file line old new kind test waiver dir cur rc base result t limit entry proof_tried=0
+  IFS=$'\t' read -r order id file line old new kind test waiver <<<"$row"
   dir=$out/$id
   mkdir -p "$dir"
   if [[ $file != rtl/* || ! -f $file ]]; then
@@ -65,39 +137,53 @@ run_one() {
     echo "not built" >"$dir/result"
     return
   }
+
+  # A proved mutant is the same design as rtl/, so its tests would only repeat
+  # the real rtl's runs. Without the proof every test of the row runs.
+  if [[ $waiver == equivalent:* ]]; then
+    if prove "$dir" "${waiver#equivalent: }"; then
+      echo "equivalent (proved)" >"$dir/result"
+      return
+    fi
+    proof_tried=1
+  fi
+
   result="survived"
-  for t in $test; do
-    make test-one T="$t" RTL_DIR="$dir/rtl" TEST_OUT="$dir/tests" >>"$dir/make.log" 2>&1
+  for entry in $order; do
+    t=${entry%:*}
+    limit=${entry##*:}
+    TEST_TIMEOUT=$limit make test-one T="$t" RTL_DIR="$dir/rtl" TEST_OUT="$dir/tests" >>"$dir/make.log" 2>&1
     rc=$(cat "$dir/tests/$t.rc" 2>/dev/null || echo none)
     case $rc in
       0) continue ;;
-      1) result="killed by $t" ;;
+      1)
+        base=$(baseline "$t" "$limit")
+        if [[ $base == 0 ]]; then
+          result="killed by $t"
+          echo "$t" >"$dir/killer"
+        else
+          result="undecided: $t fails on rtl/ too (build/mutants/baseline/$t.log)"
+        fi
+        ;;
       3) result="survived (timeout in $t)" ;;
       *) result="not built" ;;
     esac
     break
   done
-  # a survivor marked equivalent needs its proof to pass
-  if [[ $result == survived && $waiver == equivalent:* ]]; then
-    mkdir -p "$dir/equiv"
-    cp -a rtl "$dir/equiv/gold"
-    cp -a "$dir/rtl" "$dir/equiv/gate"
-    cp "${waiver#equivalent: }" "$dir/equiv/proof.eqy"
-    if (cd "$dir/equiv" && timeout 900 eqy -f proof.eqy -j 4 >eqy.log 2>&1); then
-      result="equivalent (proved)"
-    else
-      result="survived (equivalence not proved)"
-    fi
+  if [[ $result == survived && $proof_tried -eq 1 ]]; then
+    result="survived (equivalence not proved)"
   fi
   echo "$result" >"$dir/result"
 }
-export -f run_one
-export out
+export -f run_one baseline prove
+export out root
 
-printf '%s\n' "${rows[@]}" | tr '\n' '\0' |
-  xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r id file line old new kind test waiver <<<"$row"
+  printf '%s\t%s\0' "$(order_tests "$id" $test)" "$row"
+done | xargs -0 -P "$jobs" -n 1 bash -c 'run_one "$1"' _
 
-killed=0 survived=0 notbuilt=0 gone=0 waived=0 unwaived=0 n_waivers=0 equivalent=0 known=0
+killed=0 survived=0 notbuilt=0 gone=0 waived=0 unwaived=0 n_waivers=0 equivalent=0 known=0 undecided=0
 printf '%-6s %-44s %s\n' id "file:line" result
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r id file line old new kind test waiver <<<"$row"
@@ -106,6 +192,7 @@ for row in "${rows[@]}"; do
   case $res in
     killed*) killed=$((killed + 1)) ;;
     equivalent*) equivalent=$((equivalent + 1)) ;;
+    undecided*) undecided=$((undecided + 1)) ;;
     survived*)
       survived=$((survived + 1))
       if [[ $waiver == known:* ]]; then
@@ -128,12 +215,55 @@ for row in "${rows[@]}"; do
   [[ -f $out/$id/moved ]] && res="$res (line moved to $(cat "$out/$id/moved"))"
   printf '%-6s %-44s %s\n' "$id" "$file:$line" "$res"
 done
+
+# processor time, from the times of every test run and proof
+seconds() {
+  awk '{ for (i = 1; i <= NF; i++) { split($i, a, "m"); sub("s", "", a[2]); s += a[1] * 60 + a[2] } }
+       END { printf "%.0f", s }' "$@" /dev/null
+}
+mapfile -t test_cpu < <(find "$out" -path '*/tests/*.cpu' -o -path '*/baseline/*.cpu')
+mapfile -t proof_cpu < <(find "$out" -name proof.cpu)
+echo "processor time: $(seconds "${test_cpu[@]}" "${proof_cpu[@]}") s" \
+  "(tests: ${#test_cpu[@]} runs, $(find "$out/baseline" -name '*.cpu' | wc -l) of them on rtl/, $(seconds "${test_cpu[@]}") s;" \
+  "proofs: ${#proof_cpu[@]}, $(seconds "${proof_cpu[@]}") s)"
+
+# history for the next run: each row's killer and each test's processor time
+# The time kept for a test is the longest of its passing runs here, or the one
+# from before when it did not pass here. MUTANT_RECORD=1 writes it to dv/mutants/.
+{
+  echo "# written by dv/mutants/run.sh (kill: the test that killed a row; cpu: seconds of a passing run)"
+  for row in "${rows[@]}"; do
+    id=${row%%$'\t'*}
+    [[ -f $out/$id/killer ]] && printf 'kill\t%s\t%s\n' "$id" "$(cat "$out/$id/killer")"
+  done
+  {
+    for f in "$out"/*/tests/*.cpu "$out"/baseline/*.cpu; do
+      [[ -f $f && $(cat "${f%.cpu}.rc" 2>/dev/null) == 0 ]] || continue
+      printf 'new\t%s\t%s\n' "$(basename "$f" .cpu)" "$(seconds "$f")"
+    done
+    awk -F'\t' '$1 == "cpu" { printf "old\t%s\t%s\n", $2, $3 }' "$history"
+  } | awk -F'\t' '
+      $1 == "new" { if (!($2 in n) || $3 > n[$2]) n[$2] = $3 }
+      $1 == "old" { o[$2] = $3 }
+      END {
+        for (t in o) if (!(t in n)) n[t] = o[t]
+        for (t in n) printf "cpu\t%s\t%s\n", t, n[t]
+      }' | sort
+} >"$out/history.tsv"
+if [[ ${MUTANT_RECORD:-0} == 1 ]]; then
+  cp "$out/history.tsv" "$history"
+fi
+
 [[ $gone -gt 0 ]] && echo "$gone rows gone (their line changed; draw new ones)"
-echo "$killed killed, $equivalent proved equivalent, $survived survived, $notbuilt not built"
+echo "$killed killed, $equivalent proved equivalent, $survived survived, $notbuilt not built, $undecided undecided"
 [[ $known -gt 0 ]] && echo "$known survivors are open known issues (doc/known_issues.rst), not waivers"
 status=0
 if [[ $unwaived -gt 0 ]]; then
   echo "mutants: FAILED: $unwaived survived without a waiver"
+  status=1
+fi
+if [[ $undecided -gt 0 ]]; then
+  echo "mutants: FAILED: $undecided kills undecided, their test failing on rtl/ as well"
   status=1
 fi
 if [[ $n_waivers -gt $max_waivers ]]; then
