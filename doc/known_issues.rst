@@ -59,19 +59,17 @@ Failing tests and unmet targets
        1.994 items per clock out. What limits the first case has not been
        found. The throughput target at 96 Mcps with a 4 ns window is met
        (top_throughput).
-   * - Open mutant survivors
-     - Of the rows of ``dv/mutants/mutants.tsv``, M047 and M055 (loop bounds
-       one past the valid bits of the coincidence buffer and past the two
-       lanes of the window stage, which the simulator reads as unknown),
-       M052 (a reset value of a clock-fit data register) and M059
-       (a reset value of the detector's period register) survive. The two
-       reset values are written before their first read, so no test can see
-       them, and no equivalence proof has been run for them. The proof of
-       M047 over the whole coincidence unit has not finished within the time
-       CI allows, and that of M055 on the window stage alone did not finish
-       in the few minutes tried. They are marked ``known:`` and are not among the two
-       waivers, so the table does not yet meet the rule that every survivor
-       is killed, proved equivalent or one of at most two waivers.
+   * - Open mutant survivor M059
+     - The row of ``dv/mutants/mutants.tsv`` that changes the reset value of
+       the R-wave detector's period register survives. Every band sample
+       writes the register, and its value reaches the refractory test only
+       after learning has ended, so no test can see the change. It has no
+       equivalence proof. A one-step induction like that of M052 would need an
+       invariant that ties the difference to the learning phase, and so to the
+       correlator's template pipeline, whose completion ends that phase. It is
+       marked ``known:`` and is not one of the two waivers, so the table does
+       not yet meet the rule that every survivor is killed, proved equivalent
+       or one of at most two waivers.
    * - top_ecg_beats, top_ecg_refractory, top_ecg_clockfit, top_ecg_leadoff_long
      - These top-level runs carry a sample every 130 clocks through pcp_top
        and take tens of minutes. On a loaded 8-core machine the first three
@@ -183,6 +181,17 @@ Weaknesses
        and marks are never skipped. A jump of local time by more than half the
        48-bit range after every sector went stale takes about 1.8 million
        clocks to catch up.
+   * - Mutant equivalence proofs
+     - The proofs of M026, M047, M052 and M055 are of the netlists that yosys
+       builds with read_slang. In M047 and M055 a mutated loop reads past the
+       end of a vector, and the front end follows the language there: a branch
+       whose condition is unknown is not taken, so the netlist equals that of
+       the RTL. A synthesis tool that resolved that unknown otherwise would
+       build a different circuit from the mutated text. The simulator follows
+       the same rule, in four states and with the window stage in two states
+       (``--two-state=1``), where coinc_random_init still passes on M055. The
+       clock fit's slot RAM is a black box in the proof of M052, read alike
+       by both copies.
    * - Review tests of the coincidence unit
      - No faulty variant of the unit was run against coinc_cr01_slot_reuse,
        coinc_cr02_queue_deadlock, coinc_cr03_final_state and
