@@ -27,7 +27,7 @@ header='# Mutant table: deliberate test bugs. Each row is one small change to on
 # needs a better test, or a reason in the waiver column (at most two waivers).
 # A survivor still open is marked 'known: reason' and listed in the known issues.
 # Columns, tab-separated: id, file, line, old (whole line), new (whole line),
-# kind (control or data), tests that should catch it (tried in order), waiver (empty, or the reason).'
+# kind (control or data), tests that should catch it (run.sh sets their order), waiver (empty, or the reason).'
 if [[ ! -s $table ]]; then
   mkdir -p "$(dirname "$table")"
   printf '%s\n' "$header" >"$table"
