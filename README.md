@@ -107,7 +107,8 @@ in [tools/README.rst](tools/README.rst).
 | Coincidence unit, 96 Mcps, 4 ns, D = 256 ns | 1.500 singles per clock, all that was offered | `make test` (coinc_cr04_delay_rate) |
 | DMA writer | 2.000 words per clock, 1.000 with WREADY on half the clocks | `make test` (dma_full_rate, dma_half_ready_rate) |
 | Sorter, 1 us disorder | no forced release up to 16 Mcps in one sector, first at 20 Mcps | `make test` (ingress_sorter_rate) |
-| Mutants (deliberate one-line RTL faults) | 30 killed, 1 proved equivalent, 2 waived and 4 open survivors listed as known issues, of 37 rows | `make mutants` |
+| Mutants (deliberate one-line RTL faults) | 30 killed, 4 proved equivalent, 2 waived and 1 open survivor (M059) listed as a known issue, of 37 rows | `make mutants` |
+| Processor time of the mutant run | 1,088 s: 76 test runs (14 of them on the real RTL) in 617 s and 4 proofs in 472 s (M026 355 s, M055 95 s, M047 13 s, M052 7 s) | `make mutants` |
 | Top-level tests under Verilator | top_smoke, top_random, top_throughput and top_registers pass | `make test-verilator` |
 | Synthesis at 64 MHz, slow corner, default build | 1,296,452 cells, 28.14 mm², clock missed by 3.976 ns on 1,037 of 176,737 endpoints (ECG units, R-wave filter and detector, coincidence unit, beat classifier; see [syn/README.rst](syn/README.rst)) | `make synth` |
 
