@@ -1,24 +1,6 @@
-# Equivalence of a unit and its mutated copy by one step of induction.
-# Run by yosys -y from a folder holding gold/ (the design) and gate/ (the copy).
-#
-# Both copies are flattened into one miter and this invariant is proved:
-#   every register bit is equal in both copies, except that a named register
-#   may differ while its guard holds in gold (for a changed reset value, the
-#   state in which the unit has not written the register since a reset).
-# Two copies started in the same state meet the invariant, so a pass shows that
-# from any common state, with the same inputs, their outputs stay equal.
-# eqy cannot take a changed reset value, since it has no notion of reset and
-# the register itself differs after every reset.
-# The step is checked with the registers of gate that the invariant makes equal
-# replaced by those of gold, so that the logic they share merges, and the check
-# is one SAT call: the invariant now implies equal outputs, equal black-box
-# inputs and the invariant at the next clock. Each black box (a RAM) is one free
-# value seen by both copies, which is sound while its inputs are equal.
-# An undefined constant (an out-of-range read, a default of don't care) is a
-# free value at every clock. Logic that both copies share has merged by then,
-# so its undefined values are resolved alike in both, as one synthesis of the
-# same text would; those that the mutation brings in are free in gate alone.
-# A pass is written to the file status as PASS, anything else leaves FAIL.
+# one induction step over both copies in one miter (dv/mutants/README.rst)
+# A changed reset value needs this rather than eqy, which has no notion of reset
+# and would see the register itself differ after every reset.
 
 from pyosys import libyosys as ys
 
