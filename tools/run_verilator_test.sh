@@ -29,7 +29,11 @@ echo >>"$out/$name.cmd"
 
 timeout --kill-after=10 "$timeout_s" "${cmd[@]}" >"$log" 2>&1 </dev/null
 rc=$?
-times | tail -n 1 >"$out/$name.cpu"
+# processor time of the run; times writes to a file, because in a pipe it runs
+# in a subshell, which has no children
+times >"$out/$name.times"
+tail -n 1 "$out/$name.times" >"$out/$name.cpu"
+rm -f "$out/$name.times"
 
 if [[ $rc -eq 124 || $rc -eq 137 ]]; then
   echo "run_verilator_test: wall-clock timeout after ${timeout_s}s" >>"$log"
