@@ -37,23 +37,35 @@ include dv/top_ecg/tests.mk
 .PHONY: ci lint lint-common elab elab-common test test-one test-verilator mutants clean format format-check
 # pattern targets stay off .PHONY, since make skips implicit rules for phony targets
 
-# The steps run side by side, each into its own log, and the logs are printed
-# in order once all have ended, so test's count is still the closing line.
-# mutants take half the cores and test-verilator two, so that test keeps most.
+# Every run of every step is a job of one make, so that the steps share the
+# cores instead of each taking its own. The Verilator builds and the longest
+# tests start first, since the run ends with the last of them. The mutant runner
+# keeps its own pool of CI_MUTANT_JOBS and takes that many slots, and a
+# Verilator build takes one (VL_JOBS=1). Each step's log is printed in order at
+# the end, so test's count is still the closing line.
 CI_STEPS := lint elab mutants test-verilator test
+CI_MUTANT_JOBS := $(if $(filter 1 2 3,$(NPROC)),1,$(shell echo $$(( $(NPROC) / 4 ))))
+CI_POOL := $(shell echo $$(( $(NPROC) - $(CI_MUTANT_JOBS) + 1 )))
+CI_FIRST := top_wrap top_wrap_window
+CI_JOBS = $(vl_binaries) $(addprefix run-test-,$(filter $(CI_FIRST),$(TESTS))) ci-mutants \
+          $(addprefix run-test-,$(filter-out $(CI_FIRST),$(TEST_ORDER))) ci-lint ci-elab \
+          $(addprefix run-vl-,$(VERILATOR_TESTS))
+
 ci:
-	@rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci; \
-	for step in $(CI_STEPS); do \
-	  ( $(MAKE) $$step MUTANT_JOBS=$$(( $(NPROC) / 2 > 1 ? $(NPROC) / 2 : 1 )) > $(BUILD)/ci/$$step.log 2>&1; \
-	    echo $$? > $(BUILD)/ci/$$step.rc ) & \
-	done; \
-	wait; \
-	failed=""; \
-	for step in $(CI_STEPS); do \
+	@rm -rf $(BUILD)/ci $(TEST_OUT) $(VL_OUT)/tests; mkdir -p $(BUILD)/ci $(TEST_OUT) $(VL_OUT)/tests
+	@$(MAKE) -k -j$(CI_POOL) ci-jobs VL_JOBS=1 > $(BUILD)/ci/jobs.log 2>&1 || true
+	@failed=""; \
+	for step in lint elab mutants; do \
 	  echo "=== make $$step"; \
 	  cat $(BUILD)/ci/$$step.log; \
 	  [[ $$(cat $(BUILD)/ci/$$step.rc 2>/dev/null) == 0 ]] || failed="$$failed $$step"; \
 	done; \
+	echo "=== make test-verilator"; \
+	grep -E '^verilator build' $(BUILD)/ci/jobs.log; \
+	tools/summarize.sh "$(VL_OUT)/tests" "$(VERILATOR_KNOWN_FAIL)" $(VERILATOR_TESTS) \
+	  || failed="$$failed test-verilator"; \
+	echo "=== make test"; \
+	tools/summarize.sh "$(TEST_OUT)" "$(KNOWN_FAIL)" $(TESTS) || failed="$$failed test"; \
 	if [[ -n "$$failed" ]]; then echo "ci: FAILED:$$failed" >&2; exit 1; fi
 
 # lint
@@ -113,10 +125,10 @@ elab-%:
 
 # tests
 # the longest tests start first, so that none of them is left running alone
-LONG_TESTS := ecg_detect_1 ecg_detect_2 ecg_detect_3 ecg_detect_4 top_ecg_leadoff_long \
-              top_ecg_beats top_ecg_refractory top_ecg_clockfit top_ecg_frontend \
-              top_reconfig_load top_reconfig_load_2 top_throughput merge_stale_jump top_random \
-              top_stress_8ns top_default_build top_wrap top_wrap_window
+LONG_TESTS := top_wrap top_wrap_window top_ecg_clockfit top_ecg_refractory top_ecg_leadoff_long \
+              top_ecg_beats top_ecg_frontend ecg_detect_1 ecg_detect_2 ecg_detect_3 ecg_detect_4 \
+              top_adaptive_band top_reconfig_load top_reconfig_load_2 top_throughput \
+              merge_stale_jump top_random top_stress_8ns top_default_build
 TEST_ORDER = $(foreach t,$(LONG_TESTS),$(filter $(t),$(TESTS))) $(filter-out $(LONG_TESTS),$(TESTS))
 
 test:
@@ -172,6 +184,13 @@ $(foreach b,$(vl_binaries),$(eval $(call vl_build,$(call vl_first,$(b)))))
 
 .PHONY: FORCE
 FORCE:
+
+# the jobs of make ci, read here because their lists are set above
+.PHONY: ci-jobs ci-lint ci-elab ci-mutants
+ci-jobs: $(CI_JOBS)
+
+ci-lint ci-elab ci-mutants: ci-%:
+	@$(MAKE) -j1 $* MUTANT_JOBS=$(CI_MUTANT_JOBS) > $(BUILD)/ci/$*.log 2>&1; echo $$? > $(BUILD)/ci/$*.rc
 
 # mutants
 mutants:

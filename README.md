@@ -85,7 +85,10 @@ It runs `make lint` (Verilator `-Wall` and slang on the 4-sector 512-crystal
 build and the default build), `make elab` (synthesis front end, refusing
 latches, combinational loops, undriven and multiply driven nets),
 `make mutants`, `make test-verilator` (top-level tests with the testbench
-built by Verilator) and `make test`. The ECG reference scripts need Python
+built by Verilator) and `make test`. Every run of these steps is a job of
+one make with a job slot per core, the Verilator builds and the longest tests
+first, and each step's output is printed in that order once all have ended,
+with the test count last. The ECG reference scripts need Python
 with NumPy and SciPy, which `.ci/run` installs when they are missing.
 `make synth` and `make synth-units` synthesize the design and its units and
 run outside CI. The tools that run each step, and their versions, are listed
