@@ -40,9 +40,11 @@ include dv/top_ecg/tests.mk
 # Every run of every step is a job of one make, so that the steps share the
 # cores instead of each taking its own. The Verilator builds and the longest
 # tests start first, since the run ends with the last of them. The mutant runner
-# keeps its own pool of CI_MUTANT_JOBS and takes that many slots, and a
-# Verilator build takes one (VL_JOBS=1). Each step's log is printed in order at
-# the end, so test's count is still the closing line.
+# keeps its own pool of CI_MUTANT_JOBS and takes that many slots. A Verilator
+# build holds one slot but compiles its C++ on VL_JOBS, which oversubscribes
+# the cores for a few minutes at the start and shortens the longest chain, the
+# build and then its tests. Each step's log is printed in order at the end, so
+# test's count is still the closing line.
 CI_STEPS := lint elab mutants test-verilator test
 CI_MUTANT_JOBS := $(if $(filter 1 2 3,$(NPROC)),1,$(shell echo $$(( $(NPROC) / 4 ))))
 CI_POOL := $(shell echo $$(( $(NPROC) - $(CI_MUTANT_JOBS) + 1 )))
@@ -53,7 +55,7 @@ CI_JOBS = $(vl_binaries) $(addprefix run-test-,$(filter $(CI_FIRST),$(TESTS))) c
 
 ci:
 	@rm -rf $(BUILD)/ci $(TEST_OUT) $(VL_OUT)/tests; mkdir -p $(BUILD)/ci $(TEST_OUT) $(VL_OUT)/tests
-	@$(MAKE) -k -j$(CI_POOL) ci-jobs VL_JOBS=1 > $(BUILD)/ci/jobs.log 2>&1 || true
+	@$(MAKE) -k -j$(CI_POOL) ci-jobs > $(BUILD)/ci/jobs.log 2>&1 || true
 	@failed=""; \
 	for step in lint elab mutants; do \
 	  echo "=== make $$step"; \
@@ -125,7 +127,7 @@ elab-%:
 
 # tests
 # the longest tests start first, so that none of them is left running alone
-LONG_TESTS := top_wrap top_wrap_window top_ecg_clockfit top_ecg_refractory top_ecg_leadoff_long \
+LONG_TESTS := top_wrap top_wrap_window top_ecg_clockfit merge_wrap top_ecg_refractory top_ecg_leadoff_long \
               top_ecg_beats top_ecg_frontend ecg_detect_1 ecg_detect_2 ecg_detect_3 ecg_detect_4 \
               top_adaptive_band top_reconfig_load top_reconfig_load_2 top_throughput \
               merge_stale_jump top_random top_stress_8ns top_default_build
