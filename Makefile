@@ -45,7 +45,6 @@ include dv/top_ecg/tests.mk
 # the cores for a few minutes at the start and shortens the longest chain, the
 # build and then its tests. Each step's log is printed in order at the end, so
 # test's count is still the closing line.
-CI_STEPS := lint elab mutants test-verilator test
 CI_MUTANT_JOBS := $(if $(filter 1 2 3,$(NPROC)),1,$(shell echo $$(( $(NPROC) / 4 ))))
 CI_POOL := $(shell echo $$(( $(NPROC) - $(CI_MUTANT_JOBS) + 1 )))
 CI_FIRST := top_wrap top_wrap_window
@@ -56,14 +55,15 @@ CI_JOBS = $(vl_binaries) $(addprefix run-test-,$(filter $(CI_FIRST),$(TESTS))) c
 ci:
 	@rm -rf $(BUILD)/ci $(TEST_OUT) $(VL_OUT)/tests; mkdir -p $(BUILD)/ci $(TEST_OUT) $(VL_OUT)/tests
 	@$(MAKE) -k -j$(CI_POOL) ci-jobs > $(BUILD)/ci/jobs.log 2>&1 || true
-	@failed=""; \
+	@echo "=== make ci jobs (Verilator builds and runner messages)"; \
+	cat $(BUILD)/ci/jobs.log; \
+	failed=""; \
 	for step in lint elab mutants; do \
 	  echo "=== make $$step"; \
 	  cat $(BUILD)/ci/$$step.log; \
 	  [[ $$(cat $(BUILD)/ci/$$step.rc 2>/dev/null) == 0 ]] || failed="$$failed $$step"; \
 	done; \
 	echo "=== make test-verilator"; \
-	grep -E '^verilator build' $(BUILD)/ci/jobs.log; \
 	tools/summarize.sh "$(VL_OUT)/tests" "$(VERILATOR_KNOWN_FAIL)" $(VERILATOR_TESTS) \
 	  || failed="$$failed test-verilator"; \
 	echo "=== make test"; \
