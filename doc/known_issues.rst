@@ -183,6 +183,19 @@ Weaknesses
        and marks are never skipped. A jump of local time by more than half the
        48-bit range after every sector went stale takes about 1.8 million
        clocks to catch up.
+   * - top_wrap and top_wrap_window
+     - Marks are never skipped and the first is 250,000,000 LSBs after reset,
+       so a single near the wrap leaves the merge only after the frontier has
+       passed all 1,125,899 marks below 2^48. At three clocks a mark that is
+       3.38 million clocks. The walk carries no singles, the links offer an
+       idle beat on 1 % of the clocks and the host reads the ring every 4,096
+       clocks. Run side by side with the earlier form (idle beats on 30 % of
+       the clocks, a read every 16), that took the processor time on one
+       simulator thread from 675 s to 663 s (top_wrap) and from 629 s to
+       576 s (top_wrap_window), measured by ``make test-one``, so nearly all
+       of it is the simulated design. One clock a mark when no loss report
+       follows, which the specification allows, would cut the walk to 1.13
+       million clocks.
    * - Review tests of the coincidence unit
      - No faulty variant of the unit was run against coinc_cr01_slot_reuse,
        coinc_cr02_queue_deadlock, coinc_cr03_final_state and

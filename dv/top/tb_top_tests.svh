@@ -906,9 +906,13 @@ task automatic test_wrap(bit delayed_across = 0);
   int read_index;
   longint base;
   bring_up(32'h0010_0000);
-  host_pace = 16;
   traffic.cap = 0;
   traffic.follow_margin = -(64'd1 << 49);
+
+  // the walk carries no singles, so the links offer a few idle beats and the host
+  // polls seldom; the ring holds 131,072 words, some 390,000 clocks of marks
+  host_pace = 4096;
+  links.idle_percent = 1;
   start_links();
   // the watermark stays within 2^45 of the last mark written, so that every time
   // compared in the block stays within half the circle of the others
@@ -933,6 +937,9 @@ task automatic test_wrap(bit delayed_across = 0);
       read_index++;
     end
   end
+  host_pace = 16;
+  links.idle_percent = 30;
+
   // singles on both sides of the wrap, sent now: their times are far from local time
   // in the testbench's unwrapped count but near it on the 48-bit circle
   base = (64'd1 << 48) - 64'd400_000;

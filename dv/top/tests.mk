@@ -258,9 +258,9 @@ top_sweep_16s_2048c_g32_TOP := tb_top
 top_sweep_16s_2048c_g32_SEED := 14
 top_sweep_16s_2048c_g32_ARGS := +test=top_sweep -GN_SECTORS=16 -GN_CRYSTALS=2048 +gate_count=32 +max_cycles=300000
 
-# top_wrap and top_wrap_window walk some 300,000 time marks to reach the wrap;
-# each takes about 100 s alone and far longer on a loaded machine, so they get
-# a longer wall-clock limit
+# top_wrap and top_wrap_window reach the wrap through all 1,125,899 time marks
+# before 2^48, three clocks each. They took 663 s and 576 s of processor time
+# on one thread, so they get a longer wall-clock limit and start first in make ci.
 top_wrap_TIMEOUT := 1200
 top_wrap_window_TIMEOUT := 1200
 run-test-top_wrap: export TEST_TIMEOUT := $(top_wrap_TIMEOUT)
