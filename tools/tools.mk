@@ -2,9 +2,8 @@
 # poppy exits 1 both on a compile error and on a failed check, so run_test.sh reads the
 # first line of the --status file ("refused" when the design did not build)
 SIM          := poppy sim
-# one thread a run, because make already runs one simulation per core: with poppy's
-# default of a thread per core, top_random took 191 s of processor time against 92 s
-# with one, in no less wall time, on a machine already loaded
+# one simulation thread a run, because make ci gives each run one job slot of a
+# slot per core; tools/README.rst has the processor times measured both ways
 SIM_FLAGS    := --timescale 1ns/1ps --threads 1
 SIM_STATUS    = --status $(1) --status-ended
 SIM_RANDINIT  = --two-state=random:$(1) --two-state-module $(2)
