@@ -187,12 +187,13 @@ $(foreach b,$(vl_binaries),$(eval $(call vl_build,$(call vl_first,$(b)))))
 .PHONY: FORCE
 FORCE:
 
-# the jobs of make ci, read here because their lists are set above
+# the jobs of make ci, read here because their lists are set above; a step runs
+# alone in its own make, without the pool's job slots, so that its log keeps its order
 .PHONY: ci-jobs ci-lint ci-elab ci-mutants
 ci-jobs: $(CI_JOBS)
 
 ci-lint ci-elab ci-mutants: ci-%:
-	@$(MAKE) -j1 $* MUTANT_JOBS=$(CI_MUTANT_JOBS) > $(BUILD)/ci/$*.log 2>&1; echo $$? > $(BUILD)/ci/$*.rc
+	@MAKEFLAGS= $(MAKE) $* MUTANT_JOBS=$(CI_MUTANT_JOBS) > $(BUILD)/ci/$*.log 2>&1; echo $$? > $(BUILD)/ci/$*.rc
 
 # mutants
 mutants:
