@@ -141,11 +141,13 @@ test:
 run-test-%:
 	@tools/run_test.sh '$*' '$($*_FILES)' '$($*_TOP)' '$(or $($*_SEED),1)' '$($*_ARGS)' $($*_RANDINIT) || true
 
+# a test's own wall-clock limit (NAME_TIMEOUT) applies unless TEST_TIMEOUT is set
 test-one:
 	@test -n "$(T)" || { echo "usage: make test-one T=<name>" >&2; exit 2; }
 	@test -n "$(filter $(T),$(TESTS))" || { echo "test-one: no test named $(T)" >&2; exit 2; }
 	@mkdir -p $(TEST_OUT)
-	@tools/run_test.sh '$(T)' '$($(T)_FILES)' '$($(T)_TOP)' '$(or $($(T)_SEED),1)' '$($(T)_ARGS)' $($(T)_RANDINIT); \
+	@TEST_TIMEOUT=$${TEST_TIMEOUT:-$(or $($(T)_TIMEOUT),600)} \
+	tools/run_test.sh '$(T)' '$($(T)_FILES)' '$($(T)_TOP)' '$(or $($(T)_SEED),1)' '$($(T)_ARGS)' $($(T)_RANDINIT); \
 	rc=$$?; tools/summarize.sh --quiet "$(TEST_OUT)" "$(KNOWN_FAIL)" $(T); exit $$rc
 
 # top-level tests under Verilator, against the same model
