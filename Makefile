@@ -37,23 +37,37 @@ include dv/top_ecg/tests.mk
 .PHONY: ci lint lint-common elab elab-common test test-one test-verilator mutants clean format format-check
 # pattern targets stay off .PHONY, since make skips implicit rules for phony targets
 
-# The steps run side by side, each into its own log, and the logs are printed
-# in order once all have ended, so test's count is still the closing line.
-# mutants take half the cores and test-verilator two, so that test keeps most.
-CI_STEPS := lint elab mutants test-verilator test
+# Every run of every step is a job of one make, so that the steps share the
+# cores instead of each taking its own. The Verilator builds and the longest
+# tests start first, since the run ends with the last of them. The mutant runner
+# keeps its own pool of CI_MUTANT_JOBS and takes that many slots. A Verilator
+# build holds one slot but compiles its C++ on VL_JOBS, which oversubscribes
+# the cores for a few minutes at the start and shortens the longest chain, the
+# build and then its tests. Each step's log is printed in order at the end, so
+# test's count is still the closing line.
+CI_MUTANT_JOBS := $(if $(filter 1 2 3,$(NPROC)),1,$(shell echo $$(( $(NPROC) / 4 ))))
+CI_POOL := $(shell echo $$(( $(NPROC) - $(CI_MUTANT_JOBS) + 1 )))
+CI_FIRST := top_wrap top_wrap_window
+CI_JOBS = $(vl_binaries) $(addprefix run-test-,$(filter $(CI_FIRST),$(TESTS))) ci-mutants \
+          $(addprefix run-test-,$(filter-out $(CI_FIRST),$(TEST_ORDER))) ci-lint ci-elab \
+          $(addprefix run-vl-,$(VERILATOR_TESTS))
+
 ci:
-	@rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci; \
-	for step in $(CI_STEPS); do \
-	  ( $(MAKE) $$step MUTANT_JOBS=$$(( $(NPROC) / 2 > 1 ? $(NPROC) / 2 : 1 )) > $(BUILD)/ci/$$step.log 2>&1; \
-	    echo $$? > $(BUILD)/ci/$$step.rc ) & \
-	done; \
-	wait; \
+	@rm -rf $(BUILD)/ci $(TEST_OUT) $(VL_OUT)/tests; mkdir -p $(BUILD)/ci $(TEST_OUT) $(VL_OUT)/tests
+	@$(MAKE) -k -j$(CI_POOL) ci-jobs > $(BUILD)/ci/jobs.log 2>&1 || true
+	@echo "=== make ci jobs (Verilator builds and runner messages)"; \
+	cat $(BUILD)/ci/jobs.log; \
 	failed=""; \
-	for step in $(CI_STEPS); do \
+	for step in lint elab mutants; do \
 	  echo "=== make $$step"; \
 	  cat $(BUILD)/ci/$$step.log; \
 	  [[ $$(cat $(BUILD)/ci/$$step.rc 2>/dev/null) == 0 ]] || failed="$$failed $$step"; \
 	done; \
+	echo "=== make test-verilator"; \
+	tools/summarize.sh "$(VL_OUT)/tests" "$(VERILATOR_KNOWN_FAIL)" $(VERILATOR_TESTS) \
+	  || failed="$$failed test-verilator"; \
+	echo "=== make test"; \
+	tools/summarize.sh "$(TEST_OUT)" "$(KNOWN_FAIL)" $(TESTS) || failed="$$failed test"; \
 	if [[ -n "$$failed" ]]; then echo "ci: FAILED:$$failed" >&2; exit 1; fi
 
 # lint
@@ -113,10 +127,10 @@ elab-%:
 
 # tests
 # the longest tests start first, so that none of them is left running alone
-LONG_TESTS := ecg_detect_1 ecg_detect_2 ecg_detect_3 ecg_detect_4 top_ecg_leadoff_long \
-              top_ecg_beats top_ecg_refractory top_ecg_clockfit top_ecg_frontend \
-              top_reconfig_load top_reconfig_load_2 top_throughput merge_stale_jump top_random \
-              top_stress_8ns top_default_build top_wrap top_wrap_window
+LONG_TESTS := top_wrap top_wrap_window top_ecg_clockfit merge_wrap top_ecg_refractory top_ecg_leadoff_long \
+              top_ecg_beats top_ecg_frontend ecg_detect_1 ecg_detect_2 ecg_detect_3 ecg_detect_4 \
+              top_adaptive_band top_reconfig_load top_reconfig_load_2 top_throughput \
+              merge_stale_jump top_random top_stress_8ns top_default_build
 TEST_ORDER = $(foreach t,$(LONG_TESTS),$(filter $(t),$(TESTS))) $(filter-out $(LONG_TESTS),$(TESTS))
 
 test:
@@ -127,11 +141,13 @@ test:
 run-test-%:
 	@tools/run_test.sh '$*' '$($*_FILES)' '$($*_TOP)' '$(or $($*_SEED),1)' '$($*_ARGS)' $($*_RANDINIT) || true
 
+# a test's own wall-clock limit (NAME_TIMEOUT) applies unless TEST_TIMEOUT is set
 test-one:
 	@test -n "$(T)" || { echo "usage: make test-one T=<name>" >&2; exit 2; }
 	@test -n "$(filter $(T),$(TESTS))" || { echo "test-one: no test named $(T)" >&2; exit 2; }
 	@mkdir -p $(TEST_OUT)
-	@tools/run_test.sh '$(T)' '$($(T)_FILES)' '$($(T)_TOP)' '$(or $($(T)_SEED),1)' '$($(T)_ARGS)' $($(T)_RANDINIT); \
+	@TEST_TIMEOUT=$${TEST_TIMEOUT:-$(or $($(T)_TIMEOUT),600)} \
+	tools/run_test.sh '$(T)' '$($(T)_FILES)' '$($(T)_TOP)' '$(or $($(T)_SEED),1)' '$($(T)_ARGS)' $($(T)_RANDINIT); \
 	rc=$$?; tools/summarize.sh --quiet "$(TEST_OUT)" "$(KNOWN_FAIL)" $(T); exit $$rc
 
 # top-level tests under Verilator, against the same model
@@ -172,6 +188,14 @@ $(foreach b,$(vl_binaries),$(eval $(call vl_build,$(call vl_first,$(b)))))
 
 .PHONY: FORCE
 FORCE:
+
+# the jobs of make ci, read here because their lists are set above; a step runs
+# alone in its own make, without the pool's job slots, so that its log keeps its order
+.PHONY: ci-jobs ci-lint ci-elab ci-mutants
+ci-jobs: $(CI_JOBS)
+
+ci-lint ci-elab ci-mutants: ci-%:
+	@MAKEFLAGS= $(MAKE) $* MUTANT_JOBS=$(CI_MUTANT_JOBS) > $(BUILD)/ci/$*.log 2>&1; echo $$? > $(BUILD)/ci/$*.rc
 
 # mutants
 mutants:
