@@ -29,7 +29,10 @@ echo >>"$out/$name.cmd"
 
 timeout --kill-after=10 "$timeout_s" "${cmd[@]}" >"$log" 2>&1 </dev/null
 rc=$?
-times | tail -n 1 >"$out/$name.cpu"
+# times must run in this shell, because a pipeline's subshell has no children to count
+times >"$out/$name.times"
+tail -n 1 "$out/$name.times" >"$out/$name.cpu"
+rm -f "$out/$name.times"
 
 if [[ $rc -eq 124 || $rc -eq 137 ]]; then
   echo "run_verilator_test: wall-clock timeout after ${timeout_s}s" >>"$log"
