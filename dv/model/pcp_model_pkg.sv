@@ -13,6 +13,9 @@ package pcp_model_pkg;
   // trigger arrivals this close to RR_SETTLE apart are decided by the design's RWAVE words
   localparam int SETTLE_SLACK = 16;
 
+  // the tag rule counts the beats accepted at least this many clocks earlier
+  localparam int TAG_HORIZON_CLOCKS = 5;
+
   // sources of beat events
   localparam int EVENT_TRIGGER = 0;
   localparam int EVENT_ECG = 1;
@@ -490,7 +493,13 @@ package pcp_model_pkg;
       int rejoin_index;
       int arrival;
       longint tag_floor;
+      longint counted_horizon;
+      longint recent_edge[$];
+      longint recent_horizon[$];
+      longint previous_edge;
       horizon = -1;
+      counted_horizon = -1;
+      previous_edge = -1;
       has_latest = 0;
       has_rejoin = 0;
       rejoin_index = 0;
@@ -515,6 +524,17 @@ package pcp_model_pkg;
         data = beats[sector][i].data;
         now = local_time(edge_n);
 
+        // horizon of the tag rule
+        if (previous_edge >= 0) begin
+          recent_edge.push_back(previous_edge);
+          recent_horizon.push_back(horizon);
+        end
+        previous_edge = edge_n;
+        while (recent_edge.size() > 0 && recent_edge[0] <= edge_n - TAG_HORIZON_CLOCKS) begin
+          counted_horizon = recent_horizon.pop_front();
+          void'(recent_edge.pop_front());
+        end
+
         // rejoin after a stale period
         if (rejoin_index < rejoin_beat[sector].size() && rejoin_beat[sector][rejoin_index] == i) begin
           if (rejoin_index < rejoin_time[sector].size()) begin
@@ -523,6 +543,9 @@ package pcp_model_pkg;
             note($sformatf("sector %0d rejoined at beat %0d without a RECOVER word", sector, i));
           end
           rejoin = horizon;
+          counted_horizon = horizon;
+          recent_edge.delete();
+          recent_horizon.delete();
           has_rejoin = 1;
           has_latest = 0;
           sorter.delete();
@@ -531,7 +554,8 @@ package pcp_model_pkg;
 
         // once the horizon is past T + 2048 every later single takes the new tag
         foreach (tm_request[j]) begin
-          if (tm_request[j] < edge_n && horizon > tm_time[j] + OFFSET_SPAN && j + 1 > tag_floor)
+          if (tm_request[j] < edge_n && counted_horizon > tm_time[j] + OFFSET_SPAN &&
+              j + 1 > tag_floor)
             tag_floor = j + 1;
         end
 

@@ -154,14 +154,16 @@ module tb_model_selftest;
                model.sector_count[0][SECTOR_COUNT_LATE]);
     end
 
-    // a single raw before T takes the new tag once the horizon is past T + 2048
+    // a single raw before T takes the new tag once the horizon of the beats accepted
+    // five or more clocks earlier is past T + 2048, and the old one until then
     model = new(4, 512);
     model.add_apb_write(5, REG_ENERGY_WINDOW, 32'h0FFF_0064, 0);
     model.add_apb_write(8, REG_COMMIT, 1, 0);
     model.add_beat(0, 10, idle(249_990_000));
     model.add_beat(0, 11, single(1, 50, 249_995_000));
     model.add_beat(0, 12, idle(250_005_000));
-    model.add_beat(0, 13, single(2, 50, 249_999_900));
+    model.add_beat(0, 16, single(2, 50, 249_999_900));
+    model.add_beat(0, 17, single(4, 50, 249_999_910));
     model.add_beat(1, 14, idle(250_002_000));
     model.add_beat(1, 15, single(3, 50, 249_999_990));
     idles(model, 4, 30, 300_000_000);
@@ -169,13 +171,15 @@ module tb_model_selftest;
     model.run();
     checks++;
     if (model.sector_count[0][SECTOR_COUNT_SINGLES] != 1 ||
+        model.sector_count[0][SECTOR_COUNT_LATE] != 1 ||
         model.sector_count[0][SECTOR_COUNT_FILTERED] != 1 ||
         model.sector_count[1][SECTOR_COUNT_SINGLES] != 1) begin
       failures++;
-      $display("tag after horizon: sector 0 singles %0d filtered %0d, sector 1 singles %0d",
-               model.sector_count[0][SECTOR_COUNT_SINGLES],
-               model.sector_count[0][SECTOR_COUNT_FILTERED],
-               model.sector_count[1][SECTOR_COUNT_SINGLES]);
+      $display(
+          "tag after horizon: sector 0 singles %0d late %0d filtered %0d, sector 1 singles %0d",
+          model.sector_count[0][SECTOR_COUNT_SINGLES], model.sector_count[0][SECTOR_COUNT_LATE],
+          model.sector_count[0][SECTOR_COUNT_FILTERED],
+          model.sector_count[1][SECTOR_COUNT_SINGLES]);
     end
 
 
