@@ -7,8 +7,12 @@ SIM_STATUS    = --status $(1) --status-ended
 SIM_RANDINIT  = --two-state=random:$(1) --two-state-module $(2)
 
 # testbenches under Verilator, with assertions and timing
-# The C++ is built without optimization: at the default -Os the top-level bench
-# took over 20 CPU minutes to compile, and the tests run in far less.
+# The C++ is built without optimization. In make test-verilator the 4-sector
+# testbench took 14.4 processor minutes to build at -O0 and 33.9 at -O1, and
+# top_random ran in 4.8 and 1.0 minutes, so -O1 would pay off only after more
+# than five runs of top_random on one build. That build serves top_smoke,
+# top_random and top_registers, 5.7 minutes in all at -O0. The default -Os took
+# over 20 minutes to compile.
 # -MAKEFLAGS replaces the flags that verilator gives the C++ make, its -j among
 # them, so the job count is passed again here.
 VERILATOR_BUILD = verilator --binary --timing --assert --timescale 1ns/1ps --quiet-exit \
