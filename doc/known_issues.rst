@@ -115,9 +115,32 @@ Weaknesses
      - Weakness
    * - Top-level tests under Verilator
      - Only top_smoke, top_random, top_throughput and top_registers run there
-       (``make test-verilator``). The bench is built without C++
-       optimization to keep the build within minutes, and the other top-level
-       tests have not been run under Verilator.
+       (``make test-verilator``). Verilator's ``$urandom`` gives other streams
+       than the simulator of ``make test``, so the random tests there are
+       other random tests on the same seeds. top_stale_window, top_random_2
+       and top_random_3 were run under Verilator once by hand. The first and
+       the last passed, and top_random_2 fails there on the order of a missed
+       close and a time mark (below). top_random_4 and top_random_5 (which
+       needs a 6-sector build) were not run. The other top-level tests have
+       not been run under Verilator.
+   * - Missed close next to a time mark
+     - The specification inserts a missed-beat close that reaches the gate
+       tagger late at once, without a flag or a count, and the close is
+       decided only ``DETECT_LATENCY * 2^16`` after its event time. The model
+       places every missed close by its event time. With seed 2 under
+       Verilator (top_random_2 arguments) the model placed the missed close
+       of beat 5 before the mark at 2,750,000,000, and the design wrote it
+       after the mark. A close decided after the mark had passed the tagger
+       gives this order, but the timing was not traced. The test passes
+       under the simulator of ``make test``.
+   * - Time of ``make test-verilator``
+     - The testbench is built without C++ optimization. The 4-sector and
+       16-sector builds took 14.4 and 16.9 processor minutes, and the runs
+       0.2 (top_smoke), 4.8 (top_random), 0.6 (top_registers) and 3.7
+       (top_throughput). On an 8-core machine with about 38 runnable jobs the
+       builds took 15.5 and 17.4 minutes and top_random 13 minutes, so the
+       target runs well past 15 minutes on a loaded machine. top_stale_window
+       takes 10.5 processor minutes and is kept out of it.
    * - Timing-dependent losses
      - HOLD_CLOSED, late R-waves and dropped beat records are not predicted by
        the model. The tests check that their counters equal their loss words.
@@ -141,6 +164,17 @@ Weaknesses
        stop the merge. The tests write every entry of the crystals they send
        with calibration on, and the model reports an entry that was never
        written.
+   * - Epoch tag after the horizon passes T + 2048
+     - The model gives the new tag to a single raw before T once the horizon
+       of the beats accepted five or more clocks earlier is past T + 2048, as
+       the specification states. The ingress counts a beat's disorder or
+       watermark term for the tag five clocks after its acceptance only when
+       the pipeline does not stall. A forced release counts from the sixth
+       clock, and a beat held in stage 4 while the merge is not ready counts
+       later still. A single raw before T that arrives in such a gap takes the
+       old tag in the design and the new one in the model. This was found by
+       reading the ingress and has not been run. No test places a stray
+       single there on purpose.
    * - R-wave settle rule
      - A trigger that arrives within 16 clocks of RR_SETTLE after the last
        R-wave taken is classified by the model from the RWAVE words of the
