@@ -147,9 +147,15 @@ vl_binary = $(VL_OUT)/$(subst =,_,$(subst $(eval) ,,$($(1)_TOP)$(subst -G,.,$(ca
 vl_binaries = $(sort $(foreach t,$(VERILATOR_TESTS),$(call vl_binary,$(t))))
 vl_first = $(firstword $(foreach t,$(VERILATOR_TESTS),$(if $(filter $(1),$(call vl_binary,$(t))),$(t))))
 
+# the failed checks of a failed run are printed, so that the CI log keeps them
 test-verilator:
 	@rm -rf $(VL_OUT)/tests; mkdir -p $(VL_OUT)/tests
 	@$(MAKE) -k -j2 $(addprefix run-vl-,$(VERILATOR_TESTS)) || true
+	@for t in $(VERILATOR_TESTS); do \
+	  [[ $$(cat $(VL_OUT)/tests/$$t.rc 2>/dev/null) == 0 ]] && continue; \
+	  echo "--- $$t"; \
+	  grep -E -A12 'CHECK FAILED|TEST FAILED|%Error|timeout|no TEST PASSED|mismatch' $(VL_OUT)/tests/$$t.log 2>/dev/null | head -40; \
+	done; true
 	@tools/summarize.sh "$(VL_OUT)/tests" "$(VERILATOR_KNOWN_FAIL)" $(VERILATOR_TESTS)
 
 # the testbench is built without optimization, so its runs get a longer limit
