@@ -117,18 +117,19 @@ Weaknesses
      - Only top_smoke, top_random, top_throughput and top_registers run there
        (``make test-verilator``). Verilator's ``$urandom`` gives other streams
        than the simulator of ``make test``, so the random tests there are
-       other random tests on the same seeds. top_stale_window, top_random_2
-       and top_random_3 were run under Verilator once by hand. The first and
-       the last passed, and top_random_2 fails there on the order of a missed
-       close and a time mark (below). top_random_4 and top_random_5 (which
-       needs a 6-sector build) were not run. The other top-level tests have
-       not been run under Verilator.
+       other random tests on the same seeds. top_stale_window and
+       top_random_2 to top_random_4 were run under Verilator once by hand.
+       top_stale_window, top_random_3 and top_random_4 passed, and
+       top_random_2 fails there on the order of a missed close and a time
+       mark (below). top_random_5 needs a 6-sector build and was not run.
+       The other top-level tests have not been run under Verilator.
    * - Missed close next to a time mark
      - The specification inserts a missed-beat close that reaches the gate
-       tagger late at once, without a flag or a count, and the close is
-       decided only ``DETECT_LATENCY * 2^16`` after its event time. The model
-       places every missed close by its event time. With seed 2 under
-       Verilator (top_random_2 arguments) the model placed the missed close
+       tagger late at once, without a flag or a count, and a miss is decided
+       only when local time reaches
+       ``t_Rn + (MISSED_LIMIT + DETECT_LATENCY) * 2^16``. The model places
+       every missed close by its event time. With seed 2 under Verilator
+       (top_random_2 arguments) the model placed the missed close
        of beat 5 before the mark at 2,750,000,000, and the design wrote it
        after the mark. A close decided after the mark had passed the tagger
        gives this order, but the timing was not traced. The test passes
