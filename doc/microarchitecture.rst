@@ -460,7 +460,11 @@ aligned to. Its value fields may be redefined by the filter's designer.
    ===================== ===== =============================== ==================================
 
 The units that divide (the clock fit, the peak refinement and the classifier)
-each use an instance of the common sequential divider ``pcp_divider``.
+each use an instance of the common sequential divider ``pcp_divider``. It
+takes one quotient bit per clock in non-restoring form, so a step is one
+adder of the divisor width plus two bits with no select after it, and a last
+clock corrects a negative remainder. A divide of an N-bit numerator takes
+N + 1 clocks from start to done.
 
 R-wave filter and detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -15,58 +15,89 @@ module pcp_divider #(
     output logic             o_div_zero
 );
 
+  localparam int unsigned SUM_W = DEN_W + 2;
+  localparam int unsigned BLOCK_W = 12;
+  localparam int unsigned BLOCKS = (SUM_W + BLOCK_W - 1) / BLOCK_W;
+  localparam int unsigned PAD_W = BLOCKS * BLOCK_W;
+
   logic busy_q, busy_nxt;
+  logic fix_q, fix_nxt;
   logic done_q, done_nxt;
   logic div_zero_q, div_zero_nxt;
   logic [CW-1:0] steps_q, steps_nxt;
   logic [NUM_W-1:0] quo_q, quo_nxt;  // numerator bits shift out, quotient bits in
-  logic [DEN_W-1:0] rem_q, rem_nxt;
+  logic [DEN_W:0] rem_q, rem_nxt;  // signed partial remainder
   logic [DEN_W-1:0] den_q, den_nxt;
-  localparam int unsigned DIFF_W = DEN_W + 2;
-  localparam int unsigned LOW_W = DIFF_W / 2;
-  localparam int unsigned HIGH_W = DIFF_W - LOW_W;
 
-  logic [DEN_W:0] trial;
-  logic [DIFF_W-1:0] trial_ext;
-  logic [DIFF_W-1:0] den_ext;
-  logic [LOW_W:0] diff_low;
-  logic [HIGH_W-1:0] diff_high_nb;
-  logic [HIGH_W-1:0] diff_high_b;
-  // bit DEN_W of a difference that fits is always clear
+  logic rem_negative;
+  logic [SUM_W-1:0] shifted;
+  logic [SUM_W-1:0] operand;
+  logic [PAD_W-1:0] shifted_pad;
+  logic [PAD_W-1:0] operand_pad;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [DIFF_W-1:0] diff;
+  logic [BLOCKS:0] carry;
+  logic [PAD_W-1:0] sum_pad;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic fits;
+  // the partial remainder always fits DEN_W + 1 bits, so the top bit only
+  // repeats the sign
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SUM_W-1:0] sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [DEN_W:0] fixed_rem;
 
-  // the borrow of the one subtraction decides the step, so no compare chain
-  // runs beside it
-  assign trial        = {rem_q, quo_q[NUM_W-1]};
-  assign trial_ext    = {1'b0, trial};
-  assign den_ext      = {2'b00, den_q};
+  // Non-restoring steps: a negative partial remainder adds the divisor back
+  // in the next step instead of being restored in this one, so no select
+  // follows the adder. Each new partial remainder equals the restoring trial
+  // difference, so its sign gives the same quotient bit, and one last clock
+  // adds the divisor to a negative remainder.
+  assign rem_negative = rem_q[DEN_W];
+  assign shifted = {rem_q, quo_q[NUM_W-1]};
+  assign operand = rem_negative ? {2'b00, den_q} : ~{2'b00, den_q};
 
-  // carry select on the upper half, so the borrow chain is about half the
-  // divisor width before the select of every remainder bit
-  assign diff_low     = {1'b0, trial_ext[LOW_W-1:0]} - {1'b0, den_ext[LOW_W-1:0]};
-  assign diff_high_nb = trial_ext[DIFF_W-1:LOW_W] - den_ext[DIFF_W-1:LOW_W];
-  assign diff_high_b  = trial_ext[DIFF_W-1:LOW_W] - den_ext[DIFF_W-1:LOW_W] - HIGH_W'(1);
-  assign diff         = {diff_low[LOW_W] ? diff_high_b : diff_high_nb, diff_low[LOW_W-1:0]};
-  assign fits         = !diff[DIFF_W-1];
+  // carry select in blocks of BLOCK_W bits, so the longest chain is one
+  // block's ripple and a select per block
+  assign shifted_pad = PAD_W'(shifted);
+  assign operand_pad = PAD_W'(operand);
+  assign carry[0] = !rem_negative;
+
+  for (genvar block = 0; block < BLOCKS; block++) begin : g_block
+    logic [BLOCK_W:0] sum_c0;
+    logic [BLOCK_W:0] sum_c1;
+
+    assign sum_c0 = {1'b0, shifted_pad[block*BLOCK_W+:BLOCK_W]} +
+        {1'b0, operand_pad[block*BLOCK_W+:BLOCK_W]};
+    assign sum_c1 = {1'b0, shifted_pad[block*BLOCK_W+:BLOCK_W]} +
+        {1'b0, operand_pad[block*BLOCK_W+:BLOCK_W]} + (BLOCK_W + 1)'(1);
+    assign sum_pad[block*BLOCK_W+:BLOCK_W] = carry[block] ? sum_c1[BLOCK_W-1:0] : sum_c0[BLOCK_W-1:0];
+    assign carry[block+1] = carry[block] ? sum_c1[BLOCK_W] : sum_c0[BLOCK_W];
+  end
+
+  assign sum = sum_pad[SUM_W-1:0];
+
+  assign fixed_rem = rem_q + {1'b0, den_q};
 
   always_comb begin
     busy_nxt     = busy_q;
+    fix_nxt      = 1'b0;
     done_nxt     = 1'b0;
     div_zero_nxt = div_zero_q;
     steps_nxt    = steps_q;
     quo_nxt      = quo_q;
     rem_nxt      = rem_q;
     den_nxt      = den_q;
-    if (busy_q) begin
-      rem_nxt   = fits ? diff[DEN_W-1:0] : trial[DEN_W-1:0];
-      quo_nxt   = {quo_q[NUM_W-2:0], fits};
+    if (fix_q) begin
+      if (rem_negative) begin
+        rem_nxt = fixed_rem;
+      end
+      busy_nxt = 1'b0;
+      done_nxt = 1'b1;
+    end else if (busy_q) begin
+      // a zero divisor keeps the remainder positive, as the restoring steps did
+      rem_nxt   = {sum[DEN_W] && !div_zero_q, sum[DEN_W-1:0]};
+      quo_nxt   = {quo_q[NUM_W-2:0], !sum[SUM_W-1]};
       steps_nxt = steps_q - 1'b1;
       if (steps_q == CW'(1)) begin
-        busy_nxt = 1'b0;
-        done_nxt = 1'b1;
+        fix_nxt = 1'b1;
       end
     end else if (i_start) begin
       // a zero divisor gives an all-ones quotient and i_num cut to DEN_W bits as remainder
@@ -82,6 +113,7 @@ module pcp_divider #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_q     <= 1'b0;
+      fix_q      <= 1'b0;
       done_q     <= 1'b0;
       div_zero_q <= 1'b0;
       steps_q    <= '0;
@@ -90,6 +122,7 @@ module pcp_divider #(
       den_q      <= '0;
     end else begin
       busy_q     <= busy_nxt;
+      fix_q      <= fix_nxt;
       done_q     <= done_nxt;
       div_zero_q <= div_zero_nxt;
       steps_q    <= steps_nxt;
@@ -102,7 +135,7 @@ module pcp_divider #(
   assign o_busy      = busy_q;
   assign o_done      = done_q;
   assign o_quotient  = quo_q;
-  assign o_remainder = rem_q;
+  assign o_remainder = rem_q[DEN_W-1:0];
   assign o_div_zero  = div_zero_q;
 
   // assertions

@@ -37,6 +37,19 @@ common_divider_narrow_TOP   := tb_pcp_divider
 common_divider_narrow_SEED  := 3
 common_divider_narrow_ARGS  := -G NUM_W=8 -G DEN_W=12
 
+# the clock fit's slope shape, five carry-select blocks
+TESTS += common_divider_slope
+common_divider_slope_FILES := $(UC)/common.f
+common_divider_slope_TOP   := tb_pcp_divider
+common_divider_slope_SEED  := 4
+common_divider_slope_ARGS  := -G NUM_W=94 -G DEN_W=50 -G N_DIVS=200
+
+TESTS += common_divider_one_bit
+common_divider_one_bit_FILES := $(UC)/common.f
+common_divider_one_bit_TOP   := tb_pcp_divider
+common_divider_one_bit_SEED  := 5
+common_divider_one_bit_ARGS  := -G NUM_W=6 -G DEN_W=1
+
 TESTS += common_ram_1p
 common_ram_1p_FILES := $(UC)/common.f
 common_ram_1p_TOP   := tb_pcp_ram
