@@ -41,8 +41,11 @@ echo >>"$out/$name.cmd"
 cd "$root" || finish 2
 timeout --kill-after=10 "$timeout_s" "${cmd[@]}" >"$log" 2>&1 </dev/null
 rc=$?
-# processor time of the run, so that CI can be planned whatever the load
-times | tail -n 1 >"$out/$name.cpu"
+# processor time of the run, so that CI can be planned whatever the load; times runs
+# in this shell, because in a pipeline it would report the subshell's own zero times
+times >"$out/$name.times"
+tail -n 1 "$out/$name.times" >"$out/$name.cpu"
+rm -f "$out/$name.times"
 
 if [[ $rc -eq 124 || $rc -eq 137 ]]; then
   echo "run_test: wall-clock timeout after ${timeout_s}s" >>"$log"
