@@ -3,6 +3,9 @@
 # first line of the --status file ("refused" when the design did not build)
 SIM          := poppy sim
 SIM_FLAGS    := --timescale 1ns/1ps
+# one simulation thread: on a loaded machine more threads add processor time and save no
+# wall time (100,000 clocks of pcp_top: 117 s against 127 s of processor time, same wall)
+SIM_ONE_THREAD := --threads 1
 SIM_STATUS    = --status $(1) --status-ended
 SIM_RANDINIT  = --two-state=random:$(1) --two-state-module $(2)
 
