@@ -114,7 +114,8 @@ elab-%:
 # tests
 # the longest tests start first, so that none of them is left running alone
 LONG_TESTS := ecg_detect_1 ecg_detect_2 ecg_detect_3 ecg_detect_4 top_ecg_leadoff_long \
-              top_ecg_beats top_ecg_refractory top_ecg_clockfit top_ecg_frontend \
+              top_ecg_beats_1 top_ecg_beats_2 top_ecg_beats_3 top_ecg_beats_4 \
+              top_ecg_refractory top_ecg_clockfit top_ecg_frontend \
               top_reconfig_load top_reconfig_load_2 top_throughput merge_stale_jump top_random \
               top_stress_8ns top_default_build top_wrap top_wrap_window
 TEST_ORDER = $(foreach t,$(LONG_TESTS),$(filter $(t),$(TESTS))) $(filter-out $(LONG_TESTS),$(TESTS))

@@ -283,10 +283,14 @@ module tb_top #(
     check(!err, $sformatf("read of %h refused", addr));
   endtask
 
-  task automatic read_ecg_counter(int which, output longint value);
+  task automatic read_counter(logic [17:0] addr, output longint value);
     logic [31:0] data;
-    reg_read(REG_ECG_COUNT_BASE + 18'(4 * which), data);
+    reg_read(addr, data);
     value = longint'(data);
+  endtask
+
+  task automatic read_ecg_counter(int which, output longint value);
+    read_counter(REG_ECG_COUNT_BASE + 18'(4 * which), value);
   endtask
 
   // ring and host

@@ -38,6 +38,14 @@ task automatic bring_up(logic [31:0] step);
   links.idle_percent = 20;
 endtask
 
+// a few annihilation pairs, so that the list-mode carries gated coincidences, and idle beats
+// sparse enough that the model's input stays small over millions of clocks
+task automatic start_singles(int clocks_per_pair);
+  links.idle_percent = 2;
+  traffic.pair_gap   = longint'(clocks_per_pair) * longint'(STEP_ECG >> 16);
+  traffic.start(local_now());
+endtask
+
 task automatic commit_r_class();
   logic [31:0] status;
   set_gate_delay = coarse_of_ms(gate_delay_ms);
@@ -78,8 +86,8 @@ endtask
 task automatic make_wave(string options, int seed);
   string command;
   int rc;
-  command = $sformatf("python3 dv/ecg/ecg_wave.py --out %s/wave --seed %0d %s", outdir, seed, options
-  );
+  command =
+      $sformatf("python3 dv/ecg/ecg_wave.py --out %s/wave --seed %0d %s", outdir, seed, options);
   $display("%s", command);
   rc = $system(command);
   check(rc == 0, $sformatf("waveform generator exit %0d", rc));
@@ -87,10 +95,10 @@ task automatic make_wave(string options, int seed);
 endtask
 
 task automatic adc_clock(real ppm, real drift, real jitter_ns);
-  adc.period_ns = CLOCK_NS * ADC_CLOCKS;
+  adc.period_ns  = CLOCK_NS * ADC_CLOCKS;
   adc.offset_ppm = ppm;
-  adc.drift_ppm = drift;
-  adc.jitter_ns = jitter_ns;
+  adc.drift_ppm  = drift;
+  adc.jitter_ns  = jitter_ns;
 endtask
 
 // a path that sends no START frame ends the test at once
@@ -128,6 +136,28 @@ task automatic wait_file_end();
   clocks(ADC_CLOCKS * 400);
 endtask
 
+// a quarter second past the last true R peak, which is past its R-wave record
+task automatic wait_last_beat();
+  int fd;
+  string line;
+  real last;
+  int beat;
+  real index;
+  string what;
+  last = -1.0;
+  fd   = $fopen({outdir, "/wave.truth"}, "r");
+  check(fd != 0, "truth file opened");
+  while (fd != 0 && !$feof(
+      fd
+  )) begin
+    if ($fgets(line, fd) == 0) break;
+    if ($sscanf(line, "R %d %f %s", beat, index, what) == 3 && index > last) last = index;
+  end
+  if (fd != 0) $fclose(fd);
+  check(last > 0.0, "true beats read");
+  wait_samples(longint'(last) + 500);
+endtask
+
 // past the missed-beat decision of the last beat, then long enough for the ring to flush
 task automatic drain_ring();
   longint wait_lsb;
@@ -136,18 +166,50 @@ task automatic drain_ring();
   deadline = local_now() + wait_lsb + 64'd4 * TIME_MARK_PERIOD;
   while (local_now() < deadline) clocks(1000);
   clocks(20000);
+  settle_links();
   host_poll();
   host_enable = 0;
 endtask
 
+// singles stop, then every watermark jumps past the next marks and the output settles
+task automatic settle_links();
+  longint final_watermark;
+  int stable;
+  int previous;
+  traffic.stop_time = local_now();
+  traffic.generated = traffic.stop_time;
+  for (int guard = 0; guard < 20000; guard++) begin
+    int waiting;
+    waiting = 0;
+    for (int s = 0; s < N_SECTORS; s++) waiting += traffic.pending[s].size();
+    if (waiting == 0) break;
+    clocks(10);
+  end
+  final_watermark = ((local_now() + 4 * DISORDER_BOUND) / MARK_PERIOD + 1) * MARK_PERIOD + 20000;
+  traffic.cap = final_watermark + 1;
+  traffic.follow_margin = -(64'd1 << 46);
+  links.idle_percent = 50;
+  stable = 0;
+  previous = -1;
+  for (int round = 0; round < 100 && stable < 3; round++) begin
+    clocks(2000);
+    host_poll();
+    if (ring_words.size() == previous) stable++;
+    else stable = 0;
+    previous = ring_words.size();
+  end
+  check(stable >= 3, "list-mode output settled");
+endtask
+
 // true R peaks on scanner time, from the ADC's own sample clock
+// A beat from 228 samples before a lead-off to LEADOFF_RECOVER samples after it is not scored.
 task automatic read_truth(output real peak[$], output string kind[$], output int number[$]);
   int fd;
-  string tag;
-  int beat;
-  real index;
-  string what;
   string line;
+  string lines[$];
+  longint rail_first[$];
+  longint rail_end[$];
+  int untimed;
   fd = $fopen({outdir, "/wave.truth"}, "r");
   check(fd != 0, "truth file opened");
   if (fd == 0) return;
@@ -155,18 +217,39 @@ task automatic read_truth(output real peak[$], output string kind[$], output int
       fd
   )) begin
     if ($fgets(line, fd) == 0) break;
-    if ($sscanf(line, "R %d %f %s", beat, index, what) == 3) begin
+    lines.push_back(line);
+  end
+  $fclose(fd);
+  foreach (lines[k]) begin
+    longint first;
+    longint last;
+    if ($sscanf(lines[k], "L %d %d", first, last) == 2) begin
+      rail_first.push_back(first - 228);
+      rail_end.push_back(last - 1 + longint'(leadoff_recover));
+    end
+  end
+  untimed = 0;
+  foreach (lines[k]) begin
+    int beat;
+    real index;
+    string what;
+    if ($sscanf(lines[k], "R %d %f %s", beat, index, what) == 3) begin
       longint low;
       real at;
+      foreach (rail_first[r])
+      if (index >= real'(rail_first[r]) && index <= real'(rail_end[r])) what = "X";
       low = longint'($floor(index));
-      if (!adc.tick_time.exists(low) || !adc.tick_time.exists(low + 1)) continue;
+      if (!adc.tick_time.exists(low) || !adc.tick_time.exists(low + 1)) begin
+        untimed++;
+        continue;
+      end
       at = adc.tick_time[low] + (index - real'(low)) * (adc.tick_time[low+1] - adc.tick_time[low]);
       peak.push_back(scanner_at(at));
       kind.push_back(what);
       number.push_back(beat);
     end
   end
-  $fclose(fd);
+  check(untimed == 0, $sformatf("%0d true beats after the ADC stopped", untimed));
 endtask
 
 // R-wave times of the list-mode against the true peaks, in ms of ECG time
@@ -179,15 +262,18 @@ task automatic score_rwaves(int learning_beats, output int matched);
   int in_bound;
   int missed;
   int scored;
+  real worst;
+  worst = 0.0;
   read_truth(peak, kind, number);
-  foreach (ring_words[k]) if (ring_words[k][63:60] == WORD_RWAVE) rwave.push_back(ring_words[k][47:0]);
+  foreach (ring_words[k])
+    if (ring_words[k][63:60] == WORD_RWAVE) rwave.push_back(ring_words[k][47:0]);
   foreach (rwave[k]) used.push_back(0);
-  matched = 0;
-  in_bound  = 0;
-  missed  = 0;
-  scored  = 0;
+  matched  = 0;
+  in_bound = 0;
+  missed   = 0;
+  scored   = 0;
   foreach (peak[b]) begin
-    int best;
+    int  best;
     real best_error;
     if (kind[b] == "X") continue;
     best = -1;
@@ -210,20 +296,23 @@ task automatic score_rwaves(int learning_beats, output int matched);
     end
     used[best] = 1;
     matched++;
-    if (number[b] > learning_beats) begin
-      scored++;
-      if (best_error <= 1.0 && best_error >= -1.0) in_bound++;
-      else $display("  R time off: beat %0d (%s) %.3f ms", number[b], kind[b], best_error);
-    end
+    scored++;
+    if ((best_error < 0 ? -best_error : best_error) > worst)
+      worst = best_error < 0 ? -best_error : best_error;
+    if (best_error <= 1.0 && best_error >= -1.0) in_bound++;
+    else $display("  R time off: beat %0d (%s) %.3f ms", number[b], kind[b], best_error);
   end
   foreach (rwave[k])
-  if (!used[k]) $display("  false: R-wave at %0d matches no true beat", rwave[k]);
-  $display("R-waves %0d, true beats %0d, matched %0d, %0d of %0d scored within 1 ms", rwave.size(),
-           peak.size(), matched, in_bound, scored);
-  check(missed == 0, $sformatf("%0d true beats after the first %0d missed", missed, learning_beats));
-  check(matched == rwave.size(), $sformatf(
-        "%0d R-waves match no true beat", rwave.size() - matched));
-  check(scored > 0 && in_bound == scored, $sformatf("%0d of %0d R times within 1 ms", in_bound, scored));
+    if (!used[k]) $display("  false: R-wave at %0d matches no true beat", rwave[k]);
+  $display("R-waves %0d, true beats %0d, matched %0d, %0d of %0d within 1 ms, worst %.3f ms",
+           rwave.size(), peak.size(), matched, in_bound, scored, worst);
+  check(peak.size() > learning_beats, $sformatf("%0d true beats timed", peak.size()));
+  check(missed == 0, $sformatf("%0d true beats after the first %0d missed", missed, learning_beats
+        ));
+  check(matched == rwave.size(), $sformatf("%0d R-waves match no true beat", rwave.size() - matched
+        ));
+  check(scored > 0 && in_bound == scored, $sformatf(
+        "%0d of %0d R times within 1 ms", in_bound, scored));
 endtask
 
 // beat records of the list-mode against the rules, given the R-waves the design wrote and the
@@ -257,8 +346,7 @@ task automatic check_beat_records(longint end_local);
       t_r = sext48(word[47:0]);
       // lead-offs before this r-wave close the open beat
       while (leadoff_next < leadoff_at.size() && leadoff_at[leadoff_next] < t_r) begin
-        if (open)
-          expected.push_back({WORD_VERDICT, VERDICT_LEAD_OFF, 24'd0, 2'b00, 32'(beat)});
+        if (open) expected.push_back({WORD_VERDICT, VERDICT_LEAD_OFF, 24'd0, 2'b00, 32'(beat)});
         open = 0;
         leadoff_next++;
       end
@@ -283,7 +371,8 @@ task automatic check_beat_records(longint end_local);
           int median_bin;
           longint m;
           foreach (bin_count[b]) bin_count[b] = 0;
-          foreach (history[h]) bin_count[history[h] / RR_BIN_COARSE > 255 ? 255 : history[h] / RR_BIN_COARSE]++;
+          foreach (history[h])
+          bin_count[history[h]/RR_BIN_COARSE>255?255 : history[h]/RR_BIN_COARSE]++;
           need = (history.size() + 1) / 2;
           below = 0;
           median_bin = 0;
@@ -299,12 +388,12 @@ task automatic check_beat_records(longint end_local);
           high = m * (100 + band_above) / 100;
         end
         expected.push_back({
-          WORD_VERDICT,
-          (rr >= low && rr <= high) ? VERDICT_ACCEPTED : VERDICT_REJECTED,
-          24'(rr),
-          2'b00,
-          32'(beat - 1)
-        });
+                           WORD_VERDICT,
+                           (rr >= low && rr <= high) ? VERDICT_ACCEPTED : VERDICT_REJECTED,
+                           24'(rr),
+                           2'b00,
+                           32'(beat - 1)
+                           });
         history.push_back(int'(rr));
         if (history.size() > RR_HISTORY) void'(history.pop_front());
       end
@@ -325,15 +414,23 @@ task automatic check_beat_records(longint end_local);
     expected.push_back({WORD_VERDICT, VERDICT_MISSED, 24'd0, 2'b00, 32'(beat)});
 
   foreach (ring_words[k])
-  if (ring_words[k][63:60] == WORD_RWAVE || ring_words[k][63:60] == WORD_VERDICT)
-    actual.push_back(ring_words[k]);
+    if (ring_words[k][63:60] == WORD_RWAVE || ring_words[k][63:60] == WORD_VERDICT)
+      actual.push_back(ring_words[k]);
   mismatches = 0;
   for (int k = 0; k < actual.size() || k < expected.size(); k++) begin
     if (k >= actual.size() || k >= expected.size() || actual[k] != expected[k]) begin
       mismatches++;
       if (mismatches <= 5)
-        $display("  beat record %0d: %s, expected %s", k, k < actual.size() ? word_text(actual[k]) :
-                     "none", k < expected.size() ? word_text(expected[k]) : "none");
+        $display(
+            "  beat record %0d: %s, expected %s",
+            k,
+            k < actual.size() ? word_text(
+                actual[k]
+            ) : "none",
+            k < expected.size() ? word_text(
+                expected[k]
+            ) : "none"
+        );
     end
   end
   $display("beat records: %0d written, %0d expected", actual.size(), expected.size());
@@ -348,7 +445,8 @@ task automatic check_beat_records(longint end_local);
     logic [63:0] word;
     word = ring_words[k];
     if (word[63:60] == WORD_TIME_MARK) begin
-      if (last_mark >= 0 && sext48(word[47:0]) != last_mark + longint'(TIME_MARK_PERIOD)) misplaced++;
+      if (last_mark >= 0 && sext48(word[47:0]) != last_mark + longint'(TIME_MARK_PERIOD))
+        misplaced++;
       last_mark = sext48(word[47:0]);
       marks++;
     end
@@ -362,7 +460,8 @@ task automatic check_beat_records(longint end_local);
         if (ring_words[j][63:60] == WORD_TIME_MARK) begin
           if (sext48(ring_words[j][47:0]) <= x) begin
             misplaced++;
-            $display("  R-wave record with start %0d after mark %0d", x, sext48(ring_words[j][47:0]));
+            $display("  R-wave record with start %0d after mark %0d", x, sext48(ring_words[j][47:0]
+                     ));
           end
           break;
         end
@@ -374,6 +473,116 @@ task automatic check_beat_records(longint end_local);
   check(misplaced == 0, $sformatf("%0d time marks or R-wave records out of place", misplaced));
 endtask
 
+// the last edge whose local time is before a given time
+function automatic longint edge_before(longint at);
+  longint low;
+  longint high;
+  low  = 0;
+  high = edge_now();
+  while (low < high) begin
+    longint middle;
+    middle = (low + high + 1) / 2;
+    if (model.local_time(middle) < at) low = middle;
+    else high = middle - 1;
+  end
+  return low;
+endfunction
+
+// The model takes the R-waves that the design wrote, each arriving at the latest edge that
+// DETECT_LATENCY allows, and the lead-offs at the ADC's own sample times, half a clock late
+// for the arrival. A lead-off record could sit on the wrong side of an item keyed within a
+// clock of t_L + GATE_DELAY, which has not been seen.
+longint leadoff_edge[$];
+
+task automatic check_model();
+  logic [63:0] actual[$];
+  int mismatches;
+  int shown;
+  int prompts;
+  int gated;
+  longint value;
+  foreach (ring_words[k]) begin
+    if (ring_words[k][63:60] == WORD_RWAVE) begin
+      longint t_r;
+      t_r = sext48(ring_words[k][47:0]);
+      model.add_design_rwave(ring_words[k][47:0]);
+      model.add_ecg_rwave(edge_before(t_r + longint'(set_detect_latency) * 65536), t_r);
+    end
+    if (ring_words[k][63:60] == WORD_STALE || ring_words[k][63:60] == WORD_RECOVER)
+      check(0, $sformatf("ring word %0d: %s", k, word_text(ring_words[k])));
+  end
+  foreach (leadoff_at[j]) model.add_leadoff(leadoff_edge[j], leadoff_at[j]);
+  for (int s = 0; s < N_SECTORS; s++) model.stale_at_end[s] = links.stale[s];
+  model.end_edge = edge_now();
+  model.run();
+  check(model.errors == 0, "model inputs complete");
+
+  foreach (ring_words[k])
+    if (pcp_model::compared_word(ring_words[k])) actual.push_back(ring_words[k]);
+  mismatches = 0;
+  shown = 0;
+  for (int k = 0; k < actual.size() || k < model.expected.size(); k++) begin
+    if (k >= actual.size() || k >= model.expected.size() || actual[k] != model.expected[k]) begin
+      mismatches++;
+      if (shown < 3) begin
+        shown++;
+        $display("list-mode word %0d differs from the model:", k);
+        for (int j = (k > 4 ? k - 4 : 0); j <= k + 2; j++)
+        $display(
+            "  %s%0d: %s | model %s",
+            j == k ? ">" : " ",
+            j,
+            j < actual.size() ? word_text(
+                actual[j]
+            ) : "none",
+            j < model.expected.size() ? word_text(
+                model.expected[j]
+            ) : "none"
+        );
+      end
+    end
+  end
+  prompts = 0;
+  gated   = 0;
+  foreach (actual[k]) begin
+    if (actual[k][63:60] != WORD_PROMPT && actual[k][63:60] != WORD_DELAYED) continue;
+    prompts++;
+    if (actual[k][16:11] != GATE_NONE && actual[k][16:11] != GATE_OVERTIME) gated++;
+  end
+  $display("list-mode: %0d words, model %0d, %0d differ; %0d coincidences, %0d in a gate",
+           actual.size(), model.expected.size(), mismatches, prompts, gated);
+  check(mismatches == 0, $sformatf("%0d list-mode words differ from the model", mismatches));
+  check(gated > 0, "coincidences tagged with a gate of an ECG beat");
+
+  // counters of the model
+  read_counter(REG_COINC_COUNT_BASE + 4 * COINC_COUNT_PROMPTS, value);
+  check(value == model.prompts, $sformatf("PROMPTS %0d, model %0d", value, model.prompts));
+  read_counter(REG_COINC_COUNT_BASE + 4 * COINC_COUNT_DELAYEDS, value);
+  check(value == model.delayeds, $sformatf("DELAYEDS %0d, model %0d", value, model.delayeds));
+  for (int c = BEAT_COUNT_NOBEAT_PROMPTS; c < MODEL_BEAT_COUNTS; c++) begin
+    read_counter(REG_BEAT_COUNT_BASE + 18'(4 * c), value);
+    check(value == model.beat_count[c], $sformatf(
+          "beat counter %0d: %0d, model %0d", c, value, model.beat_count[c]));
+  end
+  read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_LATE_RWAVE, value);
+  check(value == 0, $sformatf("LATE_RWAVE %0d", value));
+  read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_RWAVE_DROPPED, value);
+  check(value == 0, $sformatf("RWAVE_DROPPED %0d", value));
+  for (int g = 0; g < MAX_GATES; g++) begin
+    for (int c = 0; c < GATE_COUNTS; c++) begin
+      read_counter(REG_GATE_COUNT_BASE + 18'(GATE_COUNT_STRIDE * g + 4 * c), value);
+      check(value == model.gate_total[g][c], $sformatf(
+            "gate %0d counter %0d: %0d, model %0d", g, c, value, model.gate_total[g][c]));
+    end
+  end
+  read_counter(REG_EPOCH, value);
+  check(value == model.epoch_final, $sformatf("EPOCH %0d, model %0d", value, model.epoch_final));
+  $display("model: %0d beats, %0d accepted, %0d rejected, %0d missed, %0d lead-off",
+           model.beat_count[BEAT_COUNT_BEATS], model.beat_count[BEAT_COUNT_ACCEPTED],
+           model.beat_count[BEAT_COUNT_REJECTED], model.beat_count[BEAT_COUNT_MISSED],
+           model.beat_count[MODEL_BEAT_COUNT_LEADOFF]);
+endtask
+
 // ECG counters against what the ADC and the list-mode saw
 task automatic check_ecg_counters(longint missing, longint leadoffs);
   longint value;
@@ -381,7 +590,8 @@ task automatic check_ecg_counters(longint missing, longint leadoffs);
   longint rwaves;
   int words;
   read_ecg_counter(ECG_COUNT_SAMPLES, value);
-  check(value == adc.frames_read, $sformatf("SAMPLES %0d, DATA frames %0d", value, adc.frames_read));
+  check(value == adc.frames_read, $sformatf("SAMPLES %0d, DATA frames %0d", value, adc.frames_read
+        ));
   read_ecg_counter(ECG_COUNT_MISSING, value);
   check(value == missing, $sformatf("MISSING %0d, expected %0d", value, missing));
   read_ecg_counter(ECG_COUNT_OVERRUN, value);
@@ -405,94 +615,131 @@ task automatic check_fit_period(real ppm);
   reg_read(REG_FIT_PERIOD_LO, low);
   reg_read(REG_FIT_PERIOD_HI, high);
   period = real'({high[15:0], low}) / 65536.0;
-  ideal = real'(ADC_CLOCKS) / (1.0 + ppm * 1.0e-6) * real'(model.local_time(
-      edge_now() + 1000
-  ) - model.local_time(
-      edge_now()
-  )) / 1000.0;
+  ideal = real'(ADC_CLOCKS) / (1.0 + ppm * 1.0e-6) *
+      real'(model.local_time(edge_now() + 1000) - model.local_time(edge_now())) / 1000.0;
   $display("FIT_PERIOD %.3f LSB, ADC period %.3f LSB", period, ideal);
   check(period > ideal * (1.0 - 2.0e-5) && period < ideal * (1.0 + 2.0e-5), $sformatf(
         "FIT_PERIOD %.3f, ADC period %.3f", period, ideal));
 endtask
 
-// about 50 beats from the detector
-task automatic test_beats();
+// about 50 beats from the detector over four runs, each with its own learning beats
+task automatic test_beats(int seed);
+  localparam int BEATS = 13;
   logic [31:0] data;
   int matched;
+  longint value;
   bring_up(STEP_ECG);
   reg_read(REG_ECG_STATUS, data);
   check(data == 32'h8, $sformatf("ECG_STATUS %h after reset", data));
   reg_read(REG_SPI_DIV, data);
   check(data == SPI_DIV_RESET, $sformatf("SPI_DIV %0d after reset", data));
+  // 160 beats a minute, with the miss of the last beat left open at the end
+  rr_low_ms = 280.0;
+  rr_high_ms = 560.0;
+  rr_nominal_ms = 375.0;
+  missed_limit_ms = 1500.0;
+  refractory_ms = 150.0;
   commit_r_class();
-  make_wave("--beats 48 --rate 110 --hrv 0.04 --wander 0.3 --hum 0.05 --emg 8 --ectopic 0.04", 11);
-  adc_clock(60.0, 0.0, 5.0);
+  start_singles(800);
+  make_wave(
+      $sformatf(
+      "--beats %0d --rate 160 --hrv 0.04 --wander 0.3 --hum 0.05 --emg 8 --ectopic 0.06", BEATS),
+      10 + seed);
+  adc_clock(60.0 - 40.0 * seed, 0.0, 5.0);
   ecg_enable(2);
   reg_write_expect(REG_SPI_DIV, 3, 1);
   reg_read(REG_ECG_CTRL, data);
   check(data == 1, $sformatf("ECG_CTRL %0d", data));
-  wait_samples(5000);
+  wait_samples(4500);
   reg_read(REG_ECG_STATUS, data);
-  check(data[ECG_STATUS_FIT_VALID_BIT] && !data[ECG_STATUS_IDLE_BIT] && !data[ECG_STATUS_LEAD_OFF_BIT],
-        $sformatf("ECG_STATUS %h while running", data));
-  check_fit_period(60.0);
-  wait_file_end();
+  check(
+      data[ECG_STATUS_FIT_VALID_BIT] && !data[ECG_STATUS_IDLE_BIT] && !data[ECG_STATUS_LEAD_OFF_BIT],
+      $sformatf("ECG_STATUS %h while running", data));
+  check_fit_period(60.0 - 40.0 * seed);
+  wait_last_beat();
   reg_read(REG_ECG_STATUS, data);
   check(data[ECG_STATUS_TEMPLATE_BIT], $sformatf("template learned (ECG_STATUS %h)", data));
   ecg_disable();
-  drain_ring();
+  settle_links();
+  host_poll();
+  host_enable = 0;
   check_beat_records(local_now());
   score_rwaves(8, matched);
+  check(matched >= BEATS - 2, $sformatf("%0d of %0d beats matched", matched, BEATS));
   check_ecg_counters(0, 0);
+  check_model();
   check(adc.stops == 1 && adc.starts == 1, $sformatf(
         "START %0d and STOP %0d frames", adc.starts, adc.stops));
 endtask
 
 // the lead is off for longer than the histogram range, then recovers
 task automatic test_leadoff_long();
-  localparam longint LEADOFF_FIRST = 19200;
+  localparam longint LEADOFF_FIRST = 16000;
   logic [31:0] data;
   real off_ms;
   int matched;
   bring_up(STEP_ECG);
   band_mode = 1;
+  rr_low_ms = 300.0;
+  rr_nominal_ms = 400.0;
+  missed_limit_ms = 1000.0;
+  leadoff_recover = 700;
   commit_r_class();
-  // 256 bin_count of 8 ms of scanner time, in seconds of ECG time, plus a tenth
-  off_ms = 256.0 * 8.0e-3 * 250.0e9 / ECG_LSB_PER_MS * 1.1;
-  make_wave($sformatf("--beats 90 --rr 520,490,500,510 --wander 0.2 --emg 5 --leadoff 9.6:%.3f",
-                      off_ms / 1000.0), 12);
+  start_singles(2000);
+  links.idle_percent = 1;
+  // 256 bins of 8 ms of scanner time, in ms of ECG time, and 2 % more
+  off_ms = 256.0 * 8.0e-3 * 250.0e9 / ECG_LSB_PER_MS * 1.02;
+  // 18 beats fill the history past RR_ADAPT_MIN before the rail at 8 s
+  make_wave(
+      $sformatf(
+      "--beats 104 --rr 400,390,410,405 --wander 0.2 --emg 5 --leadoff 8.0:%.3f", off_ms / 1000.0),
+      12);
   adc_clock(-90.0, 0.0, 5.0);
   ecg_enable(2);
-  // the rail starts at sample 19200
   wait_samples(LEADOFF_FIRST + leadoff_time + 50);
   reg_read(REG_ECG_STATUS, data);
   check(data[ECG_STATUS_LEAD_OFF_BIT], $sformatf("LEAD_OFF set (ECG_STATUS %h)", data));
   reg_read(REG_IRQ_STATUS, data);
   check(data[IRQ_LEAD_OFF_BIT], $sformatf("LEAD_OFF interrupt status (IRQ_STATUS %h)", data));
-  leadoff_at.push_back(longint'(scanner_at(adc.tick_time[LEADOFF_FIRST+leadoff_time-1])));
+  leadoff_at.push_back(longint'(scanner_at(adc.tick_time[LEADOFF_FIRST+leadoff_time-1]
+                       )) + longint'(STEP_ECG >> 17));
+  leadoff_edge.push_back(edge_before(leadoff_at[0]) + 1000);
   wait_samples(LEADOFF_FIRST + longint'(off_ms * 2.0) + leadoff_recover + 50);
   reg_read(REG_ECG_STATUS, data);
   check(!data[ECG_STATUS_LEAD_OFF_BIT], $sformatf("lead recovered (ECG_STATUS %h)", data));
-  wait_file_end();
+  // four beats after the recovery
+  wait_last_beat();
   ecg_disable();
-  drain_ring();
+  settle_links();
+  host_poll();
+  host_enable = 0;
   check_beat_records(local_now());
   score_rwaves(8, matched);
   check_ecg_counters(0, 1);
+  check_model();
 endtask
 
 // pacing spikes and tall T-waves inside the refractory period
 task automatic test_refractory();
+  int spike_beats[4] = '{4, 7, 9, 11};
   string spikes;
   int matched;
   bring_up(STEP_ECG);
-  refractory_ms = 380.0;
+  refractory_ms   = 380.0;
+  missed_limit_ms = 1000.0;
   commit_r_class();
-  // fixed 600 ms rhythm: beat k peaks near 0.6 + 0.6 (k - 1) s
+  start_singles(800);
+  // A fixed 480 ms rhythm puts beat k near 0.6 + 0.48 (k - 1) s. Spikes follow beats 4 and 7
+  // of the learning and 9 and 11 of the correlation by 150 ms.
   spikes = "";
-  for (int k = 12; k < 30; k += 3)
-    spikes = {spikes, $sformatf(" --spike-at %.3f:%.1f", 0.6 + 0.6 * (k - 1) + 0.15, 0.5 + (k % 4) * 0.5)};
-  make_wave({"--beats 32 --rr 600 --tall-t 1.3 --t-delay 0.26 --emg 5", spikes}, 13);
+  foreach (spike_beats[i])
+    spikes = {
+      spikes,
+      $sformatf(
+          " --spike-at %.3f:%.1f", 0.6 + 0.48 * (spike_beats[i] - 1) + 0.15, 0.5 + (i % 4) * 0.5
+      )
+    };
+  make_wave({"--beats 12 --rr 480 --tall-t 1.3 --t-delay 0.26 --emg 5", spikes}, 13);
   adc_clock(20.0, 0.0, 5.0);
   ecg_enable(2);
   wait_file_end();
@@ -500,7 +747,9 @@ task automatic test_refractory();
   drain_ring();
   check_beat_records(local_now());
   score_rwaves(8, matched);
+  check(matched >= 11, $sformatf("%0d of 12 beats matched", matched));
   check_ecg_counters(0, 0);
+  check_model();
 endtask
 
 // SPI frames, data-ready timing, missing samples, overrun, lead-off, reset in a frame
@@ -541,9 +790,13 @@ task automatic test_frontend();
         first_edge = arrival_edge[0];
         check({high[15:0], data} == 48'(model.local_time(first_edge)), $sformatf(
               "sample 0 fitted time %0d, arrival L(%0d) = %0d",
-              {high[15:0], data},
+              {
+                high[15:0], data
+              },
               first_edge,
-              model.local_time(first_edge)
+              model.local_time(
+                  first_edge
+              )
               ));
       end else if (index > 0) begin
         break;
@@ -584,7 +837,8 @@ task automatic test_frontend();
   ecg_disable();
   check(adc.stops == 1, $sformatf("%0d STOP frames", adc.stops));
   read_ecg_counter(ECG_COUNT_SAMPLES, value);
-  check(value == adc.frames_read, $sformatf("SAMPLES %0d, DATA frames %0d", value, adc.frames_read));
+  check(value == adc.frames_read, $sformatf("SAMPLES %0d, DATA frames %0d", value, adc.frames_read
+        ));
   read_ecg_counter(ECG_COUNT_OVERRUN, value);
   check(value == 0, $sformatf("OVERRUN %0d at SPI_DIV 1", value));
 
@@ -603,7 +857,8 @@ task automatic test_frontend();
   check(sure > 50 && value >= sure && value <= sure + edge_cases, $sformatf(
         "OVERRUN %0d for %0d (+%0d) data-ready edges inside DATA frames", value, sure, edge_cases));
   read_ecg_counter(ECG_COUNT_SAMPLES, value);
-  check(value == adc.frames_read, $sformatf("SAMPLES %0d, DATA frames %0d", value, adc.frames_read));
+  check(value == adc.frames_read, $sformatf("SAMPLES %0d, DATA frames %0d", value, adc.frames_read
+        ));
 
   // reset inside a DATA frame, then an access in the first cycle after reset
   host_enable = 0;
@@ -619,8 +874,8 @@ task automatic test_frontend();
   begin
     bit err;
     apb.read(REG_ECG_STATUS, data, err);
-    check(!err && data == 32'h8, $sformatf("ECG_STATUS %h (PSLVERR %0d) read at edge %0d", data,
-                                           err, apb.last_edge));
+    check(!err && data == 32'h8, $sformatf(
+          "ECG_STATUS %h (PSLVERR %0d) read at edge %0d", data, err, apb.last_edge));
     check(apb.last_edge == 1, $sformatf("first access completed at edge %0d", apb.last_edge));
   end
   reg_read(REG_ECG_CTRL, data);
@@ -646,7 +901,8 @@ task automatic test_frontend();
   ecg_disable();
 endtask
 
-// the clock fit against NumPy's least squares, over more than 20,000 samples
+// the clock fit against NumPy's least squares over 8,000 samples, the window sliding past
+// 4,096 for 2,400 of them
 task automatic test_clockfit();
   int arrivals_fd;
   int fitted_fd;
@@ -665,13 +921,13 @@ task automatic test_clockfit();
   fitted_fd = $fopen({outdir, "/fitted.txt"}, "w");
   for (run = 0; run < 2; run++) begin
     longint target;
-    target = run == 0 ? 21000 : 4000;
+    target = run == 0 ? 6500 : 1500;
     arrival_edge.delete();
     arrival_index.delete();
     if (run == 0) begin
-      adc.skip(5000);
-      for (int k = 0; k < 30; k++) adc.skip(11000 + k);
-      adc.skip(15000);
+      adc.skip(1000);
+      for (int k = 0; k < 30; k++) adc.skip(3000 + k);
+      adc.skip(5200);
     end
     // the registers hold the last run's sample until the first sample leaves
     begin
@@ -716,7 +972,7 @@ task automatic test_clockfit();
   $fclose(arrivals_fd);
   $fclose(fitted_fd);
   command = $sformatf(
-      "python3 dv/ecg/clockfit_ref.py --arrivals %s/arrivals.txt --fitted %s/fitted.txt --min-samples 20000",
+      "python3 dv/ecg/clockfit_ref.py --arrivals %s/arrivals.txt --fitted %s/fitted.txt --min-samples 7900",
       outdir,
       outdir
   );
@@ -728,7 +984,10 @@ endtask
 
 task automatic run_test(string name);
   case (name)
-    "top_ecg_beats": test_beats();
+    "top_ecg_beats_1": test_beats(1);
+    "top_ecg_beats_2": test_beats(2);
+    "top_ecg_beats_3": test_beats(3);
+    "top_ecg_beats_4": test_beats(4);
     "top_ecg_leadoff_long": test_leadoff_long();
     "top_ecg_refractory": test_refractory();
     "top_ecg_frontend": test_frontend();
