@@ -688,12 +688,18 @@ task automatic test_leadoff_long();
   start_singles(2000);
   links.idle_percent = 1;
   // 256 bins of 8 ms of scanner time, in ms of ECG time, and 2 % more
+  // A probe can set a shorter lead-off with +leadoff_ms, which no longer tests the range.
   off_ms = 256.0 * 8.0e-3 * 250.0e9 / ECG_LSB_PER_MS * 1.02;
-  // 18 beats fill the history past RR_ADAPT_MIN before the rail at 8 s
-  make_wave(
-      $sformatf(
-      "--beats 104 --rr 400,390,410,405 --wander 0.2 --emg 5 --leadoff 8.0:%.3f", off_ms / 1000.0),
-      12);
+  if ($value$plusargs("leadoff_ms=%f", off_ms)) $display("probe: lead-off of %.0f ms", off_ms);
+  // 18 beats fill the history past RR_ADAPT_MIN before the rail at 8 s, and four follow
+  // the recovery
+  make_wave($sformatf(
+            "--beats %0d --rr 400,390,410,405 --wander 0.2 --emg 5 --leadoff 8.0:%.3f",
+            int'($floor(
+                (8.0 + off_ms / 1000.0 + 1.55) / 0.40125
+            )) + 1,
+            off_ms / 1000.0
+            ), 12);
   adc_clock(-90.0, 0.0, 5.0);
   ecg_enable(2);
   wait_samples(LEADOFF_FIRST + leadoff_time + 50);
