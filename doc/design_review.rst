@@ -105,15 +105,14 @@ test or run that covers it. A row whose test is not yet written says so.
      - Anti-alias and decimate first, band-pass at 500 Hz, and refine the
        peak on the full-rate signal. The latency budget is 160 ms and the
        specification gives the smallest legal GATE_DELAY.
-     - rwave_filter_scipy, ecg_detect_1 to ecg_detect_4, top_ecg_beats (not
-       yet passed, see the known issues)
+     - rwave_filter_scipy, ecg_detect_1 to ecg_detect_4, top_ecg_beats_1 to
+       top_ecg_beats_4
    * - DR-11
      - 2,000 beats at 128 clocks a sample is about 4e8 clocks at top level.
      - medium
      - Run the detector below the SPI port in four parallel seeds and keep a
        short top-level run with the SPI.
-     - ecg_detect_1 to ecg_detect_4, top_ecg_beats (not yet passed, see the
-       known issues)
+     - ecg_detect_1 to ecg_detect_4, top_ecg_beats_1 to top_ecg_beats_4
    * - DR-12
      - The 32-entry sorter is free of forced releases only to about 10 Mcps
        in one sector.

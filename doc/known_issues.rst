@@ -72,14 +72,25 @@ Failing tests and unmet targets
        in the few minutes tried. They are marked ``known:`` and are not among the two
        waivers, so the table does not yet meet the rule that every survivor
        is killed, proved equivalent or one of at most two waivers.
-   * - top_ecg_beats, top_ecg_refractory, top_ecg_clockfit, top_ecg_leadoff_long
-     - These top-level runs carry a sample every 130 clocks through pcp_top
-       and take tens of minutes. On a loaded 8-core machine the first three
-       reached their wall-clock limits before ending, and top_ecg_leadoff_long
-       missed three beats after the first eight with the detector as it was
-       before its second tuning. None has yet passed on the merged design.
-       top_ecg_frontend passes. Their limits were raised, and
-       ecg_detect_1 to ecg_detect_4 measure the detector below the SPI port.
+   * - top_ecg_leadoff_long
+     - The lead must stay off for more than 2,048 ms of scanner time, which
+       takes at least 7.8 million clocks at the largest TIME_STEP. With the
+       18 beats that fill the RR history before the lead-off and four after
+       it, the run is about 11 million clocks. The simulator runs pcp_top at
+       about 2,000 clocks a processor second, so the run needs about 90
+       processor minutes and reaches its 1,200 s wall-clock limit first. It
+       has not been run to its end on the present design. A run stopped
+       after 2.4 million clocks had passed the lead-off entry checks, and the
+       same test with a lead-off of 1,500 ms (``+leadoff_ms=1500``, 3.0
+       million clocks) passed, with the lead-off verdict and the whole
+       list-mode equal to the model. ``TOP_ECG_TIMEOUT`` raises the limit of
+       a single run.
+   * - Cost of the top-level ECG tests
+     - At about 2,000 clocks a processor second, a second of ECG time at a
+       sample every 130 clocks costs about 2.2 processor minutes. Each of
+       top_ecg_beats_1 to top_ecg_beats_4 and top_ecg_refractory takes 12 to
+       16 processor minutes (the ``.cpu`` files of ``make test-one``), so a
+       loaded machine can take them past their 1,200 s wall-clock limits.
    * - rwave_ectopic_run
      - One of the 31 required beats is lost and two of the 31 R-waves are
        1.0 to 1.1 ms off. The test's ectopic beats are wide with a deep, late
@@ -250,14 +261,16 @@ Weaknesses
        beat after the enable were chosen with the testbench, not taken from
        the requirements.
    * - ECG beats at the top level
-     - The transaction-level model takes no R-waves from the ECG detector, so
-       with BEAT_SOURCE = 1 the top-level tests check the RWAVE and VERDICT
-       words against the classification rules applied in the testbench to
-       the R-waves written, and each R-wave record's place between the time
-       marks. The place of a lead-off verdict is not checked, because t_L is
-       not seen at the pins. The eight beats that teach the template are not
-       required to be reported there, since the specification does not say
-       whether they are. The detection runs do count them.
+     - The top-level ECG tests give the transaction-level model the R-waves
+       that the design wrote, each reaching the classifier at the latest
+       edge that DETECT_LATENCY allows, so the arrival time of an R-wave is
+       checked only through LATE_RWAVE. t_L is not seen at the pins, so the
+       model takes a lead-off at the ADC's own time of the sample plus half a
+       clock, and a lead-off verdict keyed within a clock of another item
+       could be placed on either side of it. The eight beats that teach the
+       template are not required to be reported, since the specification
+       does not say whether they are, but every beat reported is timed
+       against its true peak. The detection runs do count them.
    * - ECG front end and clock fit
      - ecg_frontend checks the SPI timing rules, arrivals, indices, values,
        missing, overrun and lead-off flags, counters and every fitted value,

@@ -18,10 +18,7 @@ KNOWN_FAIL += rwave_ectopic_run
 # 1.25 ms by the slope of 0.5 mV of baseline wander (two of 36 over 1 ms)
 KNOWN_FAIL += rwave_gain_step
 
-# the top-level ECG runs are long (a sample every 130 clocks through pcp_top);
-# on a loaded 8-core machine top_ecg_beats, top_ecg_refractory and
-# top_ecg_clockfit hit their wall-clock limits before ending, and
-# top_ecg_leadoff_long missed three beats after the first eight with the
-# detector before its second tuning, so none of them has yet passed on the
-# merged design
-KNOWN_FAIL += top_ecg_beats top_ecg_refractory top_ecg_clockfit top_ecg_leadoff_long
+# the lead must stay off for more than 2,048 ms of scanner time, at least 7.8 million
+# clocks at the largest TIME_STEP, and the run is about 11 million clocks (about 90
+# processor minutes), so it reaches the 1,200 s wall-clock limit before it ends
+KNOWN_FAIL += top_ecg_leadoff_long

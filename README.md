@@ -99,6 +99,7 @@ in [tools/README.rst](tools/README.rst).
 | Throughput, 16 sectors, 4 ns, ALL, mask passing 40 of 136 sector pairs, sink ready on half the clocks | 96.5 Mcps offered, 95.7 Mcps accepted, 13.73 Mcps prompts and 5.50 Mcps delayeds, nothing lost, list-mode equal to the model word for word | `make test` (top_throughput) |
 | Reconfiguration under load, 16 sectors at 96 Mcps, sink ready on half the clocks, commits at random times | 9 time-mark and 7 R-wave class commits applied (24 refused while pending), list-mode equal to the model word for word, per-epoch counts summing to the totals | `make test` (top_reconfig_load, top_reconfig_load_2) |
 | R-wave detection, 2,000 synthetic beats in four seeds of 500 with wander, hum, muscle noise, ectopic beats, pacing spikes, amplitude steps and a lead-off | per seed: sensitivity 100.0 %, 99.80 %, 100.0 %, 99.59 %; positive predictivity 100.0 %, 100.0 %, 99.80 %, 99.80 %; R time within 1 ms in at least 99.80 % of beats; latency at most 133.7 ms | `make test` (ecg_detect_1 to ecg_detect_4) |
+| Top-level ECG path, 52 beats at 160 a minute in four seeds through the ADC model on the SPI pins, with a few coincidences | every beat reported, R time within 1 ms of the true peak for all 52 (worst 0.244 ms), list-mode equal to the model word for word | `make test` (top_ecg_beats_1 to top_ecg_beats_4) |
 | Clock fit against a real-valued least-squares fit | 0.513 LSB worst over 12,000 samples, every sample equal to the specification's integer rule | `make test` (ecg_fit) |
 | Overload, 8 ns, every pair passing | backpressure only, no loss counter moved | `make test` (top_stress_8ns) |
 | Merge output, 16 sectors loaded | 2.000 singles per clock | `make test` (merge_rate_16) |
