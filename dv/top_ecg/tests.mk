@@ -1,7 +1,7 @@
 # Top-level ECG tests: pcp_top with the ECG ADC model on the SPI pins, a sample every 130
-# clocks. The simulator takes about 1,000 to 1,400 clocks a processor second on pcp_top, so
-# a second of ECG time costs 3 to 4 processor minutes. The last argument is the wall-clock
-# limit in seconds.
+# clocks. The simulator takes about 2,000 clocks a processor second on pcp_top, so a second
+# of ECG time costs about 2.2 processor minutes. The arguments are the watchdog in clocks
+# and the wall-clock limit in seconds, which TOP_ECG_TIMEOUT overrides for a single run.
 TOP_ECG_DV := dv/top_ecg
 
 define top_ecg_test
