@@ -88,13 +88,14 @@ Failing tests and unmet targets
    * - Cost of the top-level ECG tests
      - At about 2,000 clocks a processor second, a second of ECG time at a
        sample every 130 clocks costs about 2.2 processor minutes. Measured
-       with ``make test-one`` (the ``.cpu`` files) on a loaded 8-core
-       machine, top_ecg_frontend took 5.4 processor minutes, top_ecg_clockfit
-       8.1, top_ecg_beats_1 to top_ecg_beats_4 12.5 to 14.0 each and
-       top_ecg_refractory 15.6, about 81 in all. Each beats run is 13 beats,
-       eight of which teach the template, so fewer beats a run would save
-       little. A machine loaded by a full ``make ci`` can take these runs
-       past their 1,200 s wall-clock limits.
+       with ``make test-one`` and a raised ``TOP_ECG_TIMEOUT`` (the ``.cpu``
+       files) on a loaded 8-core machine, top_ecg_frontend took 5.4
+       processor minutes, top_ecg_clockfit 8.1, top_ecg_beats_1 to
+       top_ecg_beats_4 12.5 to 14.0 each and top_ecg_refractory 16.0,
+       about 82 in all. Shorter beats runs would cost more in all,
+       because every run spends about 3.6 s of ECG time on its start and its
+       eight learning beats. A machine loaded by a full ``make ci`` can take
+       these runs past their 1,200 s wall-clock limits.
    * - rwave_ectopic_run
      - One of the 31 required beats is lost and two of the 31 R-waves are
        1.0 to 1.1 ms off. The test's ectopic beats are wide with a deep, late
