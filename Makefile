@@ -47,7 +47,8 @@ include dv/top_ecg/tests.mk
 # test's count is still the closing line.
 CI_MUTANT_JOBS := $(if $(filter 1 2 3,$(NPROC)),1,$(shell echo $$(( $(NPROC) / 4 ))))
 CI_POOL := $(shell echo $$(( $(NPROC) - $(CI_MUTANT_JOBS) + 1 )))
-CI_FIRST := top_wrap top_wrap_window
+CI_FIRST := top_ecg_leadoff_long top_ecg_refractory top_ecg_beats_1 top_ecg_beats_4 top_ecg_beats_2 \
+            top_ecg_beats_3 top_wrap top_wrap_window
 CI_JOBS = $(vl_binaries) $(addprefix run-test-,$(filter $(CI_FIRST),$(TESTS))) ci-mutants \
           $(addprefix run-test-,$(filter-out $(CI_FIRST),$(TEST_ORDER))) ci-lint ci-elab \
           $(addprefix run-vl-,$(VERILATOR_TESTS))
@@ -127,10 +128,11 @@ elab-%:
 
 # tests
 # the longest tests start first, so that none of them is left running alone
-LONG_TESTS := top_wrap top_wrap_window top_ecg_clockfit merge_wrap top_ecg_refractory top_ecg_leadoff_long \
-              top_ecg_beats top_ecg_frontend ecg_detect_1 ecg_detect_2 ecg_detect_3 ecg_detect_4 \
-              top_adaptive_band top_reconfig_load top_reconfig_load_2 top_throughput \
-              merge_stale_jump top_random top_stress_8ns top_default_build
+LONG_TESTS := top_ecg_leadoff_long top_ecg_refractory top_ecg_beats_1 top_ecg_beats_4 \
+              top_ecg_beats_2 top_ecg_beats_3 top_wrap top_wrap_window top_ecg_clockfit \
+              top_ecg_frontend top_reconfig_load top_adaptive_band top_throughput merge_stale_jump \
+              top_missed_beats top_stress_8ns top_default_build top_stale_window top_random \
+              top_reconfig_load_2 merge_wrap ecg_detect_1 ecg_detect_2 ecg_detect_3 ecg_detect_4
 TEST_ORDER = $(foreach t,$(LONG_TESTS),$(filter $(t),$(TESTS))) $(filter-out $(LONG_TESTS),$(TESTS))
 
 test:
