@@ -57,10 +57,18 @@ Failing tests and unmet targets
        clock. The small build has not been synthesized on the present RTL.
    * - Clock fit at 64 MHz
      - Alone (``make synth-units SYNTH_UNITS=pcp_ecg_clockfit
-       BUILDS=default``) the clock fit missed the clock by 1.96 ns on 50
-       endpoints before the divider change, all in its slope divider, the
-       shared ``pcp_divider`` of 94 by 50 bits. Every path of the clock
-       fit's own logic meets the clock.
+       BUILDS=default``) the clock fit misses the clock by 2.52 ns on 8
+       endpoints, all in its slope divider, the shared ``pcp_divider`` of 94
+       by 50 bits, whose step is one 52-bit add. Two changes were made to the
+       divider: a carry select on the upper half of its subtraction, then
+       non-restoring steps (no select after the add) with carry-select blocks
+       of 12 bits. Synthesis rebuilds the add as one chain, so the miss moved
+       between -2.09 and -2.52 ns, against -1.96 ns before the changes, which
+       is the best figure. The second change brought the R-wave detector's
+       divider from -0.13 ns to +1.05 ns. Every path of the clock fit's own
+       logic meets the clock. A step over two clocks would not fit the slope
+       stage's 128 clocks, and a divider with a redundant remainder has not
+       been built.
    * - Coincidence input rate
      - At W = 8 ns with every pair passing, coinc_rate gives 1.345 singles
        per clock in and 1.66 pairs per clock out, below the two items a clock

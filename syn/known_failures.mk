@@ -14,8 +14,10 @@ SYNTH_KNOWN_FAIL += pcp_coinc
 # (make synth).
 SYNTH_KNOWN_FAIL += pcp_ingress
 
-# pcp_ecg_clockfit alone misses the clock by 1.96 ns (50 endpoints), every one
-# of them inside its slope divider, the shared pcp_divider of 94 by 50 bits:
-# one divider step is a 51-bit subtract and its select (rem_q to rem_q). Every
-# path of the clock fit's own logic meets the clock.
+# pcp_ecg_clockfit alone misses the clock in its slope divider, the shared
+# pcp_divider of 94 by 50 bits, whose step is one 52-bit add. Two changes to the
+# divider (a carry select on the upper half, then non-restoring steps with
+# carry-select blocks of 12 bits) left it at -2.09 to -2.52 ns (8 endpoints,
+# rem_q to rem_q), against -1.96 ns before them, because synthesis rebuilds the
+# add as one chain. Every path of the clock fit's own logic meets the clock.
 SYNTH_KNOWN_FAIL += pcp_ecg_clockfit
