@@ -38,7 +38,7 @@ include dv/top_ecg/tests.mk
 # pattern targets stay off .PHONY, since make skips implicit rules for phony targets
 
 # Every run of every step is a job of one make, so that the steps share the
-# cores instead of each taking its own. The Verilator builds and the longest
+# cores instead of each taking its own. The Verilator builds, their runs and the longest
 # tests start first, since the run ends with the last of them. The mutant runner
 # keeps its own pool of CI_MUTANT_JOBS and takes that many slots. A Verilator
 # build holds one slot but compiles its C++ on VL_JOBS, which oversubscribes
@@ -49,9 +49,9 @@ CI_MUTANT_JOBS := $(if $(filter 1 2 3,$(NPROC)),1,$(shell echo $$(( $(NPROC) / 4
 CI_POOL := $(shell echo $$(( $(NPROC) - $(CI_MUTANT_JOBS) + 1 )))
 CI_FIRST := top_ecg_leadoff_long top_ecg_refractory top_ecg_beats_1 top_ecg_beats_4 top_ecg_beats_2 \
             top_ecg_beats_3 top_wrap top_wrap_window
-CI_JOBS = $(vl_binaries) $(addprefix run-test-,$(filter $(CI_FIRST),$(TESTS))) ci-mutants \
-          $(addprefix run-test-,$(filter-out $(CI_FIRST),$(TEST_ORDER))) ci-lint ci-elab \
-          $(addprefix run-vl-,$(VERILATOR_TESTS))
+CI_JOBS = $(vl_binaries) $(addprefix run-test-,$(foreach t,$(CI_FIRST),$(filter $(t),$(TESTS)))) ci-mutants \
+          $(addprefix run-vl-,$(VERILATOR_TESTS)) \
+          $(addprefix run-test-,$(filter-out $(CI_FIRST),$(TEST_ORDER))) ci-lint ci-elab
 
 ci:
 	@rm -rf $(BUILD)/ci $(TEST_OUT) $(VL_OUT)/tests; mkdir -p $(BUILD)/ci $(TEST_OUT) $(VL_OUT)/tests

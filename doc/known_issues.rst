@@ -43,18 +43,16 @@ Failing tests and unmet targets
        451,922 cells and 6.40 mm\ :sup:`2` alone. Whole-design figures are
        in ``syn/README.rst``.
    * - Timing at 64 MHz
-     - ``make synth`` takes the whole default build (1,296,452 cells,
-       28.14 mm²) but misses the clock by 3.976 ns on 1,037 endpoints. The
-       failing units are the R-wave filter (-3.98 ns, a 48-bit accumulate),
-       the R-wave detector (-3.93 ns, the metric product), the ECG front end
-       (-3.75 ns, the counters), the clock fit (-3.14 ns), the coincidence
-       unit (-1.87 ns in the whole design) and the beat classifier (-1.21 ns,
-       the band numerator). These figures predate the pipelining of the
-       ECG units and the band numerator and the carry select in the shared
-       divider, and ``make synth`` has not been run again since. Alone
-       (``make synth-units``, default build) the R-wave filter, the R-wave
-       detector, the ECG front end and the beat classifier now meet the
-       clock. The small build has not been synthesized on the present RTL.
+     - ``make synth`` takes the whole default build (1,295,289 cells,
+       28.18 mm²) but misses the clock by 5.456 ns on 1,253 of 178,617
+       endpoints. The worst path is a step of the clock fit's slope divider
+       (see Clock fit at 64 MHz). Because that path misses by far, synthesis
+       stops working towards the clock on the whole design, and the
+       coincidence unit (-1.05 ns, 1,206 endpoints), the R-wave detector
+       (-1.15 ns), the R-wave filter (-0.94 ns) and the ECG front end
+       (-0.58 ns) miss as well, although the R-wave units and the front end
+       meet the clock alone (``make synth-units``, default build). Every
+       other unit meets the clock in the whole design.
    * - Clock fit at 64 MHz
      - Alone (``make synth-units SYNTH_UNITS=pcp_ecg_clockfit
        BUILDS=default``) the clock fit misses the clock by 2.52 ns on 8
@@ -165,6 +163,15 @@ Weaknesses
        after the mark. A close decided after the mark had passed the tagger
        gives this order, but the timing was not traced. The test passes
        under the simulator of ``make test``.
+   * - Time of ``make ci``
+     - The aim is under 30 minutes on an 8-core machine. ``.ci/run`` on a
+       clean clone took 42 min 48 s of wall time and 266 processor minutes
+       on this 8-core machine, with a two-thread synthesis run beside it, so
+       even a perfect packing on 8 idle cores needs about 33 minutes. The
+       largest parts are the top-level ECG runs (about 88 processor minutes,
+       20 of them top_ecg_leadoff_long, which stops at its wall-clock limit),
+       the two Verilator builds (about 30), the walks of top_wrap and
+       top_wrap_window (20) and the mutant run (18).
    * - Time of ``make test-verilator``
      - The testbench is built without C++ optimization. The 4-sector and
        16-sector builds took 14.4 and 16.9 processor minutes, and the runs

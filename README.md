@@ -98,7 +98,7 @@ in [tools/README.rst](tools/README.rst).
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Tests | 184 passed, 0 failed, 7 known failures (listed in doc/known_issues.rst) | `make test` |
+| Tests | 192 passed, 0 failed, 4 known failures (listed in doc/known_issues.rst) | `make test` |
 | Throughput, 16 sectors, 4 ns, ALL, mask passing 40 of 136 sector pairs, sink ready on half the clocks | 96.5 Mcps offered, 95.7 Mcps accepted, 13.73 Mcps prompts and 5.50 Mcps delayeds, nothing lost, list-mode equal to the model word for word | `make test` (top_throughput) |
 | Reconfiguration under load, 16 sectors at 96 Mcps, sink ready on half the clocks, commits at random times | 9 time-mark and 7 R-wave class commits applied (24 refused while pending), list-mode equal to the model word for word, per-epoch counts summing to the totals | `make test` (top_reconfig_load, top_reconfig_load_2) |
 | R-wave detection, 2,000 synthetic beats in four seeds of 500 with wander, hum, muscle noise, ectopic beats, pacing spikes, amplitude steps and a lead-off | per seed: sensitivity 100.0 %, 99.80 %, 100.0 %, 99.59 %; positive predictivity 100.0 %, 100.0 %, 99.80 %, 99.80 %; R time within 1 ms in at least 99.80 % of beats; latency at most 133.7 ms | `make test` (ecg_detect_1 to ecg_detect_4) |
@@ -114,7 +114,9 @@ in [tools/README.rst](tools/README.rst).
 | Mutants (deliberate one-line RTL faults) | 30 killed, 4 proved equivalent, 2 waived and 1 open survivor (M059) listed as a known issue, of 37 rows | `make mutants` |
 | Processor time of the mutant run | 1,088 s: 76 test runs (14 of them on the real RTL) in 617 s and 4 proofs in 472 s (M026 355 s, M055 95 s, M047 13 s, M052 7 s) | `make mutants` |
 | Top-level tests under Verilator | top_smoke, top_random, top_throughput and top_registers pass | `make test-verilator` |
-| Synthesis at 64 MHz, slow corner, default build | 1,296,452 cells, 28.14 mm², clock missed by 3.976 ns on 1,037 of 176,737 endpoints (ECG units, R-wave filter and detector, coincidence unit, beat classifier; see [syn/README.rst](syn/README.rst)) | `make synth` |
+| Synthesis at 64 MHz, slow corner, default build | 1,295,289 cells, 28.18 mm², clock missed by 5.456 ns on 1,253 of 178,617 endpoints, worst in the clock fit's slope divider (see [syn/README.rst](syn/README.rst)) | `make synth` |
+| Synthesis at 64 MHz, slow corner, small build (4 sectors, 512 crystals) | 890,896 cells, 14.90 mm², clock missed by 4.340 ns on 110 of 122,214 endpoints, worst in the clock fit's slope divider | `make synth` |
+| CI run (`.ci/run`, clean clone, 8 cores) | 42 min 48 s wall, 266 processor minutes, against an aim of 30 minutes | `make ci` |
 
 ## Known issues
 
