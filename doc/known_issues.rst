@@ -357,7 +357,10 @@ Weaknesses
        could be placed on either side of it. The eight beats that teach the
        template are not required to be reported, since the specification
        does not say whether they are, but every beat reported is timed
-       against its true peak. The detection runs do count them.
+       against its true peak. The detection runs do count them. No mutant
+       of the ECG path has been run against the top-level ECG tests, so it
+       has not been shown which design faults their new model comparison
+       catches.
    * - ECG front end and clock fit
      - ecg_frontend checks the SPI timing rules, arrivals, indices, values,
        missing, overrun and lead-off flags, counters and every fitted value,
