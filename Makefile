@@ -38,7 +38,7 @@ include dv/top_ecg/tests.mk
 # pattern targets stay off .PHONY, since make skips implicit rules for phony targets
 
 # Every run of every step is a job of one make, so that the steps share the
-# cores instead of each taking its own. The Verilator builds, their runs and the longest
+# cores instead of each taking its own. The Verilator builds and the longest
 # tests start first, since the run ends with the last of them. The mutant runner
 # keeps its own pool of CI_MUTANT_JOBS and takes that many slots. A Verilator
 # build holds one slot but compiles its C++ on VL_JOBS, which oversubscribes

@@ -165,9 +165,10 @@ Weaknesses
        under the simulator of ``make test``.
    * - Time of ``make ci``
      - The aim is under 30 minutes on an 8-core machine. ``.ci/run`` on a
-       clean clone took 42 min 48 s of wall time and 266 processor minutes
-       on this 8-core machine, with a two-thread synthesis run beside it, so
-       even a perfect packing on 8 idle cores needs about 33 minutes. The
+       clean clone took 35 min 46 s of wall time and 253 processor minutes
+       on an otherwise idle 8-core machine, so even a perfect packing needs
+       about 32 minutes. The Verilator runs start only once the tests ahead
+       of them in the job list have started, near the end. The
        largest parts are the top-level ECG runs (about 88 processor minutes,
        20 of them top_ecg_leadoff_long, which stops at its wall-clock limit),
        the two Verilator builds (about 30), the walks of top_wrap and

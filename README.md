@@ -116,7 +116,7 @@ in [tools/README.rst](tools/README.rst).
 | Top-level tests under Verilator | top_smoke, top_random, top_throughput and top_registers pass | `make test-verilator` |
 | Synthesis at 64 MHz, slow corner, default build | 1,295,289 cells, 28.18 mm², clock missed by 5.456 ns on 1,253 of 178,617 endpoints, worst in the clock fit's slope divider (see [syn/README.rst](syn/README.rst)) | `make synth` |
 | Synthesis at 64 MHz, slow corner, small build (4 sectors, 512 crystals) | 890,896 cells, 14.90 mm², clock missed by 4.340 ns on 110 of 122,214 endpoints, worst in the clock fit's slope divider | `make synth` |
-| CI run (`.ci/run`, clean clone, 8 cores) | 42 min 48 s wall, 266 processor minutes, against an aim of 30 minutes | `make ci` |
+| CI run (`.ci/run`, clean clone, 8 cores) | 35 min 46 s wall, 253 processor minutes, against an aim of 30 minutes | `make ci` |
 
 ## Known issues
 
