@@ -27,14 +27,18 @@ PARAMS_default := N_SECTORS=16 N_CRYSTALS=2048
 PARAMS_small   := N_SECTORS=4 N_CRYSTALS=512
 
 # test registry
+# LONG_RUN takes the same variables as TESTS. Its tests are too long for
+# make ci and run in make long before every release.
 TESTS :=
+LONG_RUN :=
 KNOWN_FAIL :=
 include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/top/tests.mk)
 include dv/ecg/tests.mk
 include dv/top_ecg/tests.mk
 -include dv/known_failures.mk
 
-.PHONY: ci lint lint-common elab elab-common test test-one test-verilator mutants clean format format-check
+.PHONY: ci lint lint-common elab elab-common test test-one long test-verilator coverage mutants clean \
+        format format-check
 # pattern targets stay off .PHONY, since make skips implicit rules for phony targets
 
 # Every run of every step is a job of one make, so that the steps share the
@@ -43,23 +47,24 @@ include dv/top_ecg/tests.mk
 # keeps its own pool of CI_MUTANT_JOBS and takes that many slots. A Verilator
 # build holds one slot but compiles its C++ on VL_JOBS, which oversubscribes
 # the cores for a few minutes at the start and shortens the longest chain, the
-# build and then its tests. Each step's log is printed in order at the end, so
-# test's count is still the closing line.
+# build and then its tests. Each step's log is printed in order at the end,
+# then the processor time of each step, so test's count is still the closing
+# line.
+CI_STEPS := lint elab mutants formal coverage test-verilator test
 CI_MUTANT_JOBS := $(if $(filter 1 2 3,$(NPROC)),1,$(shell echo $$(( $(NPROC) / 4 ))))
 CI_POOL := $(shell echo $$(( $(NPROC) - $(CI_MUTANT_JOBS) + 1 )))
-CI_FIRST := top_ecg_leadoff_long top_ecg_refractory top_ecg_beats_1 top_ecg_beats_4 top_ecg_beats_2 \
-            top_ecg_beats_3 top_wrap top_wrap_window
-CI_JOBS = $(vl_binaries) $(addprefix run-test-,$(foreach t,$(CI_FIRST),$(filter $(t),$(TESTS)))) ci-mutants \
-          $(addprefix run-vl-,$(VERILATOR_TESTS)) \
-          $(addprefix run-test-,$(filter-out $(CI_FIRST),$(TEST_ORDER))) ci-lint ci-elab
+CI_JOBS = $(vl_binaries) $(cov_binaries) $(addprefix run-test-,$(filter $(SLOW_FIRST),$(TEST_ORDER))) \
+          ci-mutants ci-formal $(addprefix run-vl-,$(VERILATOR_TESTS)) $(addprefix run-cov-,$(COVER_TESTS)) \
+          $(addprefix run-test-,$(filter-out $(SLOW_FIRST),$(TEST_ORDER))) ci-lint ci-elab ci-coverage
 
 ci:
-	@rm -rf $(BUILD)/ci $(TEST_OUT) $(VL_OUT)/tests; mkdir -p $(BUILD)/ci $(TEST_OUT) $(VL_OUT)/tests
+	@rm -rf $(BUILD)/ci $(TEST_OUT) $(VL_OUT)/tests $(COV_OUT); \
+	mkdir -p $(BUILD)/ci $(TEST_OUT) $(VL_OUT)/tests $(COV_OUT)/tests
 	@$(MAKE) -k -j$(CI_POOL) ci-jobs > $(BUILD)/ci/jobs.log 2>&1 || true
 	@echo "=== make ci jobs (Verilator builds and runner messages)"; \
 	cat $(BUILD)/ci/jobs.log; \
 	failed=""; \
-	for step in lint elab mutants; do \
+	for step in lint elab mutants formal coverage; do \
 	  echo "=== make $$step"; \
 	  cat $(BUILD)/ci/$$step.log; \
 	  [[ $$(cat $(BUILD)/ci/$$step.rc 2>/dev/null) == 0 ]] || failed="$$failed $$step"; \
@@ -67,6 +72,12 @@ ci:
 	echo "=== make test-verilator"; \
 	tools/summarize.sh "$(VL_OUT)/tests" "$(VERILATOR_KNOWN_FAIL)" $(VERILATOR_TESTS) \
 	  || failed="$$failed test-verilator"; \
+	echo "=== processor time"; \
+	dv/step_time.sh "lint=$(BUILD)/ci/lint.cpu" "elab=$(BUILD)/ci/elab.cpu" \
+	  "mutants=$(BUILD)/ci/mutants.cpu" "formal=$(BUILD)/ci/formal.cpu" \
+	  "coverage=$(addsuffix .cpu,$(cov_dirs)) $(addprefix $(COV_OUT)/tests/,$(addsuffix .cpu,$(COVER_TESTS))) $(BUILD)/ci/coverage.cpu" \
+	  "test-verilator=$(addsuffix .cpu,$(vl_dirs)) $(addprefix $(VL_OUT)/tests/,$(addsuffix .cpu,$(VERILATOR_TESTS)))" \
+	  "test=$(addprefix $(TEST_OUT)/,$(addsuffix .cpu,$(TESTS)))"; \
 	echo "=== make test"; \
 	tools/summarize.sh "$(TEST_OUT)" "$(KNOWN_FAIL)" $(TESTS) || failed="$$failed test"; \
 	if [[ -n "$$failed" ]]; then echo "ci: FAILED:$$failed" >&2; exit 1; fi
@@ -128,82 +139,140 @@ elab-%:
 
 # tests
 # the longest tests start first, so that none of them is left running alone
-LONG_TESTS := top_ecg_leadoff_long top_ecg_refractory top_ecg_beats_1 top_ecg_beats_4 \
+SLOW_FIRST := top_ecg_leadoff_long top_ecg_refractory top_ecg_beats_1 top_ecg_beats_4 \
               top_ecg_beats_2 top_ecg_beats_3 top_wrap top_wrap_window top_ecg_clockfit \
               top_ecg_frontend top_reconfig_load top_adaptive_band top_throughput merge_stale_jump \
               top_missed_beats top_stress_8ns top_default_build top_stale_window top_random \
               top_reconfig_load_2 merge_wrap ecg_detect_1 ecg_detect_2 ecg_detect_3 ecg_detect_4
-TEST_ORDER = $(foreach t,$(LONG_TESTS),$(filter $(t),$(TESTS))) $(filter-out $(LONG_TESTS),$(TESTS))
+run_order = $(foreach t,$(SLOW_FIRST),$(filter $(t),$(1))) $(filter-out $(SLOW_FIRST),$(1))
+TEST_ORDER = $(call run_order,$(TESTS))
 
 test:
 	@rm -rf $(TEST_OUT); mkdir -p $(TEST_OUT)
 	@$(MAKE) -k -j$(NPROC) $(addprefix run-test-,$(TEST_ORDER)) || true
 	@tools/summarize.sh "$(TEST_OUT)" "$(KNOWN_FAIL)" $(TESTS)
 
-run-test-%:
-	@tools/run_test.sh '$*' '$($*_FILES)' '$($*_TOP)' '$(or $($*_SEED),1)' '$($*_ARGS)' $($*_RANDINIT) || true
-
 # a test's own wall-clock limit (NAME_TIMEOUT) applies unless TEST_TIMEOUT is set
+run-test-%:
+	@TEST_TIMEOUT=$${TEST_TIMEOUT:-$(or $($*_TIMEOUT),600)} \
+	tools/run_test.sh '$*' '$($*_FILES)' '$($*_TOP)' '$(or $($*_SEED),1)' '$($*_ARGS)' $($*_RANDINIT) || true
+
 test-one:
 	@test -n "$(T)" || { echo "usage: make test-one T=<name>" >&2; exit 2; }
-	@test -n "$(filter $(T),$(TESTS))" || { echo "test-one: no test named $(T)" >&2; exit 2; }
+	@test -n "$(filter $(T),$(TESTS) $(LONG_RUN))" || { echo "test-one: no test named $(T)" >&2; exit 2; }
 	@mkdir -p $(TEST_OUT)
 	@TEST_TIMEOUT=$${TEST_TIMEOUT:-$(or $($(T)_TIMEOUT),600)} \
 	tools/run_test.sh '$(T)' '$($(T)_FILES)' '$($(T)_TOP)' '$(or $($(T)_SEED),1)' '$($(T)_ARGS)' $($(T)_RANDINIT); \
 	rc=$$?; tools/summarize.sh --quiet "$(TEST_OUT)" "$(KNOWN_FAIL)" $(T); exit $$rc
 
-# top-level tests under Verilator, against the same model
-# Each set of -G parameters gets one build, shared by the tests that use it.
-# A test that fails only there goes in VERILATOR_KNOWN_FAIL in
-# dv/known_failures.mk, with its reason.
-VERILATOR_TESTS := top_smoke top_random top_throughput top_registers
+# Runs too long for make ci, run before every release. The sub-make gets its
+# own TEST_OUT, so the tests' arguments that name it point into build/long.
+LONG_OUT := $(BUILD)/long
+long:
+	@test -n "$(LONG_RUN)" || { echo "long: no tests registered with LONG_RUN" >&2; exit 1; }
+	@rm -rf $(LONG_OUT); mkdir -p $(LONG_OUT)
+	@$(MAKE) -k -j$(NPROC) TEST_OUT=$(LONG_OUT) $(addprefix run-test-,$(call run_order,$(LONG_RUN))) || true
+	@tools/summarize.sh "$(LONG_OUT)" "$(KNOWN_FAIL)" $(LONG_RUN); rc=$$?; \
+	dv/step_time.sh "long=$(addprefix $(LONG_OUT)/,$(addsuffix .cpu,$(LONG_RUN)))"; exit $$rc
+
+# Verilator
+# The top-level tests below run against the same model as in make test, on one
+# build of the 4-sector testbench with line, branch and user coverage, which
+# make coverage then reads. A test that fails only there goes in
+# VERILATOR_KNOWN_FAIL in dv/known_failures.mk, with its reason.
+VERILATOR_TESTS := top_smoke top_random top_registers
 VL_OUT := $(BUILD)/verilator
 VL_WAIVERS := $(CURDIR)/dv/top/verilator_waivers.vlt
 VL_JOBS := $(if $(filter 1 2 3,$(NPROC)),$(NPROC),4)
-vl_params = $(filter -G%,$($(1)_ARGS))
-vl_binary = $(VL_OUT)/$(subst =,_,$(subst $(eval) ,,$($(1)_TOP)$(subst -G,.,$(call vl_params,$(1)))))/V$($(1)_TOP)
+# The coverage counters split some of the design's combinational logic, which
+# Verilator then flags as circular (UNOPTFLAT, a speed warning). make lint checks
+# the design without them.
+VL_COVERAGE := --coverage-line --coverage-user -Wno-UNOPTFLAT
+vl_args = $(subst -G ,-G,$($(1)_ARGS))
+vl_params = $(filter -G%,$(call vl_args,$(1)))
+vl_plusargs = $(filter-out -G%,$(call vl_args,$(1)))
+vl_dir = $(VL_OUT)/$(subst =,_,$(subst $(eval) ,,$(basename $(notdir $($(1)_FILES))).$($(1)_TOP)$(subst -G,.,$(call vl_params,$(1)))))
+vl_binary = $(call vl_dir,$(1))/V$($(1)_TOP)
 vl_binaries = $(sort $(foreach t,$(VERILATOR_TESTS),$(call vl_binary,$(t))))
-vl_first = $(firstword $(foreach t,$(VERILATOR_TESTS),$(if $(filter $(1),$(call vl_binary,$(t))),$(t))))
+vl_dirs = $(sort $(foreach t,$(VERILATOR_TESTS),$(call vl_dir,$(t))))
 
 # the failed checks of a failed run are printed, so that the CI log keeps them
 test-verilator:
 	@rm -rf $(VL_OUT)/tests; mkdir -p $(VL_OUT)/tests
 	@$(MAKE) -k -j2 $(addprefix run-vl-,$(VERILATOR_TESTS)) || true
-	@for t in $(VERILATOR_TESTS); do \
-	  [[ $$(cat $(VL_OUT)/tests/$$t.rc 2>/dev/null) == 0 ]] && continue; \
-	  echo "--- $$t"; \
-	  grep -E -A12 'CHECK FAILED|TEST FAILED|%Error|timeout|no TEST PASSED|mismatch' $(VL_OUT)/tests/$$t.log 2>/dev/null | head -40; \
-	done; true
+	@$(call vl_failures,$(VL_OUT)/tests,$(VERILATOR_TESTS))
 	@tools/summarize.sh "$(VL_OUT)/tests" "$(VERILATOR_KNOWN_FAIL)" $(VERILATOR_TESTS)
 
+vl_failures = for t in $(2); do \
+	  [[ $$(cat $(1)/$$t.rc 2>/dev/null) == 0 ]] && continue; \
+	  echo "--- $$t"; \
+	  grep -E -A12 'CHECK FAILED|TEST FAILED|%Error|timeout|no TEST PASSED|mismatch' $(1)/$$t.log 2>/dev/null | head -40; \
+	done; true
+
 # the testbench is built without optimization, so its runs get a longer limit
-run-vl-%: export TEST_TIMEOUT := 1200
+run-vl-% run-cov-%: export TEST_TIMEOUT := 1200
 
 .SECONDEXPANSION:
 run-vl-%: $$(call vl_binary,$$*)
 	@TEST_OUT=$(VL_OUT)/tests tools/run_verilator_test.sh '$*' '$<' '$(or $($*_SEED),1)' \
-	  '$(filter-out -G%,$($*_ARGS))' || true
+	  '$(call vl_plusargs,$*) +verilator+coverage+file+$(VL_OUT)/tests/$*.dat' || true
 
-# a build that fails leaves no binary, so its tests fail as build failures
+run-cov-%: $$(call vl_binary,$$*)
+	@TEST_OUT=$(COV_OUT)/tests tools/run_verilator_test.sh '$*' '$<' '$(or $($*_SEED),1)' \
+	  '$(call vl_plusargs,$*) +verilator+coverage+file+$(COV_OUT)/tests/$*.dat' || true
+
+# coverage
+# Line and branch coverage of the RTL, and the cover points of the test plan
+# (doc/test_plan.rst), from the Verilator runs: the top-level tests of
+# make test-verilator and the unit tests in COVER_TESTS. Each unit testbench is
+# built once for each set of -G parameters that its tests use. Exclusions, each
+# with its reason, are in dv/coverage/exclusions.txt, and cover points that no
+# run hits, in COVER_KNOWN_MISS in dv/known_failures.mk.
+COV_OUT := $(BUILD)/coverage
+COVER_TESTS :=
+COVER_KNOWN_MISS :=
+cov_binaries = $(sort $(foreach t,$(COVER_TESTS),$(call vl_binary,$(t))))
+cov_dirs = $(sort $(foreach t,$(COVER_TESTS),$(call vl_dir,$(t))))
+COVER_REPORT = dv/coverage/report.py --out $(COV_OUT) --exclusions dv/coverage/exclusions.txt \
+               --known-miss "$(COVER_KNOWN_MISS)" --known-fail "$(VERILATOR_KNOWN_FAIL)" \
+               $(addprefix $(VL_OUT)/tests/,$(VERILATOR_TESTS)) $(addprefix $(COV_OUT)/tests/,$(COVER_TESTS))
+
+coverage:
+	@rm -rf $(VL_OUT)/tests $(COV_OUT); mkdir -p $(VL_OUT)/tests $(COV_OUT)/tests
+	@$(MAKE) -k -j$(NPROC) $(addprefix run-vl-,$(VERILATOR_TESTS)) $(addprefix run-cov-,$(COVER_TESTS)) || true
+	@$(call vl_failures,$(COV_OUT)/tests,$(COVER_TESTS))
+	@$(COVER_REPORT)
+
+# A build that fails leaves no binary, so its tests fail as build failures.
+# Its processor time goes to DIR.cpu.
 define vl_build
 $(call vl_binary,$(1)): FORCE
 	@mkdir -p $$(@D); echo "verilator build $$(notdir $$(@D))"
-	@$(VERILATOR_BUILD) -j $(VL_JOBS) $(call vl_params,$(1)) $(VL_WAIVERS) -F $($(1)_FILES) --top-module $($(1)_TOP) \
-	  -Mdir $$(@D) -o $$(@F) > $$(@D).log 2>&1 \
+	@( $(VERILATOR_BUILD) -j $(VL_JOBS) $(VL_COVERAGE) $(call vl_params,$(1)) $(VL_WAIVERS) -F $($(1)_FILES) \
+	  --top-module $($(1)_TOP) -Mdir $$(@D) -o $$(@F) > $$(@D).log 2>&1; rc=$$$$?; \
+	  times > $$(@D).times; tail -n 1 $$(@D).times > $$(@D).cpu; rm -f $$(@D).times; exit $$$$rc ) \
 	  || { rm -f $$@; tail -20 $$(@D).log >&2; echo "verilator build $$(notdir $$(@D)): FAILED" >&2; }
 endef
-$(foreach b,$(vl_binaries),$(eval $(call vl_build,$(call vl_first,$(b)))))
+vl_first = $(firstword $(foreach t,$(VERILATOR_TESTS) $(COVER_TESTS),$(if $(filter $(1),$(call vl_binary,$(t))),$(t))))
+$(foreach b,$(sort $(vl_binaries) $(cov_binaries)),$(eval $(call vl_build,$(call vl_first,$(b)))))
 
 .PHONY: FORCE
 FORCE:
 
 # the jobs of make ci, read here because their lists are set above; a step runs
-# alone in its own make, without the pool's job slots, so that its log keeps its order
-.PHONY: ci-jobs ci-lint ci-elab ci-mutants
+# alone in its own make, without the pool's job slots, so that its log keeps
+# its order, and its processor time goes to build/ci/STEP.cpu
+.PHONY: ci-jobs ci-lint ci-elab ci-mutants ci-formal ci-coverage
 ci-jobs: $(CI_JOBS)
 
-ci-lint ci-elab ci-mutants: ci-%:
-	@MAKEFLAGS= $(MAKE) $* MUTANT_JOBS=$(CI_MUTANT_JOBS) > $(BUILD)/ci/$*.log 2>&1; echo $$? > $(BUILD)/ci/$*.rc
+ci-lint ci-elab ci-mutants ci-formal: ci-%:
+	@( MAKEFLAGS= $(MAKE) $* MUTANT_JOBS=$(CI_MUTANT_JOBS) > $(BUILD)/ci/$*.log 2>&1; echo $$? > $(BUILD)/ci/$*.rc; \
+	  times > $(BUILD)/ci/$*.times ); tail -n 1 $(BUILD)/ci/$*.times > $(BUILD)/ci/$*.cpu
+
+ci-coverage: $(addprefix run-vl-,$(VERILATOR_TESTS)) $(addprefix run-cov-,$(COVER_TESTS))
+	@( $(call vl_failures,$(COV_OUT)/tests,$(COVER_TESTS)) > $(BUILD)/ci/coverage.log; \
+	  $(COVER_REPORT) >> $(BUILD)/ci/coverage.log 2>&1; echo $$? > $(BUILD)/ci/coverage.rc; \
+	  times > $(BUILD)/ci/coverage.times ); tail -n 1 $(BUILD)/ci/coverage.times > $(BUILD)/ci/coverage.cpu
 
 # mutants
 mutants:

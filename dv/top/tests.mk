@@ -76,7 +76,7 @@ top_stale_window_TOP := tb_top
 top_stale_window_SEED := 1
 top_stale_window_ARGS := +test=top_stale_window $(TOP_SMALL) +max_cycles=400000
 
-TESTS += top_wrap
+LONG_RUN += top_wrap
 top_wrap_FILES := $(TOP_DV)/tb_top.f
 top_wrap_TOP := tb_top
 top_wrap_SEED := 1
@@ -204,7 +204,7 @@ top_reconfig_load_2_TOP := tb_top
 top_reconfig_load_2_SEED := 2
 top_reconfig_load_2_ARGS := +test=top_reconfig_load -GN_SECTORS=16 -GN_CRYSTALS=512 +max_cycles=400000
 
-TESTS += top_wrap_window
+LONG_RUN += top_wrap_window
 top_wrap_window_FILES := $(TOP_DV)/tb_top.f
 top_wrap_window_TOP := tb_top
 top_wrap_window_SEED := 1
@@ -260,7 +260,7 @@ top_sweep_16s_2048c_g32_ARGS := +test=top_sweep -GN_SECTORS=16 -GN_CRYSTALS=2048
 
 # top_wrap and top_wrap_window reach the wrap through all 1,125,899 time marks
 # before 2^48, three clocks each. They took 663 s and 576 s of processor time
-# on one thread, so they get a longer wall-clock limit and start first in make ci.
+# on one thread, so they run in make long with a longer wall-clock limit.
 top_wrap_TIMEOUT := 1200
 top_wrap_window_TIMEOUT := 1200
 run-test-top_wrap: export TEST_TIMEOUT := $(top_wrap_TIMEOUT)

@@ -1,11 +1,12 @@
 # Top-level ECG tests: pcp_top with the ECG ADC model on the SPI pins, a sample every 130
 # clocks. The simulator takes about 2,000 clocks a processor second on pcp_top, so a second
 # of ECG time costs about 2.2 processor minutes. The arguments are the watchdog in clocks
-# and the wall-clock limit in seconds, which TOP_ECG_TIMEOUT overrides for a single run.
+# and the wall-clock limit in seconds, which TOP_ECG_TIMEOUT overrides for a single run,
+# and the list the test joins. Only top_ecg_beats_1 runs in make ci, the rest in make long.
 TOP_ECG_DV := dv/top_ecg
 
 define top_ecg_test
-TESTS += $(1)
+$(4) += $(1)
 $(1)_FILES := $(TOP_ECG_DV)/tb_top_ecg.f
 $(1)_TOP := tb_top
 $(1)_SEED := 1
@@ -15,11 +16,12 @@ TOP_ECG_TESTS += $(1)
 endef
 
 TOP_ECG_TESTS :=
-$(eval $(call top_ecg_test,top_ecg_frontend,1000000,1200))
-$(eval $(call top_ecg_test,top_ecg_clockfit,1300000,2400))
-$(foreach seed,1 2 3 4,$(eval $(call top_ecg_test,top_ecg_beats_$(seed),2000000,2400)))
-$(eval $(call top_ecg_test,top_ecg_refractory,2600000,2400))
-$(eval $(call top_ecg_test,top_ecg_leadoff_long,12000000,1200))
+$(eval $(call top_ecg_test,top_ecg_beats_1,2000000,2400,TESTS))
+$(eval $(call top_ecg_test,top_ecg_frontend,1000000,1200,LONG_RUN))
+$(eval $(call top_ecg_test,top_ecg_clockfit,1300000,2400,LONG_RUN))
+$(foreach seed,2 3 4,$(eval $(call top_ecg_test,top_ecg_beats_$(seed),2000000,2400,LONG_RUN)))
+$(eval $(call top_ecg_test,top_ecg_refractory,2600000,2400,LONG_RUN))
+$(eval $(call top_ecg_test,top_ecg_leadoff_long,12000000,1200,LONG_RUN))
 
 $(foreach t,$(TOP_ECG_TESTS),$(eval run-test-$(t): export TEST_TIMEOUT := $($(t)_TIMEOUT)))
 ifneq ($(filter $(T),$(TOP_ECG_TESTS)),)
