@@ -9,4 +9,5 @@ tb_top_pkg.sv
 tb_sector_links.sv
 tb_axi_mem.sv
 tb_apb_master.sv
+tb_top_cover.sv
 tb_top.sv

@@ -1147,4 +1147,10 @@ module tb_top #(
     end
   end
 
+  // cover points, declared last so that the random streams of the processes above stay as they were
+  tb_top_cover plan_cover (
+      .i_clk  (clk),
+      .i_rst_n(rst_n)
+  );
+
 endmodule

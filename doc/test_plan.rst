@@ -1,0 +1,92 @@
+Test plan
+=========
+
+Every unit has its own testbench under ``dv/unit/`` and the whole design is
+tested through its pins by ``dv/top/tb_top.sv`` and ``dv/top_ecg/``, each run
+compared with the transaction-level model (``dv/model/``) or, on the ECG path,
+with the Python references. The tests are registered in the ``tests.mk`` file
+of their folder. ``make test`` runs those registered in ``TESTS`` and is part
+of ``make ci``. Those registered in ``LONG_RUN`` run in ``make long``, which
+must pass before every release.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench (4 sectors, 512 crystals)
+and the unit testbenches of ``COVER_TESTS`` with Verilator's line, branch and
+user coverage, runs the top-level tests of ``make test-verilator`` and the
+unit tests of ``COVER_TESTS`` on them, and merges the results with
+``verilator_coverage``. It prints the share of lines and branches hit in each
+folder of ``rtl/`` and overall, against a target of 90 % of each, and writes
+the uncovered lines and branches to ``build/coverage/misses.txt`` and the
+annotated sources to ``build/coverage/annotated/``.
+
+The exclusions are in ``dv/coverage/exclusions.txt``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Code
+     - Reason
+   * - ``rtl/macros/``
+     - Simulation models of the SRAM macros. Synthesis places the macros
+       themselves.
+   * - Lines from ```ifndef SYNTHESIS`` to its ```endif``
+     - Assertions and the registers that only they read. Synthesis leaves
+       them out.
+
+A run that fails or leaves no coverage data fails ``make coverage``, unless
+it is in ``VERILATOR_KNOWN_FAIL``.
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in
+``dv/top/tb_top_cover.sv``, which reads the design through hierarchical
+names and drives nothing. ``make coverage`` lists every point with its hits.
+A point that no run hits fails it, unless it is listed in
+``COVER_KNOWN_MISS`` in ``dv/known_failures.mk`` and in
+``doc/known_issues.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Points
+     - Hit when
+   * - ``c_word_prompt`` to ``c_word_loss``
+     - A list-mode word of each kind (prompt, delayed, time mark, R-wave,
+       verdict, epoch, epoch counts, stale, recover, loss) leaves the
+       formatter.
+   * - ``c_discard_prompt`` to ``c_best_delayed``
+     - A prompt and a delayed pair leave the coincidence unit under each
+       policy (DISCARD, ALL, BEST) of their epoch.
+   * - ``c_multiplicity_1`` to ``c_multiplicity_8``
+     - A single leaves the prompt match with 0 to 7 earlier singles in its
+       window.
+   * - ``c_window_full``, ``c_delay_full``, ``c_hold_closed``
+     - A loss word of that cause is written.
+   * - ``c_commit_time_mark``, ``c_commit_rwave``
+     - An epoch word of that commit class is written at its boundary.
+   * - ``c_commit_both_mark_rwave``
+     - A commit of both classes completes at the edge at which local time is
+       a mark time and the R-trigger is sampled high.
+   * - ``c_table_bank_swap``
+     - The old epoch retires while the two settings banks select different
+       crystal table banks.
+   * - ``c_stale_open_window``, ``c_recover_after_stale``
+     - A stale item reaches the coincidence unit while singles are waiting
+       for their window to close, and a recover item follows it.
+   * - ``c_wrap_open_prompt``, ``c_wrap_open_delayed``
+     - A single past the 48-bit wrap reaches the coincidence unit while a
+       prompt window, or a delay line, holds singles from before the wrap.
+   * - ``c_verdict_accepted`` to ``c_verdict_lead_off``
+     - A verdict word of each kind is written.
+   * - ``c_gate_count_1``, ``c_gate_count_32``
+     - A beat event leaves the classifier with a gate count of 1 or 32.
+   * - ``c_ring_wrap``, ``c_ring_overflow``, ``c_axi_error``,
+       ``c_watermark_irq``
+     - The ring write pointer wraps, a DMA loss word is written, the DMA
+       writer reports an AXI error, and the interrupt is raised with the
+       watermark reached.
