@@ -229,13 +229,16 @@ run-cov-%: $$(call vl_binary,$$*)
 # with its reason, are in dv/coverage/exclusions.txt, and cover points that no
 # run hits, in COVER_KNOWN_MISS in dv/known_failures.mk.
 COV_OUT := $(BUILD)/coverage
-COVER_TESTS :=
+COVER_TESTS := ecg_frames ecg_frames_slow ecg_fit ecg_leadoff ecg_reset ecg_gap ecg_rate ecg_boundary \
+               ecg_reenable ecg_sparse rwave_refractory rwave_leadoff
 COVER_KNOWN_MISS :=
 cov_binaries = $(sort $(foreach t,$(COVER_TESTS),$(call vl_binary,$(t))))
 cov_dirs = $(sort $(foreach t,$(COVER_TESTS),$(call vl_dir,$(t))))
 COVER_REPORT = dv/coverage/report.py --out $(COV_OUT) --exclusions dv/coverage/exclusions.txt \
                --known-miss "$(COVER_KNOWN_MISS)" --known-fail "$(VERILATOR_KNOWN_FAIL)" \
                $(addprefix $(VL_OUT)/tests/,$(VERILATOR_TESTS)) $(addprefix $(COV_OUT)/tests/,$(COVER_TESTS))
+
+$(addprefix run-cov-,$(filter $(RWAVE_TESTS),$(COVER_TESTS))): $(RWAVE_VECTORS)
 
 coverage:
 	@rm -rf $(VL_OUT)/tests $(COV_OUT); mkdir -p $(VL_OUT)/tests $(COV_OUT)/tests

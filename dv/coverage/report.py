@@ -45,16 +45,13 @@ def read_points(path):
 
 def point_kind(fields):
     page = fields.get("page", "")
-    kind = fields.get("t", "")
-    if page.startswith("v_user") or kind == "user" or kind.startswith("covergroup"):
-        return "user"
-    if page.startswith("v_branch") or kind == "branch":
-        return "branch"
-    if page.startswith("v_line") or kind in ("line", "block"):
-        comment = fields.get("o", "")
-        if comment.split("_")[0] in BRANCH_KINDS:
-            return "branch"
+    kind = fields.get("t", "") or page.split("/")[0].replace("v_", "")
+    if kind in ("line", "block"):
         return "line"
+    if kind in ("branch", "user"):
+        return kind
+    if kind.startswith("covergroup") or page.startswith("v_user"):
+        return "user"
     return "other"
 
 
@@ -176,17 +173,14 @@ def main():
 
     rules = read_exclusions(args.exclusions)
     line_hits = defaultdict(int)
-    branch = defaultdict(lambda: [0, 0])
-    branch_misses = defaultdict(list)
-    covers = {}
+    branch_hits = defaultdict(int)
+    covers = defaultdict(int)
     for fields in read_points(merged):
         path = os.path.relpath(os.path.realpath(fields.get("f", "")), root)
         kind = point_kind(fields)
         if kind == "user":
             if path.startswith("dv/"):
-                name = fields.get("o") or fields.get("h", "?")
-                label = f"{name}"
-                covers[label] = covers.get(label, 0) + fields["count"]
+                covers[fields.get("o") or fields.get("h", "?")] += fields["count"]
             continue
         if not path.startswith("rtl/") or kind not in ("line", "branch"):
             continue
@@ -194,16 +188,16 @@ def main():
         if excluded(rules, path, lines):
             continue
         unit = path.split("/")[1]
-        if kind == "line":
-            for number in lines:
-                key = (unit, path, number)
-                line_hits[key] = max(line_hits[key], fields["count"])
-        else:
-            branch[unit][1] += 1
-            if fields["count"] > 0:
-                branch[unit][0] += 1
-            else:
-                branch_misses[unit].append(f"{path}:{fields.get('l', '?')} {fields.get('o', '')}")
+
+        # a line is hit when any block or branch arm that holds it ran, in any instance
+        for number in lines:
+            key = (unit, path, number)
+            line_hits[key] = max(line_hits[key], fields["count"])
+
+        # a branch arm is counted once over all instances
+        if kind == "branch":
+            key = (unit, path, int(fields.get("l", 0)), fields.get("n", ""), fields.get("o", ""))
+            branch_hits[key] += fields["count"]
 
     lines_by_unit = defaultdict(lambda: [0, 0])
     line_misses = defaultdict(list)
@@ -213,6 +207,15 @@ def main():
             lines_by_unit[unit][0] += 1
         else:
             line_misses[unit].append(f"{path}:{number}")
+
+    branch = defaultdict(lambda: [0, 0])
+    branch_misses = defaultdict(list)
+    for (unit, path, number, _, comment), count in sorted(branch_hits.items()):
+        branch[unit][1] += 1
+        if count > 0:
+            branch[unit][0] += 1
+        else:
+            branch_misses[unit].append(f"{path}:{number} {comment}")
 
     def percent(pair):
         return 100.0 * pair[0] / pair[1] if pair[1] else 0.0
