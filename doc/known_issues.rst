@@ -21,7 +21,7 @@ Features not built
        candidate queue with per-record decisions and the ring of narrow
        per-single slots are not built, and the 128-entry token queue is read
        through a 64-to-1 select.
-   * - Line and branch coverage, formal proofs, place and route
+   * - Formal proofs, place and route
      - Not run yet.
 
 Failing tests and unmet targets
@@ -97,7 +97,8 @@ Failing tests and unmet targets
        same test with a lead-off of 1,500 ms (``+leadoff_ms=1500``, 3.0
        million clocks) passed, with the lead-off verdict and the whole
        list-mode equal to the model. ``TOP_ECG_TIMEOUT`` raises the limit of
-       a single run.
+       a single run. The test runs in ``make long``, where it is still a known
+       failure.
    * - Cost of the top-level ECG tests
      - At about 2,000 clocks a processor second, a second of ECG time at a
        sample every 130 clocks costs about 2.2 processor minutes. Measured
@@ -108,7 +109,8 @@ Failing tests and unmet targets
        about 82 in all. Shorter beats runs would cost more in all,
        because every run spends about 3.6 s of ECG time on its start and its
        eight learning beats. A machine loaded by a full ``make ci`` can take
-       these runs past their 1,200 s wall-clock limits.
+       these runs past their 1,200 s wall-clock limits. Only top_ecg_beats_1
+       runs in ``make ci``, and the others run in ``make long``.
    * - rwave_ectopic_run
      - One of the 31 required beats is lost and two of the 31 R-waves are
        1.0 to 1.1 ms off. The test's ectopic beats are wide with a deep, late
@@ -281,7 +283,9 @@ Weaknesses
        576 s (top_wrap_window), measured by ``make test-one``, so nearly all
        of it is the simulated design. One clock a mark when no loss report
        follows, which the specification allows, would cut the walk to 1.13
-       million clocks.
+       million clocks. Both tests run in ``make long``, and ``make ci`` keeps
+       the short wrap tests of the units (merge_wrap, coinc_time_wrap,
+       coinc_time_wrap_long, ingress_time_wrap).
    * - Review tests of the coincidence unit
      - No faulty variant of the unit was run against coinc_cr01_slot_reuse,
        coinc_cr02_queue_deadlock, coinc_cr03_final_state and
