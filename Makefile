@@ -182,7 +182,7 @@ long:
 # VERILATOR_KNOWN_FAIL in dv/known_failures.mk, with its reason.
 VERILATOR_TESTS := top_smoke top_random top_registers
 VL_OUT := $(BUILD)/verilator
-VL_WAIVERS := $(CURDIR)/dv/top/verilator_waivers.vlt
+VL_WAIVERS := $(CURDIR)/dv/top/verilator_waivers.vlt $(CURDIR)/dv/unit/verilator_waivers.vlt
 VL_JOBS := $(if $(filter 1 2 3,$(NPROC)),$(NPROC),4)
 # The coverage counters split some of the design's combinational logic, which
 # Verilator then flags as circular (UNOPTFLAT, a speed warning). make lint checks
@@ -222,12 +222,14 @@ run-cov-%: $$(call vl_binary,$$*)
 	  '$(call vl_plusargs,$*) +verilator+coverage+file+$(COV_OUT)/tests/$*.dat' || true
 
 # coverage
-# Line and branch coverage of the RTL, and the cover points of the test plan
-# (doc/test_plan.rst), from the Verilator runs: the top-level tests of
-# make test-verilator and the unit tests in COVER_TESTS. Each unit testbench is
-# built once for each set of -G parameters that its tests use. Exclusions, each
-# with its reason, are in dv/coverage/exclusions.txt, and cover points that no
-# run hits, in COVER_KNOWN_MISS in dv/known_failures.mk.
+# Line and branch coverage of the RTL from the Verilator runs: the top-level
+# tests of make test-verilator and the unit tests in COVER_TESTS. Each unit
+# testbench is built once for each set of -G parameters that its tests use.
+# Exclusions, each with its reason, are in dv/coverage/exclusions.txt. The
+# cover points of the test plan (doc/test_plan.rst) add the hits that the
+# top-level runs of make test print into TEST_OUT, which make ci runs first and
+# make coverage alone reads as it finds them. Points that no run hits are in
+# COVER_KNOWN_MISS in dv/known_failures.mk.
 COV_OUT := $(BUILD)/coverage
 COVER_TESTS := ecg_frames ecg_frames_slow ecg_fit ecg_leadoff ecg_reset ecg_gap ecg_rate ecg_boundary \
                ecg_reenable ecg_sparse rwave_refractory rwave_leadoff
@@ -235,6 +237,7 @@ COVER_KNOWN_MISS :=
 cov_binaries = $(sort $(foreach t,$(COVER_TESTS),$(call vl_binary,$(t))))
 cov_dirs = $(sort $(foreach t,$(COVER_TESTS),$(call vl_dir,$(t))))
 COVER_REPORT = dv/coverage/report.py --out $(COV_OUT) --exclusions dv/coverage/exclusions.txt \
+               --points dv/top/tb_top_cover.sv --logs $(TEST_OUT) \
                --known-miss "$(COVER_KNOWN_MISS)" --known-fail "$(VERILATOR_KNOWN_FAIL)" \
                $(addprefix $(VL_OUT)/tests/,$(VERILATOR_TESTS)) $(addprefix $(COV_OUT)/tests/,$(COVER_TESTS))
 
@@ -272,7 +275,8 @@ ci-lint ci-elab ci-mutants ci-formal: ci-%:
 	@( MAKEFLAGS= $(MAKE) $* MUTANT_JOBS=$(CI_MUTANT_JOBS) > $(BUILD)/ci/$*.log 2>&1; echo $$? > $(BUILD)/ci/$*.rc; \
 	  times > $(BUILD)/ci/$*.times ); tail -n 1 $(BUILD)/ci/$*.times > $(BUILD)/ci/$*.cpu
 
-ci-coverage: $(addprefix run-vl-,$(VERILATOR_TESTS)) $(addprefix run-cov-,$(COVER_TESTS))
+ci-coverage: $(addprefix run-vl-,$(VERILATOR_TESTS)) $(addprefix run-cov-,$(COVER_TESTS)) \
+             $(addprefix run-test-,$(TESTS))
 	@( $(call vl_failures,$(COV_OUT)/tests,$(COVER_TESTS)) > $(BUILD)/ci/coverage.log; \
 	  $(COVER_REPORT) >> $(BUILD)/ci/coverage.log 2>&1; echo $$? > $(BUILD)/ci/coverage.rc; \
 	  times > $(BUILD)/ci/coverage.times ); tail -n 1 $(BUILD)/ci/coverage.times > $(BUILD)/ci/coverage.cpu

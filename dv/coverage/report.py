@@ -4,9 +4,10 @@
 Each RUN argument is a path without extension: RUN.rc is the run's result
 (0 passed) and RUN.dat its coverage. A run that failed, or left no coverage,
 fails the report unless it is a known failure. Line and branch figures are
-given per folder of rtl/, and every cover point of the testbenches is listed
-with its hits. A cover point that no run hits fails the report unless it is a
-known miss.
+given per folder of rtl/. Every cover point declared in the --points file is
+listed with its hits, summed over the Verilator data and the "cover point"
+lines of the simulator logs in --logs. A point that nothing hits fails the
+report unless it is a known miss.
 """
 
 import argparse
@@ -136,6 +137,8 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--known-miss", default="")
     parser.add_argument("--known-fail", default="")
+    parser.add_argument("--points", required=True)
+    parser.add_argument("--logs", default="")
     parser.add_argument("runs", nargs="+")
     args = parser.parse_args()
 
@@ -248,11 +251,31 @@ def main():
         where = rule["pattern"] + (":" + rule["span"] if rule["span"] else "")
         print(f"  {where}: {rule['count']} points, {rule['reason']}")
 
-    # cover points
-    print("cover points of the test plan:")
-    if not covers:
-        errors.append("no cover points in the data")
-    for label in sorted(covers):
+    # cover points, declared in the cover module, hit in the coverage data or in
+    # the hits that the simulator runs print
+    with open(args.points) as handle:
+        declared = re.findall(r"^\s*(c_\w+)\s*:", handle.read(), re.M)
+    if not declared:
+        errors.append(f"no cover points declared in {args.points}")
+    logs = 0
+    if args.logs and os.path.isdir(args.logs):
+        for name in sorted(os.listdir(args.logs)):
+            if not name.endswith(".log"):
+                continue
+            with open(os.path.join(args.logs, name), errors="replace") as handle:
+                found = False
+                for line in handle:
+                    match = re.match(r"cover point (c_\w+) hits (\d+)\s*$", line)
+                    if match:
+                        covers[match.group(1)] += int(match.group(2))
+                        found = True
+                logs += found
+    print(f"cover points of the test plan (Verilator runs and {logs} simulator logs in {args.logs or '-'}):")
+    for label in sorted(set(covers) - set(declared)):
+        errors.append(f"cover point {label} in the data is not declared in {args.points}")
+    for label in declared:
+        covers.setdefault(label, 0)
+    for label in declared:
         hits = covers[label]
         if hits > 0:
             state = "FIXED (a known miss that was hit)" if label in known_miss else "hit"
@@ -262,7 +285,7 @@ def main():
             state = "MISSED"
             errors.append(f"cover point {label} not hit")
         print(f"  {label:<40} {hits:>10}  {state}")
-    for label in sorted(known_miss - set(covers)):
+    for label in sorted(known_miss - set(declared)):
         errors.append(f"known miss {label} is no cover point")
 
     for error in errors:

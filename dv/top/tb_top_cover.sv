@@ -126,111 +126,133 @@ module tb_top_cover (
       tb_top.paddr == REG_COMMIT && tb_top.pwdata[1:0] == 2'b11 && tb_top.rtrig &&
       (tb_top.dut.local_time % MARK_PERIOD) == 0;
 
+  // hits of each point, printed at the end of the run for make coverage, since
+  // the simulator of make test writes no cover report
+  int hits[string];
+
+  final foreach (hits[name]) $display("cover point %s hits %0d", name, hits[name]);
+
   // list-mode item kinds
   c_word_prompt :
-  cover property (@(posedge i_clk) word_seen(WORD_PROMPT));
+  cover property (@(posedge i_clk) word_seen(WORD_PROMPT)) hits["c_word_prompt"]++;
   c_word_delayed :
-  cover property (@(posedge i_clk) word_seen(WORD_DELAYED));
+  cover property (@(posedge i_clk) word_seen(WORD_DELAYED)) hits["c_word_delayed"]++;
   c_word_time_mark :
-  cover property (@(posedge i_clk) word_seen(WORD_TIME_MARK));
+  cover property (@(posedge i_clk) word_seen(WORD_TIME_MARK)) hits["c_word_time_mark"]++;
   c_word_rwave :
-  cover property (@(posedge i_clk) word_seen(WORD_RWAVE));
+  cover property (@(posedge i_clk) word_seen(WORD_RWAVE)) hits["c_word_rwave"]++;
   c_word_verdict :
-  cover property (@(posedge i_clk) word_seen(WORD_VERDICT));
+  cover property (@(posedge i_clk) word_seen(WORD_VERDICT)) hits["c_word_verdict"]++;
   c_word_epoch :
-  cover property (@(posedge i_clk) word_seen(WORD_EPOCH));
+  cover property (@(posedge i_clk) word_seen(WORD_EPOCH)) hits["c_word_epoch"]++;
   c_word_epoch_counts :
-  cover property (@(posedge i_clk) word_seen(WORD_EPOCH_COUNTS));
+  cover property (@(posedge i_clk) word_seen(WORD_EPOCH_COUNTS)) hits["c_word_epoch_counts"]++;
   c_word_stale :
-  cover property (@(posedge i_clk) word_seen(WORD_STALE));
+  cover property (@(posedge i_clk) word_seen(WORD_STALE)) hits["c_word_stale"]++;
   c_word_recover :
-  cover property (@(posedge i_clk) word_seen(WORD_RECOVER));
+  cover property (@(posedge i_clk) word_seen(WORD_RECOVER)) hits["c_word_recover"]++;
   c_word_loss :
-  cover property (@(posedge i_clk) word_seen(WORD_LOSS));
+  cover property (@(posedge i_clk) word_seen(WORD_LOSS)) hits["c_word_loss"]++;
 
   // policy against prompt and delayed
   c_discard_prompt :
-  cover property (@(posedge i_clk) pair_seen(ITEM_PROMPT, POLICY_DISCARD));
+  cover property (@(posedge i_clk) pair_seen(
+      ITEM_PROMPT, POLICY_DISCARD
+  ))
+    hits["c_discard_prompt"]++;
   c_discard_delayed :
-  cover property (@(posedge i_clk) pair_seen(ITEM_DELAYED, POLICY_DISCARD));
+  cover property (@(posedge i_clk) pair_seen(
+      ITEM_DELAYED, POLICY_DISCARD
+  ))
+    hits["c_discard_delayed"]++;
   c_all_prompt :
-  cover property (@(posedge i_clk) pair_seen(ITEM_PROMPT, POLICY_ALL));
+  cover property (@(posedge i_clk) pair_seen(ITEM_PROMPT, POLICY_ALL)) hits["c_all_prompt"]++;
   c_all_delayed :
-  cover property (@(posedge i_clk) pair_seen(ITEM_DELAYED, POLICY_ALL));
+  cover property (@(posedge i_clk) pair_seen(ITEM_DELAYED, POLICY_ALL)) hits["c_all_delayed"]++;
   c_best_prompt :
-  cover property (@(posedge i_clk) pair_seen(ITEM_PROMPT, POLICY_BEST));
+  cover property (@(posedge i_clk) pair_seen(ITEM_PROMPT, POLICY_BEST)) hits["c_best_prompt"]++;
   c_best_delayed :
-  cover property (@(posedge i_clk) pair_seen(ITEM_DELAYED, POLICY_BEST));
+  cover property (@(posedge i_clk) pair_seen(ITEM_DELAYED, POLICY_BEST)) hits["c_best_delayed"]++;
 
   // multiplicity and window losses
   c_multiplicity_1 :
-  cover property (@(posedge i_clk) multiplicity_seen(1));
+  cover property (@(posedge i_clk) multiplicity_seen(1)) hits["c_multiplicity_1"]++;
   c_multiplicity_2 :
-  cover property (@(posedge i_clk) multiplicity_seen(2));
+  cover property (@(posedge i_clk) multiplicity_seen(2)) hits["c_multiplicity_2"]++;
   c_multiplicity_3 :
-  cover property (@(posedge i_clk) multiplicity_seen(3));
+  cover property (@(posedge i_clk) multiplicity_seen(3)) hits["c_multiplicity_3"]++;
   c_multiplicity_4 :
-  cover property (@(posedge i_clk) multiplicity_seen(4));
+  cover property (@(posedge i_clk) multiplicity_seen(4)) hits["c_multiplicity_4"]++;
   c_multiplicity_5 :
-  cover property (@(posedge i_clk) multiplicity_seen(5));
+  cover property (@(posedge i_clk) multiplicity_seen(5)) hits["c_multiplicity_5"]++;
   c_multiplicity_6 :
-  cover property (@(posedge i_clk) multiplicity_seen(6));
+  cover property (@(posedge i_clk) multiplicity_seen(6)) hits["c_multiplicity_6"]++;
   c_multiplicity_7 :
-  cover property (@(posedge i_clk) multiplicity_seen(7));
+  cover property (@(posedge i_clk) multiplicity_seen(7)) hits["c_multiplicity_7"]++;
   c_multiplicity_8 :
-  cover property (@(posedge i_clk) multiplicity_seen(8));
+  cover property (@(posedge i_clk) multiplicity_seen(8)) hits["c_multiplicity_8"]++;
   c_window_full :
-  cover property (@(posedge i_clk) loss_seen(LOSS_WINDOW_FULL));
+  cover property (@(posedge i_clk) loss_seen(LOSS_WINDOW_FULL)) hits["c_window_full"]++;
   c_delay_full :
-  cover property (@(posedge i_clk) loss_seen(LOSS_DELAY_FULL));
+  cover property (@(posedge i_clk) loss_seen(LOSS_DELAY_FULL)) hits["c_delay_full"]++;
   c_hold_closed :
-  cover property (@(posedge i_clk) loss_seen(LOSS_HOLD_CLOSED));
+  cover property (@(posedge i_clk) loss_seen(LOSS_HOLD_CLOSED)) hits["c_hold_closed"]++;
 
   // commits
   c_commit_time_mark :
-  cover property (@(posedge i_clk) epoch_seen(EPOCH_CLASS_TIME_MARK));
+  cover property (@(posedge i_clk) epoch_seen(EPOCH_CLASS_TIME_MARK)) hits["c_commit_time_mark"]++;
   c_commit_rwave :
-  cover property (@(posedge i_clk) epoch_seen(EPOCH_CLASS_RWAVE));
+  cover property (@(posedge i_clk) epoch_seen(EPOCH_CLASS_RWAVE)) hits["c_commit_rwave"]++;
   c_commit_both_mark_rwave :
-  cover property (@(posedge i_clk) commit_both_write);
+  cover property (@(posedge i_clk) commit_both_write) hits["c_commit_both_mark_rwave"]++;
   c_table_bank_swap :
   cover property (@(posedge i_clk) tb_top.dut.tm_retire &&
-      tb_top.dut.tm_settings[0].bank_select != tb_top.dut.tm_settings[1].bank_select);
+      tb_top.dut.tm_settings[0].bank_select != tb_top.dut.tm_settings[1].bank_select)
+    hits["c_table_bank_swap"]++;
 
   // stale sectors and the wrap
   c_stale_open_window :
-  cover property (@(posedge i_clk) coinc_in_seen(ITEM_STALE) && prompt_open);
+  cover property (@(posedge i_clk) coinc_in_seen(
+      ITEM_STALE
+  ) && prompt_open)
+    hits["c_stale_open_window"]++;
   c_recover_after_stale :
-  cover property (@(posedge i_clk) stale_open_r && coinc_in_seen(ITEM_RECOVER));
+  cover property (@(posedge i_clk) stale_open_r && coinc_in_seen(
+      ITEM_RECOVER
+  ))
+    hits["c_recover_after_stale"]++;
   c_wrap_open_prompt :
-  cover property (@(posedge i_clk) wrap_step && prompt_open);
+  cover property (@(posedge i_clk) wrap_step && prompt_open) hits["c_wrap_open_prompt"]++;
   c_wrap_open_delayed :
-  cover property (@(posedge i_clk) wrap_step && delayed_open);
+  cover property (@(posedge i_clk) wrap_step && delayed_open) hits["c_wrap_open_delayed"]++;
 
   // beats
   c_verdict_accepted :
-  cover property (@(posedge i_clk) verdict_seen(VERDICT_ACCEPTED));
+  cover property (@(posedge i_clk) verdict_seen(VERDICT_ACCEPTED)) hits["c_verdict_accepted"]++;
   c_verdict_rejected :
-  cover property (@(posedge i_clk) verdict_seen(VERDICT_REJECTED));
+  cover property (@(posedge i_clk) verdict_seen(VERDICT_REJECTED)) hits["c_verdict_rejected"]++;
   c_verdict_missed :
-  cover property (@(posedge i_clk) verdict_seen(VERDICT_MISSED));
+  cover property (@(posedge i_clk) verdict_seen(VERDICT_MISSED)) hits["c_verdict_missed"]++;
   c_verdict_lead_off :
-  cover property (@(posedge i_clk) verdict_seen(VERDICT_LEAD_OFF));
+  cover property (@(posedge i_clk) verdict_seen(VERDICT_LEAD_OFF)) hits["c_verdict_lead_off"]++;
   c_gate_count_1 :
   cover property (@(posedge i_clk) tb_top.dut.beat_event_valid &&
-      tb_top.dut.beat_event.gate_count == 1);
+      tb_top.dut.beat_event.gate_count == 1)
+    hits["c_gate_count_1"]++;
   c_gate_count_32 :
   cover property (@(posedge i_clk) tb_top.dut.beat_event_valid &&
-      tb_top.dut.beat_event.gate_count == 32);
+      tb_top.dut.beat_event.gate_count == 32)
+    hits["c_gate_count_32"]++;
 
   // ring buffer
   c_ring_wrap :
-  cover property (@(posedge i_clk) i_rst_n && tb_top.dut.wr_ptr < wr_ptr_r);
+  cover property (@(posedge i_clk) i_rst_n && tb_top.dut.wr_ptr < wr_ptr_r) hits["c_ring_wrap"]++;
   c_ring_overflow :
-  cover property (@(posedge i_clk) dma_loss_seen());
+  cover property (@(posedge i_clk) dma_loss_seen()) hits["c_ring_overflow"]++;
   c_axi_error :
-  cover property (@(posedge i_clk) tb_top.dut.dma_error_event);
+  cover property (@(posedge i_clk) tb_top.dut.dma_error_event) hits["c_axi_error"]++;
   c_watermark_irq :
-  cover property (@(posedge i_clk) tb_top.dut.watermark_hit && tb_top.irq);
+  cover property (@(posedge i_clk) tb_top.dut.watermark_hit && tb_top.irq)
+    hits["c_watermark_irq"]++;
 
 endmodule
