@@ -232,7 +232,16 @@ run-cov-%: $$(call vl_binary,$$*)
 # COVER_KNOWN_MISS in dv/known_failures.mk.
 COV_OUT := $(BUILD)/coverage
 COVER_TESTS := ecg_frames ecg_frames_slow ecg_fit ecg_leadoff ecg_reset ecg_gap ecg_rate ecg_boundary \
-               ecg_reenable ecg_sparse rwave_refractory rwave_leadoff
+               ecg_reenable ecg_sparse rwave_refractory rwave_leadoff \
+               dma_ring_contents dma_ring_contents_alternate dma_flush_realign dma_ring_full \
+               dma_error_outstanding dma_full_rate dma_half_ready_rate dma_enable_disable \
+               dma_reset_midtraffic dma_ring_large \
+               config_registers config_commit config_table config_irq config_reset \
+               ingress_random_disorder ingress_watermarks_only ingress_watermark_offset ingress_forced_release \
+               ingress_equal_times ingress_time_wrap ingress_bank_swap_tags ingress_energy_window \
+               ingress_range_check ingress_invalid_kinds ingress_late_commit ingress_stale_rejoin \
+               ingress_stale_long_silence ingress_merge_backpressure ingress_table_access \
+               ingress_reset_mid_traffic
 COVER_KNOWN_MISS :=
 cov_binaries = $(sort $(foreach t,$(COVER_TESTS),$(call vl_binary,$(t))))
 cov_dirs = $(sort $(foreach t,$(COVER_TESTS),$(call vl_dir,$(t))))

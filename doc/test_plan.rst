@@ -19,7 +19,15 @@ unit tests of ``COVER_TESTS`` on them, and merges the results with
 ``verilator_coverage``. It prints the share of lines and branches hit in each
 folder of ``rtl/`` and overall, against a target of 90 % of each, and writes
 the uncovered lines and branches to ``build/coverage/misses.txt`` and the
-annotated sources to ``build/coverage/annotated/``.
+annotated sources to ``build/coverage/annotated/``. A line counts as hit when
+a block or branch arm that contains it ran, and a branch arm is counted once
+over all instances of its module.
+
+The unit tests in ``COVER_TESTS`` are those of the ECG front end and clock
+fit, the R-wave detector (rwave_refractory and rwave_leadoff), the DMA
+writer, the configuration block and the ingress. The top-level testbench
+does not drive the ECG pins, so the ECG and R-wave figures come from the unit
+testbenches alone.
 
 The exclusions are in ``dv/coverage/exclusions.txt``:
 
@@ -44,8 +52,12 @@ Cover points
 
 The cover points are ``cover property`` statements in
 ``dv/top/tb_top_cover.sv``, which reads the design through hierarchical
-names and drives nothing. ``make coverage`` lists every point with its hits.
-A point that no run hits fails it, unless it is listed in
+names and drives nothing. Each point also counts its hits and prints them at
+the end of the run (``cover point NAME hits N``), because the simulator of
+``make test`` writes no cover report. ``make coverage`` adds these lines from
+the logs in ``build/tests`` to the hits in the Verilator data, so in
+``make ci`` the points gather the hits of every top-level test. A point that
+no run hits fails ``make coverage``, unless it is listed in
 ``COVER_KNOWN_MISS`` in ``dv/known_failures.mk`` and in
 ``doc/known_issues.rst``.
 
@@ -87,6 +99,6 @@ A point that no run hits fails it, unless it is listed in
      - A beat event leaves the classifier with a gate count of 1 or 32.
    * - ``c_ring_wrap``, ``c_ring_overflow``, ``c_axi_error``,
        ``c_watermark_irq``
-     - The ring write pointer wraps, a DMA loss word is written, the DMA
-       writer reports an AXI error, and the interrupt is raised with the
-       watermark reached.
+     - The ring write pointer wraps, the DMA writer writes a loss marker
+       into the ring after a drop, the DMA writer reports an AXI error, and
+       the interrupt is raised with the watermark reached.

@@ -38,11 +38,15 @@ module tb_top_cover (
     return 1'b0;
   endfunction
 
+  // loss markers that the DMA writer puts into the ring itself
   function automatic logic dma_loss_seen();
-    for (int l = 0; l < LANES; l++)
-    if (word_fire[l] && word_type[l] == WORD_LOSS &&
-        loss_cause[l] inside {LOSS_DMA_PROMPT, LOSS_DMA_DELAYED, LOSS_DMA_OTHER})
-      return 1'b1;
+    for (int h = 0; h < AXI_DATA_W / WORD_W; h++) begin
+      logic [WORD_W-1:0] word = tb_top.wdata[h*WORD_W+:WORD_W];
+      if (tb_top.wvalid && tb_top.wready && tb_top.wstrb[h*WORD_W/8] &&
+          word_type_e'(word[63:60]) == WORD_LOSS &&
+          loss_cause_e'(word[59:56]) inside {LOSS_DMA_PROMPT, LOSS_DMA_DELAYED, LOSS_DMA_OTHER})
+        return 1'b1;
+    end
     return 1'b0;
   endfunction
 
