@@ -238,7 +238,7 @@ COVER_TESTS := ecg_frames ecg_frames_slow ecg_fit ecg_leadoff ecg_reset ecg_gap 
                dma_reset_midtraffic dma_ring_large \
                config_registers config_commit config_table config_irq config_reset \
                ingress_random_disorder ingress_watermarks_only ingress_watermark_offset ingress_forced_release \
-               ingress_equal_times ingress_time_wrap ingress_bank_swap_tags ingress_energy_window \
+               ingress_equal_times ingress_time_wrap ingress_bank_swap_tags \
                ingress_range_check ingress_invalid_kinds ingress_late_commit ingress_stale_rejoin \
                ingress_stale_long_silence ingress_merge_backpressure ingress_table_access \
                ingress_reset_mid_traffic

@@ -167,7 +167,9 @@ top_beat_source_TOP := tb_top
 top_beat_source_SEED := 1
 top_beat_source_ARGS := +test=top_beat_source $(TOP_SMALL) +max_cycles=300000
 
-TESTS += top_commit_tm_full
+# make ci has the 16-sector commits of top_reconfig_load, so the full-size
+# commit run goes to make long
+LONG_RUN += top_commit_tm_full
 top_commit_tm_full_FILES := $(TOP_DV)/tb_top.f
 top_commit_tm_full_TOP := tb_top
 top_commit_tm_full_SEED := 3
@@ -198,7 +200,8 @@ top_reconfig_load_TOP := tb_top
 top_reconfig_load_SEED := 1
 top_reconfig_load_ARGS := +test=top_reconfig_load -GN_SECTORS=16 -GN_CRYSTALS=512 +max_cycles=400000
 
-TESTS += top_reconfig_load_2
+# the second seed runs in make long
+LONG_RUN += top_reconfig_load_2
 top_reconfig_load_2_FILES := $(TOP_DV)/tb_top.f
 top_reconfig_load_2_TOP := tb_top
 top_reconfig_load_2_SEED := 2
