@@ -95,6 +95,7 @@ module tb_top_cover (
   time_t last_stamp_r;
   logic wrap_step;
   logic [31:0] wr_ptr_r;
+  logic cur_tag_r;
   logic commit_both_write;
 
   assign prompt_open  = |tb_top.dut.u_coinc.valid;
@@ -115,13 +116,15 @@ module tb_top_cover (
       stale_open_r <= 1'b0;
       last_stamp_r <= '0;
       wr_ptr_r <= '0;
+      cur_tag_r <= 1'b0;
     end else begin
       if (coinc_in_seen(ITEM_STALE) && prompt_open) stale_open_r <= 1'b1;
       for (int l = 0; l < LANES; l++)
       if (tb_top.dut.merge_valid[l] && tb_top.dut.coinc_ready &&
           tb_top.dut.coinc_in[l].kind == ITEM_SINGLE)
         last_stamp_r <= tb_top.dut.coinc_in[l].stamp;
-      wr_ptr_r <= tb_top.dut.wr_ptr;
+      wr_ptr_r  <= tb_top.dut.wr_ptr;
+      cur_tag_r <= tb_top.dut.tm_cur_tag;
     end
   end
 
@@ -210,7 +213,7 @@ module tb_top_cover (
   c_commit_both_mark_rwave :
   cover property (@(posedge i_clk) commit_both_write) hits["c_commit_both_mark_rwave"]++;
   c_table_bank_swap :
-  cover property (@(posedge i_clk) tb_top.dut.tm_retire &&
+  cover property (@(posedge i_clk) i_rst_n && tb_top.dut.tm_cur_tag != cur_tag_r &&
       tb_top.dut.tm_settings[0].bank_select != tb_top.dut.tm_settings[1].bank_select)
     hits["c_table_bank_swap"]++;
 
