@@ -32,6 +32,7 @@ PARAMS_small   := N_SECTORS=4 N_CRYSTALS=512
 TESTS :=
 LONG_RUN :=
 KNOWN_FAIL :=
+COVER_KNOWN_MISS :=
 include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/top/tests.mk)
 include dv/ecg/tests.mk
 include dv/top_ecg/tests.mk
@@ -242,7 +243,6 @@ COVER_TESTS := ecg_frames ecg_frames_slow ecg_fit ecg_leadoff ecg_reset ecg_gap 
                ingress_range_check ingress_invalid_kinds ingress_late_commit ingress_stale_rejoin \
                ingress_stale_long_silence ingress_merge_backpressure ingress_table_access \
                ingress_reset_mid_traffic
-COVER_KNOWN_MISS :=
 cov_binaries = $(sort $(foreach t,$(COVER_TESTS),$(call vl_binary,$(t))))
 cov_dirs = $(sort $(foreach t,$(COVER_TESTS),$(call vl_dir,$(t))))
 COVER_REPORT = dv/coverage/report.py --out $(COV_OUT) --exclusions dv/coverage/exclusions.txt \

@@ -145,15 +145,19 @@ Weaknesses
    * - Area
      - Weakness
    * - Top-level tests under Verilator
-     - Only top_smoke, top_random, top_throughput and top_registers run there
-       (``make test-verilator``). Verilator's ``$urandom`` gives other streams
-       than the simulator of ``make test``, so the random tests there are
-       other random tests on the same seeds. top_stale_window and
-       top_random_2 to top_random_4 were run under Verilator once by hand.
-       top_stale_window, top_random_3 and top_random_4 passed, and
-       top_random_2 fails there on the order of a missed close and a time
-       mark (below). top_random_5 needs a 6-sector build and was not run.
-       The other top-level tests have not been run under Verilator.
+     - Only top_smoke, top_random and top_registers run there
+       (``make test-verilator``), on the one 4-sector build that
+       ``make coverage`` also reads. top_throughput needs a 16-sector build,
+       whose 16.9 processor minutes do not fit the time of ``make ci``, so it
+       runs under the simulator of ``make test`` only. Verilator's
+       ``$urandom`` gives other streams than the simulator of ``make test``,
+       so the random tests there are other random tests on the same seeds.
+       top_stale_window and top_random_2 to top_random_4 were run under
+       Verilator once by hand. top_stale_window, top_random_3 and
+       top_random_4 passed, and top_random_2 fails there on the order of a
+       missed close and a time mark (below). top_random_5 needs a 6-sector
+       build and was not run. The other top-level tests have not been run
+       under Verilator.
    * - Missed close next to a time mark
      - The specification inserts a missed-beat close that reaches the gate
        tagger late at once, without a flag or a count, and a miss is decided
@@ -183,6 +187,38 @@ Weaknesses
        builds took 15.5 and 17.4 minutes and top_random 13 minutes, so the
        target runs well past 15 minutes on a loaded machine. top_stale_window
        takes 10.5 processor minutes and is kept out of it.
+   * - Unit testbenches under Verilator
+     - ``make coverage`` builds the testbenches of the ECG front end and
+       clock fit, the R-wave detector, the DMA writer, the configuration
+       block (tb_pcp_config) and the ingress with Verilator. The unit and bus
+       models needed width waivers, and the ingress testbench one for its
+       host port and frontier, which two processes drive
+       (``dv/unit/verilator_waivers.vlt``). Two runs fail there and are left
+       out of ``COVER_TESTS``: dma_watermark (the DMA writer dropped a
+       coincidence with 2,960 of 4,096 ring bytes in use) and
+       ingress_energy_window (441 singles released, at least 500 expected).
+       Their random streams differ from those of ``make test``, where both
+       pass, and neither failure was traced. The merge testbench builds and
+       merge_random passes there, but its build took 4.5 processor minutes,
+       so it is not in ``COVER_TESTS``. The testbenches of the beat units,
+       the coincidence unit and its review tests, the common blocks,
+       tb_pcp_header_check and tb_pcp_top_config were not built with
+       coverage. Of these, the classifier, history, tagger and formatter
+       testbenches passed Verilator's lint, and the trigger and coincidence
+       testbenches stopped it on a zero delay and on widths in the
+       coincidence model, which the waivers now cover.
+   * - Cover points not hit in ``make ci``
+     - Four points of ``dv/top/tb_top_cover.sv`` are hit by no top-level run
+       of ``make ci`` and are listed in ``COVER_KNOWN_MISS``. c_hold_closed
+       is never hit because no top-level test closes a hold, and
+       coinc_epoch_hold reaches HOLD_CLOSED in the unit testbench.
+       c_wrap_open_prompt and c_wrap_open_delayed need the walk to the
+       48-bit wrap, which only top_wrap_window of ``make long`` makes at the
+       top level, and coinc_time_wrap and coinc_time_wrap_long run the
+       coincidence unit across the wrap. ``make coverage`` does not read
+       the logs of ``make long``. c_verdict_lead_off needs an ECG, which
+       tb_top lacks, and the lead-off verdict is checked by beat_leadoff and
+       by top_ecg_leadoff_long.
    * - Timing-dependent losses
      - HOLD_CLOSED, late R-waves and dropped beat records are not predicted by
        the model. The tests check that their counters equal their loss words.

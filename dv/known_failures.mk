@@ -22,3 +22,16 @@ KNOWN_FAIL += rwave_gain_step
 # clocks at the largest TIME_STEP, and the run is about 11 million clocks (about 90
 # processor minutes), so it reaches the 1,200 s wall-clock limit before it ends
 KNOWN_FAIL += top_ecg_leadoff_long
+
+# Cover points of dv/top/tb_top_cover.sv that no run of make ci hits. make coverage
+# lists them as KNOWN and does not fail on them. Each is listed in doc/known_issues.rst.
+
+# the top-level tests never close a hold; coinc_epoch_hold reaches HOLD_CLOSED in the unit
+COVER_KNOWN_MISS += c_hold_closed
+
+# only top_wrap_window of make long walks the top level to the 48-bit wrap
+COVER_KNOWN_MISS += c_wrap_open_prompt c_wrap_open_delayed
+
+# tb_top has no ECG; the lead-off verdict is reached by beat_leadoff and by
+# top_ecg_leadoff_long of make long
+COVER_KNOWN_MISS += c_verdict_lead_off
