@@ -15,10 +15,14 @@ SIM_RANDINIT  = --two-state=random:$(1) --two-state-module $(2)
 # than five runs of top_random on one build. That build serves top_smoke,
 # top_random and top_registers, 5.7 minutes in all at -O0. The default -Os took
 # over 20 minutes to compile.
+# The R-wave unit testbench is the exception: with coverage, its build took 0.8
+# processor minutes at -O0 and 1.0 at -O1, and rwave_refractory ran in 0.3 at
+# -O1 but had not ended after 2.0 at -O0, so the Makefile builds it at -O1.
 # -MAKEFLAGS replaces the flags that verilator gives the C++ make, its -j among
 # them, so the job count is passed again here.
+VL_OPT ?= -O0
 VERILATOR_BUILD = verilator --binary --timing --assert --timescale 1ns/1ps --quiet-exit \
-                  -MAKEFLAGS "-j $(VL_JOBS) OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+                  -MAKEFLAGS "-j $(VL_JOBS) OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)"
 
 # lint
 VERILATOR_LINT := verilator --lint-only -Wall --quiet
