@@ -259,11 +259,14 @@ coverage:
 	@$(COVER_REPORT)
 
 # A build that fails leaves no binary, so its tests fail as build failures.
-# Its processor time goes to DIR.cpu.
+# Its processor time goes to DIR.cpu. The testbenches of VL_O1_FILES are built
+# at -O1, where their runs are far cheaper (tools/tools.mk).
+VL_O1_FILES := dv/unit/rwave/rwave.f
 define vl_build
+$(call vl_binary,$(1)): VL_OPT := $(if $(filter $(VL_O1_FILES),$($(1)_FILES)),-O1,-O0)
 $(call vl_binary,$(1)): FORCE
 	@mkdir -p $$(@D); echo "verilator build $$(notdir $$(@D))"
-	@( $(VERILATOR_BUILD) -j $(VL_JOBS) $(VL_COVERAGE) $(call vl_params,$(1)) $(VL_WAIVERS) -F $($(1)_FILES) \
+	@( $$(VERILATOR_BUILD) -j $(VL_JOBS) $(VL_COVERAGE) $(call vl_params,$(1)) $(VL_WAIVERS) -F $($(1)_FILES) \
 	  --top-module $($(1)_TOP) -Mdir $$(@D) -o $$(@F) > $$(@D).log 2>&1; rc=$$$$?; \
 	  times > $$(@D).times; tail -n 1 $$(@D).times > $$(@D).cpu; rm -f $$(@D).times; exit $$$$rc ) \
 	  || { rm -f $$@; tail -20 $$(@D).log >&2; echo "verilator build $$(notdir $$(@D)): FAILED" >&2; }
