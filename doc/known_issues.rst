@@ -170,23 +170,28 @@ Weaknesses
        gives this order, but the timing was not traced. The test passes
        under the simulator of ``make test``.
    * - Time of ``make ci``
-     - The aim is under 30 minutes on an 8-core machine. ``.ci/run`` on a
-       clean clone took 35 min 46 s of wall time and 253 processor minutes
-       on an otherwise idle 8-core machine, so even a perfect packing needs
-       about 32 minutes. The Verilator runs start only once the tests ahead
-       of them in the job list have started, near the end. The
-       largest parts are the top-level ECG runs (about 88 processor minutes,
-       20 of them top_ecg_leadoff_long, which stops at its wall-clock limit),
-       the two Verilator builds (about 30), the walks of top_wrap and
-       top_wrap_window (20) and the mutant run (18).
+     - The aim is under 30 minutes on 8 cores and under 90 on 2, about 150
+       processor minutes in all, with no job over 25 minutes. ``make ci``
+       has not been run in full since the long runs moved to ``make long``
+       and coverage joined it, because the machine was shared. The last full
+       run took 253 processor minutes (35 min 46 s on an idle 8-core
+       machine). Since then these left it: the top-level ECG runs other than
+       top_ecg_beats_1 (about 75 processor minutes), top_wrap and
+       top_wrap_window (20.7), the 16-sector Verilator build with
+       top_throughput under Verilator (20.6), top_reconfig_load_2 (3.8) and
+       top_commit_tm_full (more than 3.4), which leaves about 129. The unit
+       builds and runs of ``make coverage`` add about 11, measured one by
+       one with their ``.cpu`` files, and the time of ``make formal`` is not
+       counted here. ``make ci`` prints the processor time of each step at
+       its end.
    * - Time of ``make test-verilator``
-     - The testbench is built without C++ optimization. The 4-sector and
-       16-sector builds took 14.4 and 16.9 processor minutes, and the runs
-       0.2 (top_smoke), 4.8 (top_random), 0.6 (top_registers) and 3.7
-       (top_throughput). On an 8-core machine with about 38 runnable jobs the
-       builds took 15.5 and 17.4 minutes and top_random 13 minutes, so the
-       target runs well past 15 minutes on a loaded machine. top_stale_window
-       takes 10.5 processor minutes and is kept out of it.
+     - The testbench is built without C++ optimization. Without coverage
+       counters the 4-sector build took 14.4 processor minutes and the runs
+       0.2 (top_smoke), 4.8 (top_random) and 0.6 (top_registers). On an
+       8-core machine with about 38 runnable jobs the build took 15.5
+       minutes and top_random 13 minutes, so the target runs well past 15
+       minutes on a loaded machine. top_stale_window takes 10.5 processor
+       minutes and is kept out of it.
    * - Unit testbenches under Verilator
      - ``make coverage`` builds the testbenches of the ECG front end and
        clock fit, the R-wave detector, the DMA writer, the configuration
