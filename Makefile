@@ -51,7 +51,6 @@ include dv/top_ecg/tests.mk
 # build and then its tests. Each step's log is printed in order at the end,
 # then the processor time of each step, so test's count is still the closing
 # line.
-CI_STEPS := lint elab mutants formal coverage test-verilator test
 CI_MUTANT_JOBS := $(if $(filter 1 2 3,$(NPROC)),1,$(shell echo $$(( $(NPROC) / 4 ))))
 CI_POOL := $(shell echo $$(( $(NPROC) - $(CI_MUTANT_JOBS) + 1 )))
 CI_JOBS = $(vl_binaries) $(cov_binaries) $(addprefix run-test-,$(filter $(SLOW_FIRST),$(TEST_ORDER))) \
@@ -185,9 +184,9 @@ VERILATOR_TESTS := top_smoke top_random top_registers
 VL_OUT := $(BUILD)/verilator
 VL_WAIVERS := $(CURDIR)/dv/top/verilator_waivers.vlt $(CURDIR)/dv/unit/verilator_waivers.vlt
 VL_JOBS := $(if $(filter 1 2 3,$(NPROC)),$(NPROC),4)
-# The coverage counters split some of the design's combinational logic, which
-# Verilator then flags as circular (UNOPTFLAT, a speed warning). make lint checks
-# the design without them.
+# With the coverage counters, Verilator flags a path through pcp_coinc_fifo2 as
+# circular (UNOPTFLAT, a speed warning), which the build without them did not.
+# make lint checks the design without them.
 VL_COVERAGE := --coverage-line --coverage-user -Wno-UNOPTFLAT
 vl_args = $(subst -G ,-G,$($(1)_ARGS))
 vl_params = $(filter -G%,$(call vl_args,$(1)))
