@@ -232,7 +232,7 @@ run-cov-%: $$(call vl_binary,$$*)
 # COVER_KNOWN_MISS in dv/known_failures.mk.
 COV_OUT := $(BUILD)/coverage
 COVER_TESTS := ecg_frames ecg_frames_slow ecg_fit ecg_leadoff ecg_reset ecg_gap ecg_boundary \
-               ecg_reenable rwave_refractory rwave_leadoff \
+               ecg_reenable rwave_refractory rwave_leadoff beat_missed beat_adaptive_band beat_leadoff \
                dma_ring_contents dma_ring_contents_alternate dma_flush_realign dma_ring_full \
                dma_error_outstanding dma_full_rate dma_half_ready_rate dma_enable_disable \
                dma_reset_midtraffic dma_ring_large \

@@ -180,10 +180,14 @@ Weaknesses
        top_wrap_window (20.7), the 16-sector Verilator build with
        top_throughput under Verilator (20.6), top_reconfig_load_2 (3.8) and
        top_commit_tm_full (more than 3.4), which leaves about 129. The unit
-       builds and runs of ``make coverage`` add about 11, measured one by
-       one with their ``.cpu`` files, and the time of ``make formal`` is not
-       counted here. ``make ci`` prints the processor time of each step at
-       its end.
+       builds and runs of ``make coverage`` add 16.3 (10.1 for nine builds
+       and 6.2 for 43 runs), measured one by one from their ``.cpu`` files,
+       and the three top-level runs under Verilator took 3.3 in place of
+       5.6, so the sum is about 143. The cost of the coverage counters in
+       the top-level Verilator build was not measured, because the machine's
+       out-of-memory killer stopped that build and its C++ was finished by
+       hand, and the time of ``make formal`` is not counted here. ``make
+       ci`` prints the processor time of each step at its end.
    * - Time of ``make test-verilator``
      - The testbench is built without C++ optimization. Without coverage
        counters the 4-sector build took 14.4 processor minutes and the runs
@@ -194,24 +198,34 @@ Weaknesses
        minutes and is kept out of it.
    * - Unit testbenches under Verilator
      - ``make coverage`` builds the testbenches of the ECG front end and
-       clock fit, the R-wave detector, the DMA writer, the configuration
-       block (tb_pcp_config) and the ingress with Verilator. The unit and bus
-       models needed width waivers, and the ingress testbench one for its
-       host port and frontier, which two processes drive
-       (``dv/unit/verilator_waivers.vlt``). Two runs fail there and are left
-       out of ``COVER_TESTS``: dma_watermark (the DMA writer dropped a
-       coincidence with 2,960 of 4,096 ring bytes in use) and
-       ingress_energy_window (441 singles released, at least 500 expected).
-       Their random streams differ from those of ``make test``, where both
-       pass, and neither failure was traced. The merge testbench builds and
-       merge_random passes there, but its build took 4.5 processor minutes,
-       so it is not in ``COVER_TESTS``. The testbenches of the beat units,
-       the coincidence unit and its review tests, the common blocks,
-       tb_pcp_header_check and tb_pcp_top_config were not built with
-       coverage. Of these, the classifier, history, tagger and formatter
-       testbenches passed Verilator's lint, and the trigger and coincidence
-       testbenches stopped it on a zero delay and on widths in the
-       coincidence model, which the waivers now cover.
+       clock fit, the R-wave detector, the beat classifier, the DMA writer,
+       the configuration block (tb_pcp_config) and the ingress with
+       Verilator. The unit and bus models needed width waivers, and the
+       ingress testbench one for its host port and frontier, which two
+       processes drive (``dv/unit/verilator_waivers.vlt``). Four runs fail
+       there and are left out of ``COVER_TESTS``: dma_watermark (the DMA
+       writer dropped a coincidence with 2,960 of 4,096 ring bytes in use),
+       ingress_energy_window (441 singles released, at least 500 expected),
+       beat_gate_codes and beat_queue_overflow (15 and 11 items never came
+       out of the gate tagger). The random streams there differ from those
+       of ``make test``, where all four pass, and none of the failures was
+       traced. The merge testbench builds and its runs pass there, but its
+       build took 4.5 processor minutes. The testbenches of the trigger, the
+       RR history, the formatter, the coincidence unit and its review tests,
+       the common blocks, tb_pcp_header_check and tb_pcp_top_config were not
+       built with coverage. Of these, the history and formatter testbenches
+       passed Verilator's lint, and the trigger and coincidence testbenches
+       stopped it on a zero delay and on widths in the coincidence model,
+       which the waivers now cover.
+   * - Coverage below target in two units
+     - With the runs of ``make coverage`` the coincidence unit has 88.9 % of
+       its branches hit (297 of 334) and the merge 90.5 % of its lines and
+       85.7 % of its branches, against 90 % of each. The merge unit
+       testbench lifts the merge to 98.3 % and 96.9 % when its 11 runs are
+       added, but its build takes 4.5 processor minutes, so it is not in
+       ``COVER_TESTS``. The coincidence unit testbench was not built with
+       coverage. The uncovered arms are listed in
+       ``build/coverage/misses.txt``.
    * - Cover points not hit in ``make ci``
      - Four points of ``dv/top/tb_top_cover.sv`` are hit by no top-level run
        of ``make ci`` and are listed in ``COVER_KNOWN_MISS``. c_hold_closed

@@ -24,7 +24,8 @@ a block or branch arm that contains it ran, and a branch arm is counted once
 over all instances of its module.
 
 The unit tests in ``COVER_TESTS`` are those of the ECG front end and clock
-fit, the R-wave detector (rwave_refractory and rwave_leadoff), the DMA
+fit, the R-wave detector (rwave_refractory and rwave_leadoff), the beat
+classifier (beat_missed, beat_adaptive_band and beat_leadoff), the DMA
 writer, the configuration block and the ingress. The top-level testbench
 does not drive the ECG pins, so the ECG and R-wave figures come from the unit
 testbenches alone.
@@ -102,3 +103,62 @@ no run hits fails ``make coverage``, unless it is listed in
      - The ring write pointer wraps, the DMA writer writes a loss marker
        into the ring after a drop, the DMA writer reports an AXI error, and
        the interrupt is raised with the watermark reached.
+
+Results
+-------
+
+The figures below come from the runs of ``make coverage`` (top_smoke,
+top_registers and top_random under Verilator and the 43 unit runs of
+``COVER_TESTS``), run one by one on a shared machine and merged by
+``dv/coverage/report.py``. The cover points add the logs of 17 top-level
+tests of ``make test`` (top_axi_error, top_commit_mark_rwave, top_commit_tm,
+top_directed, top_dma_pause, top_missed_beats, top_random, top_reconfig_load,
+top_refractory_trigger, top_registers, top_ring_overflow,
+top_stale_open_window, top_stress_8ns, top_sweep_4s_2048c_g1,
+top_sweep_16s_2048c_g32, top_table_access and top_smoke).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Folder of ``rtl/``
+     - Lines hit
+     - Branches hit
+   * - beat
+     - 946 of 1,002 (94.4 %)
+     - 184 of 204 (90.2 %)
+   * - coinc
+     - 1,315 of 1,352 (97.3 %)
+     - 297 of 334 (88.9 %)
+   * - common
+     - 86 of 86 (100 %)
+     - 34 of 34 (100 %)
+   * - config
+     - 326 of 326 (100 %)
+     - 62 of 62 (100 %)
+   * - ecg
+     - 817 of 830 (98.4 %)
+     - 246 of 256 (96.1 %)
+   * - ingress
+     - 291 of 291 (100 %)
+     - 97 of 98 (99.0 %)
+   * - merge
+     - 314 of 347 (90.5 %)
+     - 84 of 98 (85.7 %)
+   * - output
+     - 533 of 548 (97.3 %)
+     - 143 of 146 (97.9 %)
+   * - rwave
+     - 821 of 832 (98.7 %)
+     - 232 of 244 (95.1 %)
+   * - top
+     - 7 of 7 (100 %)
+     - 2 of 2 (100 %)
+   * - All
+     - 5,456 of 5,621 (97.1 %)
+     - 1,381 of 1,478 (93.4 %)
+
+The two exclusions left out 86 points. Of the 45 cover points, 41 were hit
+and 4 are known misses (c_hold_closed, c_wrap_open_prompt,
+c_wrap_open_delayed and c_verdict_lead_off), listed in
+``doc/known_issues.rst``.
