@@ -10,3 +10,4 @@ tb_sector_links.sv
 tb_axi_mem.sv
 tb_apb_master.sv
 tb_top.sv
+../unit/merge/pcp_merge_props_sva.sv
