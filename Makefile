@@ -33,8 +33,9 @@ include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/top/tests.mk)
 include dv/ecg/tests.mk
 include dv/top_ecg/tests.mk
 -include dv/known_failures.mk
+include dv/formal/formal.mk
 
-.PHONY: ci lint lint-common elab elab-common test test-one test-verilator mutants clean format format-check
+.PHONY: ci lint lint-common elab elab-common test test-one test-verilator mutants clean format format-check formal
 # pattern targets stay off .PHONY, since make skips implicit rules for phony targets
 
 # Every run of every step is a job of one make, so that the steps share the
