@@ -66,6 +66,8 @@ module pcp_merge_props_sva
   // time marks around the singles, and the commit flag
   logic mark_valid_r;
   time_t mark_r;
+  logic since_mark_valid_r;
+  time_t since_mark_stamp_r;
   logic flagged_r;
   logic mark_early_r;
   logic mark_late_r;
@@ -81,18 +83,19 @@ module pcp_merge_props_sva
       for (int s = 0; s < N_SECTORS; s++) begin
         held_count_r[s] <= 0;
       end
-      unmatched_r  <= '0;
-      overflow_r   <= 1'b0;
-      last_valid_r <= 1'b0;
-      order_fail_r <= '0;
-      mark_valid_r <= 1'b0;
-      flagged_r    <= 1'b0;
-      mark_early_r <= 1'b0;
-      mark_late_r  <= 1'b0;
-      flag_wrong_r <= 1'b0;
-      flag_twice_r <= 1'b0;
-      stall_r      <= 0;
-      guard_r      <= 0;
+      unmatched_r        <= '0;
+      overflow_r         <= 1'b0;
+      last_valid_r       <= 1'b0;
+      order_fail_r       <= '0;
+      mark_valid_r       <= 1'b0;
+      since_mark_valid_r <= 1'b0;
+      flagged_r          <= 1'b0;
+      mark_early_r       <= 1'b0;
+      mark_late_r        <= 1'b0;
+      flag_wrong_r       <= 1'b0;
+      flag_twice_r       <= 1'b0;
+      stall_r            <= 0;
+      guard_r            <= 0;
     end else begin
       logic [1:0] unmatched;
       logic [1:0] order_fail;
@@ -185,8 +188,13 @@ module pcp_merge_props_sva
         end
       end
 
-      order_fail  = '0;
-      last_valid  = last_valid_r;
+      // Local time may jump while every sector is stale, so the order check
+      // restarts when the merge is empty then.
+      order_fail = '0;
+      last_valid = last_valid_r;
+      if (&i_stale && !found) begin
+        last_valid = 1'b0;
+      end
       last_stamp  = last_stamp_r;
       last_sector = last_sector_r;
       for (int l = 0; l < 2; l++) begin
@@ -210,10 +218,17 @@ module pcp_merge_props_sva
 
       // marks
       mark_early_r <= taken[0] && mark_valid_r && !stamp_le(mark_r, o_items[0].stamp);
-      mark_late_r <= mark_taken[0] && last_valid_r &&
-          !(last_stamp_r != o_items[0].stamp && stamp_le(
-          last_stamp_r, o_items[0].stamp
+      mark_late_r <= mark_taken[0] && since_mark_valid_r &&
+          !(since_mark_stamp_r != o_items[0].stamp &&
+            stamp_le(
+          since_mark_stamp_r, o_items[0].stamp
       ));
+      if (mark_taken[0]) begin
+        since_mark_valid_r <= 1'b0;
+      end else if (taken != '0) begin
+        since_mark_valid_r <= 1'b1;
+        since_mark_stamp_r <= taken[1] ? o_items[1].stamp : o_items[0].stamp;
+      end
       flag_wrong_r <= mark_taken[0] &&
           o_items[0].flag != (i_tm_pending && i_tm_commit_time == o_items[0].stamp);
       flag_twice_r <= mark_taken[0] && o_items[0].flag && flagged_r;
@@ -259,7 +274,7 @@ module pcp_merge_props_sva
 
   p_mark_after_singles :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !mark_late_r)
-  else $error("pcp_merge: time mark %0h left after a single at or after it", mark_r);
+  else $error("pcp_merge: time mark left after the single at %0h", since_mark_stamp_r);
 
   p_flag_at_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !flag_wrong_r)
