@@ -16,9 +16,13 @@ done
 [[ -f $sby_file ]] || { echo "$name: $sby_file is missing" >&2; exit 1; }
 
 mkdir -p "$(dirname "$workdir")"
+workdir=$(cd "$(dirname "$workdir")" && pwd)/$(basename "$workdir")
 log=$workdir.log
 start=$(date +%s)
-TMPDIR=/tmp timeout --kill-after=10 "$limit" sby -f -d "$workdir" "$sby_file" > "$log" 2>&1
+# the file list in a .sby file is relative to its own folder
+(cd "$(dirname "$sby_file")" &&
+  TMPDIR=/tmp timeout --kill-after=10 "$limit" sby -f -d "$workdir" "$(basename "$sby_file")") \
+  > "$log" 2>&1
 rc=$?
 elapsed=$(( $(date +%s) - start ))
 
@@ -26,15 +30,23 @@ status=$(cat "$workdir/status" 2>/dev/null | awk '{print $1}')
 depth=$(sed -n 's/^depth[[:space:]]*//p' "$sby_file" | head -1)
 mode=$(sed -n 's/^mode[[:space:]]*//p' "$sby_file" | head -1)
 
-echo "$name: mode $mode, depth ${depth:-none}, $elapsed s, result ${status:-none}"
+cpu=$(sed -n 's/.*summary: Elapsed process time .*(\([0-9]*\))$/\1/p' "$log" | head -1)
+echo "$name: mode $mode, depth ${depth:-none}, ${elapsed} s wall, ${cpu:-?} s processor, result ${status:-none}"
 # a bounded check leaves every property it did not break unknown, so a pass
 # is printed as holding to the depth
 if [[ -d $workdir ]]; then
-  sby --status --statusfmt csv "$workdir" 2> /dev/null | awk -v result="${status:-none}" \
+  sby --status --statusfmt csv --latest "$workdir" 2> /dev/null | awk -v result="${status:-none}" \
     -v mode="$mode" -v depth="${depth:-none}" '
-    { split($1, part, "."); prop = part[length(part)]; state = $2 }
-    state == "UNKNOWN" && result == "PASS" && mode == "bmc" { state = "holds to depth " depth }
-    { printf "  %-24s %s\n", prop, state }'
+    /^time,/ { csv = 1; next }
+    {
+      if (csv) { split($0, field, ","); name = field[5]; state = field[8] }
+      else { name = $1; state = $2 }
+      n = split(name, part, "."); name = part[n]
+      if (state == "UNKNOWN" && result == "PASS" && mode == "bmc") state = "holds to depth " depth
+      if (!(name in seen)) order[++count] = name
+      seen[name] = state
+    }
+    END { for (i = 1; i <= count; i++) printf "  %-24s %s\n", order[i], seen[order[i]] }'
 fi
 
 if (( rc == 124 || rc == 137 )); then
@@ -42,7 +54,8 @@ if (( rc == 124 || rc == 137 )); then
   exit 1
 fi
 if [[ $rc -ne 0 || $status != PASS ]]; then
-  grep -E "Assert failed|summary: +failed|ERROR|counterexample" "$log" | sed 's/^/  /' >&2
+  grep -E "Assert failed|summary: +failed|ERROR|Error|counterexample" "$log" | tail -5 |
+    sed 's/^/  /' >&2
   echo "$name: FAILED (sby exit $rc, log $log)" >&2
   exit 1
 fi

@@ -3,7 +3,7 @@ bmc
 
 [options]
 mode bmc
-depth 16
+depth 20
 multiclock off
 
 [engines]

@@ -49,7 +49,7 @@ module pcp_merge_env
   logic [N_SECTORS-1:0][SEQ_W-1:0] accepted_r;
   time_t frontier_prev_r;
   time_t local_prev_r;
-  logic [2:0] settle_r;
+  logic [N_SECTORS-1:0][2:0] quiet_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -61,17 +61,19 @@ module pcp_merge_env
       taken_r        <= '0;
       accepted_r     <= '0;
       local_prev_r   <= BASE + DISORDER;
-      settle_r       <= '0;
+      quiet_r        <= {N_SECTORS{3'(SETTLE)}};
     end else begin
-      if (settle_r != 3'(SETTLE)) begin
-        settle_r <= settle_r + 1'b1;
-      end
       valid_prev_r <= i_single_valid;
       ready_prev_r <= i_single_ready;
       stale_prev_r <= i_stale;
       local_prev_r <= i_local_time;
       for (int s = 0; s < N_SECTORS; s++) begin
         horizon_prev_r[s] <= order_of(i_horizon[s]);
+        if (i_rejoin[s]) begin
+          quiet_r[s] <= 3'(SETTLE);
+        end else if (quiet_r[s] != '0) begin
+          quiet_r[s] <= quiet_r[s] - 1'b1;
+        end
         if (!i_stale[s] && !i_single_valid[s]) begin
           promise_r[s] <= order_of(i_horizon[s]);
         end
@@ -106,11 +108,19 @@ module pcp_merge_env
       if (i_rst_n) begin
         // link state
         if (i_rejoin[s]) begin
-          assume (stale_prev_r[s] && !i_stale[s] && !valid_prev_r[s]);
+          assume (stale_prev_r[s] && !i_stale[s] && !valid_prev_r[s] && !i_single_valid[s]);
           assume (i_horizon[s] == frontier_prev_r);
         end else begin
           assume (!(stale_prev_r[s] && !i_stale[s]));
           assume (order_of(i_horizon[s]) >= horizon_prev_r[s]);
+        end
+
+        // The tree shows a single to the frontier only once its bound has
+        // climbed from the leaf, five clocks after it was offered. A sector
+        // neither offers nor goes stale within six clocks of reset or of its
+        // rejoin, because the ingress pipeline holds its first beat longer.
+        if (quiet_r[s] != '0) begin
+          assume (!i_single_valid[s] && !i_stale[s]);
         end
 
         // a drained sector stays quiet until it rejoins
@@ -119,12 +129,6 @@ module pcp_merge_env
         end
 
         // offers
-        // The tree shows a single to the frontier only once its bound has
-        // climbed from the leaf, which takes five clocks after reset. The
-        // ingress pipeline is longer than that, so no single comes sooner.
-        if (settle_r != 3'(SETTLE)) begin
-          assume (!i_single_valid[s]);
-        end
         if (valid_prev_r[s] && !ready_prev_r[s]) begin
           assume (i_single_valid[s] && i_single[s] == single_prev_r[s]);
         end
