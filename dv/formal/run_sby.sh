@@ -10,7 +10,7 @@ workdir=$2
 limit=$3
 name=$(basename "$sby_file" .sby)
 
-for tool in sby yosys yices-smt2; do
+for tool in sby yosys yosys-abc; do
   command -v "$tool" > /dev/null || { echo "$name: $tool is not installed" >&2; exit 1; }
 done
 [[ -f $sby_file ]] || { echo "$name: $sby_file is missing" >&2; exit 1; }

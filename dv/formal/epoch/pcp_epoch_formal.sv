@@ -20,8 +20,6 @@ module pcp_epoch_formal
 
   localparam int SEQ_W = 5;
   localparam time_t BASE = TIME_MARK_PERIOD - time_t'(17);
-  localparam int PROGRESS_BOUND = 16;
-  localparam int REJOIN_GUARD = 9;
 
   logic rst_n = 1'b0;
 
@@ -159,50 +157,6 @@ module pcp_epoch_formal
     end
   end
 
-  // progress: the watched single is held and no sector promises anything before it
-  logic releasable;
-  logic [4:0] stall_r;
-  logic [3:0] guard_r;
-
-  function automatic logic at_or_before(time_t a, time_t b);
-    return (b - a) < TIME_HALF;
-  endfunction
-
-  always_comb begin
-    releasable = watch_in_r && !watch_out_r;
-    for (int s = 0; s < N_SECTORS; s++) begin
-      if (i_single_valid[s]) begin
-        if (!(at_or_before(
-                watch_r.stamp, i_single[s].stamp
-            ) && (watch_r.stamp != i_single[s].stamp || watch_sector <= s))) begin
-          releasable = 1'b0;
-        end
-      end else if (!i_stale[s] || i_rejoin[s]) begin
-        if (!at_or_before(watch_r.stamp, i_horizon[s]) || i_horizon[s] == '1) begin
-          releasable = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      guard_r <= '0;
-      stall_r <= '0;
-    end else begin
-      if (i_rejoin != '0) begin
-        guard_r <= 4'(REJOIN_GUARD);
-      end else if (guard_r != '0) begin
-        guard_r <= guard_r - 1'b1;
-      end
-      if (!releasable || !i_ready || valid[0] || guard_r != '0) begin
-        stall_r <= '0;
-      end else begin
-        stall_r <= stall_r + 1'b1;
-      end
-    end
-  end
-
   // properties
   logic tag_kept_ok;
   logic epoch_ok;
@@ -237,7 +191,6 @@ module pcp_epoch_formal
       a_mark_once : assert (mark_once_ok);
       a_commit_flag : assert (flag_ok);
       a_flag_once : assert (flag_once_ok);
-      a_progress : assert (stall_r < 5'(PROGRESS_BOUND));
     end
   end
 

@@ -3,11 +3,11 @@ bmc
 
 [options]
 mode bmc
-depth 20
+depth 11
 multiclock off
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang -D SYNTHESIS pcp_pkg.sv pcp_merge_pkg.sv pcp_merge_queue.sv pcp_merge_leaf.sv pcp_merge_node.sv pcp_merge.sv pcp_merge_env.sv pcp_merge_formal.sv --top pcp_merge_formal

@@ -49,6 +49,7 @@ module pcp_merge_env
   logic [N_SECTORS-1:0][SEQ_W-1:0] accepted_r;
   time_t frontier_prev_r;
   time_t local_prev_r;
+  logic [2:0] settle_r;
   logic [N_SECTORS-1:0][2:0] quiet_r;
 
   always_ff @(posedge i_clk) begin
@@ -61,8 +62,12 @@ module pcp_merge_env
       taken_r        <= '0;
       accepted_r     <= '0;
       local_prev_r   <= BASE + DISORDER;
-      quiet_r        <= {N_SECTORS{3'(SETTLE)}};
+      settle_r       <= 3'(SETTLE);
+      quiet_r        <= '0;
     end else begin
+      if (settle_r != '0) begin
+        settle_r <= settle_r - 1'b1;
+      end
       valid_prev_r <= i_single_valid;
       ready_prev_r <= i_single_ready;
       stale_prev_r <= i_stale;
@@ -115,12 +120,15 @@ module pcp_merge_env
           assume (order_of(i_horizon[s]) >= horizon_prev_r[s]);
         end
 
-        // The tree shows a single to the frontier only once its bound has
-        // climbed from the leaf, five clocks after it was offered. A sector
-        // neither offers nor goes stale within six clocks of reset or of its
-        // rejoin, because the ingress pipeline holds its first beat longer.
+        // The root sees a single's bound four clocks after its leaf does. No
+        // sector goes stale within six clocks of reset, and none offers a
+        // single or goes stale within six clocks of its rejoin, because the
+        // ingress pipeline holds the first beat longer.
+        if (settle_r != '0 || quiet_r[s] != '0) begin
+          assume (!i_stale[s]);
+        end
         if (quiet_r[s] != '0) begin
-          assume (!i_single_valid[s] && !i_stale[s]);
+          assume (!i_single_valid[s]);
         end
 
         // a drained sector stays quiet until it rejoins
