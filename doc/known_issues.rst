@@ -21,7 +21,7 @@ Features not built
        candidate queue with per-record decisions and the ring of narrow
        per-single slots are not built, and the 128-entry token queue is read
        through a 64-to-1 select.
-   * - Line and branch coverage, formal proofs, place and route
+   * - Line and branch coverage, place and route
      - Not run yet.
 
 Failing tests and unmet targets
@@ -142,6 +142,25 @@ Weaknesses
 
    * - Area
      - Weakness
+   * - Formal proofs of the merge
+     - ``make formal-merge`` and ``make formal-epoch`` are bounded model
+       checks of 11 clocks each on a 4-sector build with every
+       time in a 33-LSB window around the first time mark, so they are not
+       full proofs and leave out the 48-bit wrap, later marks and the
+       16-sector build. The epoch tag decision of the ingress, the horizon
+       rule past ``T + 2048`` and calibration offsets are not proved. The
+       progress bound (PROGRESS_BOUND = 16 clocks) is not proved, because a
+       breaking trace is deeper than the checks reach in their time budget,
+       and is checked only in simulation. The coincidence pairing invariant
+       is not part of these two checks. doc/formal.rst lists the
+       assumptions.
+   * - Merge after reset or a rejoin
+     - The frontier can pass singles still in the tree when every sector goes
+       stale within about five clocks of a single offered right after reset
+       or after a rejoin, because the root's bound still shows the state from
+       before that single. The ingress pipeline holds its first beat longer
+       than that, so the integrated design cannot reach it, but the merge
+       alone relies on it (doc/formal.rst).
    * - Top-level tests under Verilator
      - Only top_smoke, top_random, top_throughput and top_registers run there
        (``make test-verilator``). Verilator's ``$urandom`` gives other streams

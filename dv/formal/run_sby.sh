@@ -42,7 +42,7 @@ if [[ -d $workdir ]]; then
       if (csv) { split($0, field, ","); name = field[5]; state = field[8] }
       else { name = $1; state = $2 }
       n = split(name, part, "."); name = part[n]
-      if (state == "UNKNOWN" && result == "PASS" && mode == "bmc") state = "holds to depth " depth
+      if ((state == "UNKNOWN" || state == "PASS") && result == "PASS" && mode == "bmc") state = "holds to depth " depth
       if (!(name in seen)) order[++count] = name
       seen[name] = state
     }

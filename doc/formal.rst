@@ -1,0 +1,178 @@
+Formal proofs
+=============
+
+Two of the three correctness invariants of the requirements are checked on
+the merge with SymbiYosys: the merge output is time-ordered and conserves
+singles, and every event carries exactly one epoch. Both checks run on a
+4-sector build. Each harness drives the merge's sector inputs from a model of
+four ingress units and states its properties as immediate assertions over
+small tracking logic. The same properties, and the progress bound, run as
+concurrent assertions in the simulator's tests. ``make formal`` runs both
+checks (and the coincidence proof, when its make include is present). Each
+target fails when a check fails, times out, errors or ends undecided, and
+prints each property's result and the depth.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 10 12 16 20
+
+   * - Invariant
+     - Harness
+     - Sectors
+     - Depth
+     - Result
+     - Target
+   * - Time order and conservation
+     - ``dv/formal/merge``
+     - 4
+     - 11 clocks
+     - holds to depth 11
+     - ``make formal-merge``
+   * - Epochs
+     - ``dv/formal/epoch``
+     - 4
+     - 11 clocks
+     - holds to depth 11
+     - ``make formal-epoch``
+   * - Progress within 16 clocks
+     - none
+     - none
+     - none
+     - not proved
+     - none
+
+Both checks are bounded model checks (ABC's ``bmc3``), not full proofs: a
+fault that needs more clocks after reset than the depth to show is not
+excluded. A single can first leave the merge seven clocks after reset, so
+the depth covers about 4 clocks of output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Check
+     - Wall time
+     - Processor time
+   * - ``make formal-merge``
+     - 616 s
+     - 376 s
+   * - ``make formal-epoch``
+     - 435 s
+     - 188 s
+
+These times were measured by ``make formal FORMAL_LIMIT=1500`` on the shared
+8-core machine under a load average of about 60, so the merge check ran past
+the 5-minute aim and its default limit of 900 s leaves little margin there.
+The last clock took about four minutes of the merge check and one of the
+epoch check, so the depth was set to what fits the budget.
+
+The progress bound of the interface specification (PROGRESS_BOUND = 16
+clocks after a watermark or a stale timeout) is not proved. A trace that
+breaks it needs the tree filled and then 16 more clocks, deeper than these
+harnesses reach in their time budget, so it is checked only in simulation.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Property
+     - Harness
+     - Statement
+   * - ``a_order``, ``a_lanes``
+     - merge
+     - Every single taken from the output is at or after the previous one in
+       (time, sector) order, and lane 1 carries a single only after one in
+       lane 0.
+   * - ``a_sequence``, ``a_accepted_first``, ``a_payload``
+     - merge
+     - Each sector's singles leave in the order they were accepted, each
+       exactly once, with their time, energy and tag, and nothing leaves that
+       was not accepted. The merge has no drop path, so no loss is counted
+       there.
+   * - ``a_range``
+     - merge
+     - Every taken single has a sector of the build and a time in the window.
+   * - ``a_tag_kept``
+     - epoch
+     - A single leaves with the tag it was accepted with.
+   * - ``a_epoch_split``, ``a_mark_placement``, ``a_mark_once``
+     - epoch
+     - Singles taken before the flagged time mark carry the old tag and are
+       before the mark, those taken after it carry the new tag and are at or
+       after it, and the mark leaves once.
+   * - ``a_commit_flag``, ``a_flag_once``
+     - epoch
+     - A mark carries the flag exactly when a commit is pending with its
+       time, and one mark at most carries it.
+
+Harness limits
+--------------
+
+Each harness keeps every time in a window of 33 LSBs around the first time
+mark, so the 48-bit wrap and every later mark are left out. The harnesses
+leave out the ingress itself: the epoch tag is given to each single by the
+specification's rule with no calibration offset, so the tag decision in
+``pcp_ingress``, the rule that a horizon past ``T + 2048`` gives every later
+single the new tag, and calibration offsets are covered only by simulation. A
+rejoin while the sector still offers a single is left out. The README.rst
+file of each harness lists its assumptions.
+
+No sector goes stale within six clocks of reset, and none offers a single or
+goes stale within six clocks of its rejoin. Without that assumption the epoch
+check found two traces in which the first time mark left ahead of an earlier
+single. In the first, all four sectors went stale two clocks after their
+first singles were accepted. In the second, a sector rejoined, offered a
+single on the next clock and went stale again one clock later. In both the
+frontier followed ``L - DISORDER_BOUND`` past singles still in the tree,
+before the bounds that cover them had climbed to the root. The ingress cannot
+produce either trace: its pipeline holds the first beat after reset or after
+a rejoin for more than six clocks, and a sector is declared stale only with
+an empty pipeline.
+
+Simulation checks
+-----------------
+
+``dv/unit/merge/pcp_merge_props_sva.sv`` is bound into every ``pcp_merge``
+in the merge unit testbench and in the top-level testbench. It keeps the
+singles held by the merge per sector and checks, in every test of both
+benches:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Check
+   * - ``p_single_once``
+     - Every single taken from the output matches a held single of its
+       sector in time, energy, tag and crystal, which is then removed.
+   * - ``p_held_room``
+     - No sector has more than 32 singles held.
+   * - ``p_order``
+     - Singles leave in (time, sector) order, modulo 2^48. The check restarts
+       while every sector is stale and nothing is held, because local time
+       may jump then.
+   * - ``p_single_after_mark``
+     - A single taken after a time mark is at or after it.
+   * - ``p_mark_after_singles``
+     - A time mark is strictly after every single taken since the previous
+       mark.
+   * - ``p_flag_at_commit``
+     - A mark carries the commit flag exactly when a commit is pending with
+       its time.
+   * - ``p_flag_once``
+     - One mark at most carries the flag while a commit is pending.
+   * - ``p_progress``
+     - The output is valid at least once in every 16 clocks while the
+       earliest held single is releasable and the output is ready, except
+       within 9 clocks of a rejoin.
+
+The checks are made at each clock edge from the state before it and
+registered, so an assertion reports one clock after its event. The
+Verilator builds of the top-level testbench leave the checker out.
