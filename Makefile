@@ -37,8 +37,9 @@ include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/top/tests.mk)
 include dv/ecg/tests.mk
 include dv/top_ecg/tests.mk
 -include dv/known_failures.mk
+include dv/formal/formal.mk
 
-.PHONY: ci lint lint-common elab elab-common test test-one long test-verilator coverage mutants clean \
+.PHONY: ci lint lint-common elab elab-common test test-one long test-verilator coverage formal mutants clean \
         format format-check
 # pattern targets stay off .PHONY, since make skips implicit rules for phony targets
 

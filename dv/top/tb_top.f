@@ -11,3 +11,4 @@ tb_axi_mem.sv
 tb_apb_master.sv
 tb_top_cover.sv
 tb_top.sv
+../unit/merge/pcp_merge_props_sva.sv
