@@ -13,11 +13,3 @@ SYNTH_KNOWN_FAIL += pcp_coinc
 # driven by a register of the configuration unit and the path meets the clock
 # (make synth).
 SYNTH_KNOWN_FAIL += pcp_ingress
-
-# pcp_ecg_clockfit alone misses the clock in its slope divider, the shared
-# pcp_divider of 94 by 50 bits, whose step is one 52-bit add. Two changes to the
-# divider (a carry select on the upper half, then non-restoring steps with
-# carry-select blocks of 12 bits) left it at -2.09 to -2.52 ns (8 endpoints,
-# rem_q to rem_q), against -1.96 ns before them, because synthesis rebuilds the
-# add as one chain. Every path of the clock fit's own logic meets the clock.
-SYNTH_KNOWN_FAIL += pcp_ecg_clockfit

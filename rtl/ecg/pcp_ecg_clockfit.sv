@@ -106,8 +106,6 @@ module pcp_ecg_clockfit
   logic update_mul_busy;
   logic moment_mul_busy;
   logic slope_busy;
-  logic [SLOPE_DEN_W-1:0] slope_remainder;
-  logic slope_zero;
   logic offset_mul_busy;
   logic offset_busy;
   logic [OFFSET_DEN_W-1:0] offset_remainder;
@@ -216,7 +214,7 @@ module pcp_ecg_clockfit
   logic slope_carry_r;
   logic [SLOPE_DEN_W-1:0] slope_den;
   logic slope_done;
-  logic [SLOPE_NUM_W-1:0] slope_quotient;
+  logic [ECG_PERIOD_W-1:0] slope_quotient;
 
   // slope to intercept
   logic offset_full_r;
@@ -796,20 +794,19 @@ module pcp_ecg_clockfit
   assign slope_den = {slope_dxx_r[SLOPE_DEN_W-2:0], 1'b0};
   assign slope_start = (slope_state_r == S_START);
 
-  pcp_divider #(
+  pcp_ecg_slope_divider #(
       .NUM_W(SLOPE_NUM_W),
-      .DEN_W(SLOPE_DEN_W)
+      .DEN_W(SLOPE_DEN_W),
+      .QUO_W(ECG_PERIOD_W)
   ) u_slope_div (
-      .i_clk      (i_clk),
-      .i_rst_n    (flush_n),
-      .i_start    (slope_start),
-      .i_num      (slope_num_r),
-      .i_den      (slope_den),
-      .o_busy     (slope_busy),
-      .o_done     (slope_done),
-      .o_quotient (slope_quotient),
-      .o_remainder(slope_remainder),
-      .o_div_zero (slope_zero)
+      .i_clk     (i_clk),
+      .i_rst_n   (flush_n),
+      .i_start   (slope_start),
+      .i_num     (slope_num_r),
+      .i_den     (slope_den),
+      .o_busy    (slope_busy),
+      .o_done    (slope_done),
+      .o_quotient(slope_quotient)
   );
 
   always_ff @(posedge i_clk) begin
@@ -873,9 +870,8 @@ module pcp_ecg_clockfit
 
         S_DIVIDE: begin
           if (slope_done) begin
-            slope_period_r <= (slope_quotient[SLOPE_NUM_W-1:ECG_PERIOD_W] != '0) ? '1 :
-                slope_quotient[ECG_PERIOD_W-1:0];
-            slope_state_r <= S_DONE;
+            slope_period_r <= slope_quotient;
+            slope_state_r  <= S_DONE;
           end
         end
         S_DONE: begin
