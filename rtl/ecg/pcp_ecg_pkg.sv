@@ -43,6 +43,48 @@ package pcp_ecg_pkg;
   localparam int OFFSET_NUM_W = OFFSET_LIMIT_W + 2;
   localparam int OFFSET_DEN_W = COUNT_W + 1;
 
+  // clock-fit adds wider than 32 bits, made a quarter per clock
+  localparam int FIT_CHUNKS = 4;
+  localparam int CHUNK_INDEX_W = $clog2(FIT_CHUNKS);
+  localparam logic [CHUNK_INDEX_W-1:0] LAST_CHUNK = CHUNK_INDEX_W'(FIT_CHUNKS - 1);
+  localparam int SUM_CHUNK_W = SUM_W / FIT_CHUNKS;
+  localparam int SUU_CHUNKS = 3;
+  localparam int SUU_CHUNK_W = SUU_W / SUU_CHUNKS;
+  localparam int TIME_CHUNK_W = TIME_W / FIT_CHUNKS;
+  localparam int DXX_CHUNK_W = DXX_W / FIT_CHUNKS;
+  localparam int FIX_CHUNK_W = FIX_W / FIT_CHUNKS;
+
+  // one quarter of a wide add, a + b + carry
+  function automatic logic [SUM_CHUNK_W:0] sum_chunk(logic [SUM_W-1:0] a, logic [SUM_W-1:0] b,
+                                                     logic [CHUNK_INDEX_W-1:0] chunk, logic carry);
+    return {1'b0, a[chunk*SUM_CHUNK_W+:SUM_CHUNK_W]} +
+        {1'b0, b[chunk*SUM_CHUNK_W+:SUM_CHUNK_W]} + (SUM_CHUNK_W + 1)'(carry);
+  endfunction
+
+  function automatic logic [SUU_CHUNK_W:0] suu_chunk(logic [SUU_W-1:0] a, logic [SUU_W-1:0] b,
+                                                     logic [CHUNK_INDEX_W-1:0] chunk, logic carry);
+    return {1'b0, a[chunk*SUU_CHUNK_W+:SUU_CHUNK_W]} +
+        {1'b0, b[chunk*SUU_CHUNK_W+:SUU_CHUNK_W]} + (SUU_CHUNK_W + 1)'(carry);
+  endfunction
+
+  function automatic logic [TIME_CHUNK_W:0] time_chunk(
+      time_t a, time_t b, logic [CHUNK_INDEX_W-1:0] chunk, logic carry);
+    return {1'b0, a[chunk*TIME_CHUNK_W+:TIME_CHUNK_W]} +
+        {1'b0, b[chunk*TIME_CHUNK_W+:TIME_CHUNK_W]} + (TIME_CHUNK_W + 1)'(carry);
+  endfunction
+
+  function automatic logic [DXX_CHUNK_W:0] dxx_chunk(logic [DXX_W-1:0] a, logic [DXX_W-1:0] b,
+                                                     logic [CHUNK_INDEX_W-1:0] chunk, logic carry);
+    return {1'b0, a[chunk*DXX_CHUNK_W+:DXX_CHUNK_W]} +
+        {1'b0, b[chunk*DXX_CHUNK_W+:DXX_CHUNK_W]} + (DXX_CHUNK_W + 1)'(carry);
+  endfunction
+
+  function automatic logic [FIX_CHUNK_W:0] fix_chunk(logic [FIX_W-1:0] a, logic [FIX_W-1:0] b,
+                                                     logic [CHUNK_INDEX_W-1:0] chunk, logic carry);
+    return {1'b0, a[chunk*FIX_CHUNK_W+:FIX_CHUNK_W]} +
+        {1'b0, b[chunk*FIX_CHUNK_W+:FIX_CHUNK_W]} + (FIX_CHUNK_W + 1)'(carry);
+  endfunction
+
   typedef enum logic [1:0] {
     KIND_TIMED   = 2'd0,
     KIND_OVERRUN = 2'd1,

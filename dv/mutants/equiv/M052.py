@@ -9,6 +9,6 @@ import step_equiv
 step_equiv.prove(top="pcp_ecg_clockfit",
                  sources="{side}/pkg/pcp_pkg.sv {side}/pkg/pcp_reg_pkg.sv -F {side}/macros/macros.f "
                  "-F {side}/common.f -F {side}/ecg.f",
-                 register="slope_neg_u_r",
-                 guard=[("slope_full_r", 0), ("slope_state_r", 0)],
+                 register="u_moments.slope_neg_u_r",
+                 guard=[("u_moments.slope_full_r", 0), ("u_slope.slope_state_r", 0)],
                  boxes=["pcp_ram_1p"])

@@ -543,10 +543,10 @@ module tb_pcp_ecg;
   always @(negedge clk) begin
     logic [3:0] busy;
     busy = {
-      u_clockfit.offset_state_r != 0,
-      u_clockfit.slope_state_r != 0,
-      u_clockfit.moment_state_r != 0,
-      u_clockfit.update_state_r != 0
+      u_clockfit.u_intercept.offset_state_r != 0,
+      u_clockfit.u_slope.slope_state_r != 0,
+      u_clockfit.u_moments.moment_state_r != 0,
+      u_clockfit.u_window.update_state_r != 0
     };
     for (int stage = 0; stage < 4; stage++) begin
       stage_run[stage] = busy[stage] ? stage_run[stage] + 1 : 0;
