@@ -60,3 +60,9 @@ ecg_sparse_FILES := $(UECG)/ecg.f
 ecg_sparse_TOP := tb_pcp_ecg
 ecg_sparse_SEED := 2
 ecg_sparse_ARGS := +test=sparse +samples=14000
+
+TESTS += ecg_slope_divider
+ecg_slope_divider_FILES := $(UECG)/slope_divider.f
+ecg_slope_divider_TOP := tb_pcp_ecg_slope_divider
+ecg_slope_divider_SEED := 1
+ecg_slope_divider_ARGS :=
