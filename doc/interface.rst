@@ -544,7 +544,7 @@ worst case over 12,000 samples is 0.513 LSBs (``make test-one T=ecg_fit``),
 and 0.528 LSBs with one sample in three (``make test-one T=ecg_sparse``).
 
 Samples leave the clock fit at least 128 clocks apart, each at most 600
-clocks after it left the front end (545 clocks measured, ``make test-one
+clocks after it left the front end (550 clocks measured, ``make test-one
 T=ecg_fit``). The line of a timed sample is reported before the sample
 leaves.
 

@@ -45,28 +45,16 @@ Failing tests and unmet targets
    * - Timing at 64 MHz
      - ``make synth`` takes the whole default build (1,295,289 cells,
        28.18 mm²) but misses the clock by 5.456 ns on 1,253 of 178,617
-       endpoints. The worst path is a step of the clock fit's slope divider
-       (see Clock fit at 64 MHz). Because that path misses by far, synthesis
+       endpoints. The worst path is a step of the clock fit's slope divider,
+       which has since been given steps of two clocks, so that the clock fit
+       alone meets the clock. The whole design has not been synthesized
+       again since that change. Because that path misses by far, synthesis
        stops working towards the clock on the whole design, and the
        coincidence unit (-1.05 ns, 1,206 endpoints), the R-wave detector
        (-1.15 ns), the R-wave filter (-0.94 ns) and the ECG front end
        (-0.58 ns) miss as well, although the R-wave units and the front end
        meet the clock alone (``make synth-units``, default build). Every
        other unit meets the clock in the whole design.
-   * - Clock fit at 64 MHz
-     - Alone (``make synth-units SYNTH_UNITS=pcp_ecg_clockfit
-       BUILDS=default``) the clock fit misses the clock by 2.52 ns on 8
-       endpoints, all in its slope divider, the shared ``pcp_divider`` of 94
-       by 50 bits, whose step is one 52-bit add. Two changes were made to the
-       divider: a carry select on the upper half of its subtraction, then
-       non-restoring steps (no select after the add) with carry-select blocks
-       of 12 bits. Synthesis rebuilds the add as one chain, so the miss moved
-       between -2.09 and -2.52 ns, against -1.96 ns before the changes, which
-       is the best figure. The second change brought the R-wave detector's
-       divider from -0.13 ns to +1.05 ns. Every path of the clock fit's own
-       logic meets the clock. A step over two clocks would not fit the slope
-       stage's 128 clocks, and a divider with a redundant remainder has not
-       been built.
    * - Coincidence input rate
      - At W = 8 ns with every pair passing, coinc_rate gives 1.345 singles
        per clock in and 1.66 pairs per clock out, below the two items a clock
@@ -249,8 +237,9 @@ Weaknesses
        unit tests keep arrivals clear of the deadlines.
    * - Clock-fit limits
      - The saturating paths (a negative Dxy, Dxy of 2^77 or more, a period of
-       2^48 or more, ``|A|`` of 2^70 or more) are not reached by any test.
-       This includes the rule that forms the numerator of a saturated
+       2^48 or more, ``|A|`` of 2^70 or more) are not reached by any test of
+       the clock fit. The slope divider alone is tested on quotients of 2^48
+       and more (ecg_slope_divider), but not inside the unit. This includes the rule that forms the numerator of a saturated
        negative ``|A|`` as 2 (2^70 - 1) + N - 1, which was written from the
        specification and has not been run in simulation.
    * - Time marks

@@ -459,12 +459,13 @@ aligned to. Its value fields may be redefined by the filter's designer.
    o_counts              out   logic [1:0][31:0]               Detector, RWAVES and RELEARN
    ===================== ===== =============================== ==================================
 
-The units that divide (the clock fit, the peak refinement and the classifier)
-each use an instance of the common sequential divider ``pcp_divider``. It
-takes one quotient bit per clock in non-restoring form, so a step is one
-adder of the divisor width plus two bits with no select after it, and a last
-clock corrects a negative remainder. A divide of an N-bit numerator takes
-N + 1 clocks from start to done.
+The units that divide (the clock fit's intercept stage, the peak refinement
+and the classifier) each use an instance of the common sequential divider
+``pcp_divider``. It takes one quotient bit per clock in non-restoring form,
+so a step is one adder of the divisor width plus two bits with no select
+after it, and a last clock corrects a negative remainder. A divide of an N-bit
+numerator takes N + 1 clocks from start to done. The clock fit's slope has a
+divider of its own, described with the clock fit.
 
 R-wave filter and detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -656,25 +657,54 @@ next slot is read for the new oldest index.
 
 A timed sample passes four stages, each with its own arithmetic and a
 register set towards the next, so four samples can be in the unit at once.
+Each stage is a module of its own, and ``pcp_ecg_clockfit`` holds the input
+queue and connects the stages in a row.
 
 .. table:: Stages
 
-   ========= ============================================================ ========
-   Stage     Work                                                         Clocks
-   ========= ============================================================ ========
-   Update    Move the origin, unwrap and add the newest, remove the        68
-             oldest (two 14-step products), write the slot
-   Moments   N sum u^2, (sum u)^2, N sum u y, -sum u sum y and N y_n on     123
-             one sequential multiplier, giving Dxx, Dxy and sum(y - y_n)
-   Slope     ``pcp_divider`` of 94 by 50 bits                              123
-   Intercept P sum u on the multiplier, ``pcp_divider`` of 72 by 14         126
-             bits, then the stamp and the output spacing
-   ========= ============================================================ ========
+   ========= ======================= ========================================== ========
+   Stage     Module                  Work                                       Clocks
+   ========= ======================= ========================================== ========
+   Update    pcp_ecg_fit_window      Move the origin, unwrap and add the         68
+                                     newest, remove the oldest (two 14-step
+                                     products), write the slot
+   Moments   pcp_ecg_fit_moments     N sum u^2, (sum u)^2, N sum u y, -sum u     124
+                                     sum y and N y_n on one sequential
+                                     multiplier, giving Dxx, Dxy and
+                                     sum(y - y_n)
+   Slope     pcp_ecg_fit_slope       ``pcp_ecg_slope_divider`` of 94 by 50       124
+                                     bits, 49 quotient bits in two clocks each
+   Intercept pcp_ecg_fit_intercept   P sum u on the multiplier, ``pcp_divider``  126
+                                     of 72 by 14 bits, then the stamp and the
+                                     output spacing
+   ========= ======================= ========================================== ========
 
 The clock counts are the longest busy runs of each stage for one timed sample
 at a sample every 128 clocks, wait for the next stage included (``make
 test-one T=ecg_rate``, which prints them). Every stage is below 128 clocks, so
 the unit keeps up with the highest rate.
+
+A stage passes its result on in registers that it owns, marked full by a
+valid flag. The next stage releases them with a one-clock pulse once it has
+passed its own result on, and only then can the stage before write them
+again. The update stage takes a sample from the queue only when it is idle.
+
+The slope divider forms only the low 49 quotient bits, the 48 bits of P and
+one more. The numerator bits above them are loaded as the partial remainder,
+which is exact while they are below the divisor. Otherwise the quotient is
+2^48 or more, the first step already gives a one, and the divider puts out
+2^48 - 1, the saturated P of the specification. Each non-restoring step takes
+two clocks. The low 26 bits of the 52-bit add are made in the first, with the
+carry in a register, and the high 26 bits in the second. The divide takes 98
+clocks from start to done (``make test-one T=ecg_slope_divider`` checks it
+against wide division). A step of one clock missed the clock by about 2.5 ns,
+because synthesis builds the add as a single carry chain.
+
+Alone, the clock fit meets the clock at the slow corner with a worst slack
+of 1.22 ns (24,135 cells, ``make synth-units SYNTH_UNITS=pcp_ecg_clockfit
+BUILDS=small``, and the same in the default build). Its worst path runs
+from the read port of the slot RAM to the difference of arrival times in the
+update stage, and the slope divider has at least 4.72 ns to spare.
 
 The multiplier, ``pcp_ecg_multiplier``, takes one multiplier bit per clock
 into an 80-bit accumulator held in carry-save form, so a step is one full
@@ -697,7 +727,7 @@ intercept stage.
 
 Resources: the slot RAM maps onto four RM_IHPSG13_1P_4096x16 macros. The
 register declarations of the elaboration report of ``make elab`` (default
-build) add up to 4,934 bits in the clock fit and 1,217 in the front end, the
+build) add up to 4,920 bits in the clock fit and 1,217 in the front end, the
 arrays of the input queues included. The 106-bit input queue of four
 entries and the 82-bit index queue of four entries are the largest arrays in
 flops.
