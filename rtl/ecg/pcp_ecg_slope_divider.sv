@@ -34,17 +34,12 @@ module pcp_ecg_slope_divider #(
   logic [SUM_W-1:0] operand;
   logic [LOW_W:0] low_sum;
   logic [HIGH_W-1:0] high_sum;
-  // the partial remainder fits DEN_W + 1 bits, so the top bit of the sum only repeats its sign
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [SUM_W-1:0] sum;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // non-restoring step, split into two clocks
-  // Each step adds in two halves, the low half in the first clock with its carry in a
-  // register and the high half in the second, because a full-width add does not fit one
-  // clock. Only the low QUO_W + 1 quotient bits are formed. The numerator bits above them
-  // start as the partial remainder, which is exact while they are below the divisor. When
-  // they are not, the first step already gives a one, and the quotient saturates anyway.
+  // non-restoring steps of two clocks
+  // The add is made in two halves, the low half first with its carry in a register, because
+  // the full add does not fit one clock. Only QUO_W + 1 quotient bits are formed, from the
+  // numerator bits above them as the first remainder, and a first bit of one saturates.
   assign rem_negative = rem_r[DEN_W];
   assign shifted = {rem_r, quo_r[QUO_W]};
   assign operand = rem_negative ? {2'b00, den_r} : ~{2'b00, den_r};
