@@ -73,19 +73,6 @@ Failing tests and unmet targets
        marked ``known:`` and is not one of the two waivers, so the table does
        not yet meet the rule that every survivor is killed, proved equivalent
        or one of at most two waivers.
-   * - top_ecg_leadoff_long
-     - The lead must stay off for more than 2,048 ms of scanner time, which
-       takes at least 7.8 million clocks at the largest TIME_STEP. With the
-       18 beats that fill the RR history before the lead-off and four after
-       it, the run is about 11 million clocks. The simulator runs pcp_top at
-       about 2,000 clocks a processor second, so the run needs about 90
-       processor minutes and reaches its 1,200 s wall-clock limit first. It
-       has not been run to its end on the present design. A run stopped
-       after 2.4 million clocks had passed the lead-off entry checks, and the
-       same test with a lead-off of 1,500 ms (``+leadoff_ms=1500``, 3.0
-       million clocks) passed, with the lead-off verdict and the whole
-       list-mode equal to the model. ``TOP_ECG_TIMEOUT`` raises the limit of
-       a single run.
    * - Cost of the top-level ECG tests
      - At about 2,000 clocks a processor second, a second of ECG time at a
        sample every 130 clocks costs about 2.2 processor minutes. Measured

@@ -17,8 +17,3 @@ KNOWN_FAIL += rwave_ectopic_run
 # halve, so one beat is lost, and the 0.12 mV r-waves that follow are moved by up to
 # 1.25 ms by the slope of 0.5 mV of baseline wander (two of 36 over 1 ms)
 KNOWN_FAIL += rwave_gain_step
-
-# the lead must stay off for more than 2,048 ms of scanner time, at least 7.8 million
-# clocks at the largest TIME_STEP, and the run is about 11 million clocks (about 90
-# processor minutes), so it reaches the 1,200 s wall-clock limit before it ends
-KNOWN_FAIL += top_ecg_leadoff_long

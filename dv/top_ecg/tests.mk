@@ -4,8 +4,9 @@
 # and the wall-clock limit in seconds, which TOP_ECG_TIMEOUT overrides for a single run.
 TOP_ECG_DV := dv/top_ecg
 
+# A fourth argument of LONG_RUN registers the test for the release run instead of make test.
 define top_ecg_test
-TESTS += $(1)
+$(or $(4),TESTS) += $(1)
 $(1)_FILES := $(TOP_ECG_DV)/tb_top_ecg.f
 $(1)_TOP := tb_top
 $(1)_SEED := 1
@@ -19,7 +20,9 @@ $(eval $(call top_ecg_test,top_ecg_frontend,1000000,1200))
 $(eval $(call top_ecg_test,top_ecg_clockfit,1300000,2400))
 $(foreach seed,1 2 3 4,$(eval $(call top_ecg_test,top_ecg_beats_$(seed),2000000,2400)))
 $(eval $(call top_ecg_test,top_ecg_refractory,2600000,2400))
-$(eval $(call top_ecg_test,top_ecg_leadoff_long,12000000,1200))
+# The lead-off alone must last 7.8 million clocks, so the run is 11.0 million clocks and took
+# 38 processor minutes (make run-test-top_ecg_leadoff_long), too long for make test.
+$(eval $(call top_ecg_test,top_ecg_leadoff_long,12000000,10800,LONG_RUN))
 
 $(foreach t,$(TOP_ECG_TESTS),$(eval run-test-$(t): export TEST_TIMEOUT := $($(t)_TIMEOUT)))
 ifneq ($(filter $(T),$(TOP_ECG_TESTS)),)
