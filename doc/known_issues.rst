@@ -45,16 +45,20 @@ Failing tests and unmet targets
    * - Timing at 64 MHz
      - ``make synth`` takes the whole default build (1,295,289 cells,
        28.18 mm²) but misses the clock by 5.456 ns on 1,253 of 178,617
-       endpoints. The worst path is a step of the clock fit's slope divider,
-       which has since been given steps of two clocks, so that the clock fit
-       alone meets the clock. The whole design has not been synthesized
-       again since that change. Because that path misses by far, synthesis
-       stops working towards the clock on the whole design, and the
-       coincidence unit (-1.05 ns, 1,206 endpoints), the R-wave detector
-       (-1.15 ns), the R-wave filter (-0.94 ns) and the ECG front end
-       (-0.58 ns) miss as well, although the R-wave units and the front end
-       meet the clock alone (``make synth-units``, default build). Every
-       other unit meets the clock in the whole design.
+       endpoints. The worst path is a step of the clock fit's slope divider.
+       Because that path misses by far, synthesis stops working towards the
+       clock on the whole design, and the coincidence unit (-1.05 ns, 1,206
+       endpoints), the R-wave detector (-1.15 ns), the R-wave filter
+       (-0.94 ns) and the ECG front end (-0.58 ns) miss as well, although the
+       R-wave units and the front end meet the clock alone (``make
+       synth-units``, default build). Every other unit meets the clock in the
+       whole design. The slope divider has since been given steps of two
+       clocks, and the default build has not been synthesized whole again.
+       After that change ``make synth BUILDS=small`` missed the clock by
+       1.70 ns on 497 of 122,214 endpoints, with the clock fit at +1.03 ns.
+       The misses were in the coincidence unit (-1.70 ns, 471 endpoints), the
+       divider of the R-wave peak refinement (-0.98 ns, 22 endpoints) and
+       the R-wave filter (-0.11 ns, 4 endpoints).
    * - Coincidence input rate
      - At W = 8 ns with every pair passing, coinc_rate gives 1.345 singles
        per clock in and 1.66 pairs per clock out, below the two items a clock
