@@ -80,7 +80,8 @@ test or run that covers it. A row whose test is not yet written says so.
      - One epoch tag per single from its raw timestamp, calibration and
        energy window by tag, pair settings by the opener's tag, output ordered
        by epoch.
-     - ingress_bank_swap_tags, top_commit_tm, top_reconfig_load
+     - ingress_bank_swap_tags, ingress_tag_stall, top_commit_tm,
+       top_reconfig_load
    * - DR-08
      - A write error with seven bursts in flight lost up to 256 words without
        a count, and a full ring could drop an epoch marker or half a

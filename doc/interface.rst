@@ -1071,10 +1071,14 @@ Time-mark class. T is the first mark M_k for which ``M_k - L(n)`` is at least
 COMMIT_GUARD, and it can be read from COMMIT_TIME. Each single carries a
 one-bit epoch tag. A single whose raw timestamp is at or after T gets the new
 tag, and every other single the old one. A sector gives the old tag only until
-its horizon is after ``T + 2048``, counting every beat accepted at least five
-clocks earlier. From then on no old-tag single can enter its sorter, so every
-single gets the new tag, and a late single raw before T is checked with the
-new range and energy window. The raw timestamp decides because the
+the watermark and disorder terms of its horizon, or its rejoin time, are after
+``T + 2048``. The terms counted for a single are those of every beat accepted
+at least five clocks before it, whether or not the ingress has stalled since,
+and a rejoin counts from the beat that rejoins. Forced releases are not
+counted here, because the clock at which they happen depends on the merge.
+Once the terms are past ``T + 2048`` no old-tag single can enter the sorter,
+so every single gets the new tag, and a late single raw before T is checked
+with the new range and energy window. The raw timestamp decides because the
 calibration offset comes from the table bank that the tag selects. A single's
 calibration, energy window and timestamp range follow its tag. The pairing
 settings of a coincidence follow its opener's tag. The mark at T carries the

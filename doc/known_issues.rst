@@ -204,17 +204,6 @@ Weaknesses
        stop the merge. The tests write every entry of the crystals they send
        with calibration on, and the model reports an entry that was never
        written.
-   * - Epoch tag after the horizon passes T + 2048
-     - The model gives the new tag to a single raw before T once the horizon
-       of the beats accepted five or more clocks earlier is past T + 2048, as
-       the specification states. The ingress counts a beat's disorder or
-       watermark term for the tag five clocks after its acceptance only when
-       the pipeline does not stall. A forced release counts from the sixth
-       clock, and a beat held in stage 4 while the merge is not ready counts
-       later still. A single raw before T that arrives in such a gap takes the
-       old tag in the design and the new one in the model. This was found by
-       reading the ingress and has not been run. No test places a stray
-       single there on purpose.
    * - R-wave settle rule
      - A trigger that arrives within 16 clocks of RR_SETTLE after the last
        R-wave taken is classified by the model from the RWAVE words of the

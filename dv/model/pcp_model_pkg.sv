@@ -493,11 +493,13 @@ package pcp_model_pkg;
       int rejoin_index;
       int arrival;
       longint tag_floor;
+      longint tag_horizon;
       longint counted_horizon;
       longint recent_edge[$];
       longint recent_horizon[$];
       longint previous_edge;
       horizon = -1;
+      tag_horizon = -1;
       counted_horizon = -1;
       previous_edge = -1;
       has_latest = 0;
@@ -524,10 +526,10 @@ package pcp_model_pkg;
         data = beats[sector][i].data;
         now = local_time(edge_n);
 
-        // horizon of the tag rule
+        // horizon of the tag rule, without forced releases
         if (previous_edge >= 0) begin
           recent_edge.push_back(previous_edge);
-          recent_horizon.push_back(horizon);
+          recent_horizon.push_back(tag_horizon);
         end
         previous_edge = edge_n;
         while (recent_edge.size() > 0 && recent_edge[0] <= edge_n - TAG_HORIZON_CLOCKS) begin
@@ -543,6 +545,7 @@ package pcp_model_pkg;
             note($sformatf("sector %0d rejoined at beat %0d without a RECOVER word", sector, i));
           end
           rejoin = horizon;
+          tag_horizon = horizon;
           counted_horizon = horizon;
           recent_edge.delete();
           recent_horizon.delete();
@@ -570,6 +573,7 @@ package pcp_model_pkg;
           longint watermark;
           watermark = unwrap(data[47:0], reference);
           if (watermark - OFFSET_SPAN > horizon) horizon = watermark - OFFSET_SPAN;
+          if (watermark - OFFSET_SPAN > tag_horizon) tag_horizon = watermark - OFFSET_SPAN;
           release_sorter(sorter, horizon);
           continue;
         end
@@ -604,6 +608,8 @@ package pcp_model_pkg;
         // the disorder term follows every single that passed the range check
         if (!has_latest || stamp > latest) latest = stamp;
         has_latest = 1;
+        if (latest - DISORDER_BOUND - 2049 > tag_horizon)
+          tag_horizon = latest - DISORDER_BOUND - 2049;
 
         // calibration
         energy = longint'(data[59:48]);

@@ -90,6 +90,22 @@ module pcp_ingress
   logic           commit_passed_r;
   logic           late_commit_r;
 
+  // horizon terms of the tag rule, counted at a fixed clock after acceptance
+  logic           s1_first_r;
+  logic           s1_tag_r;
+  logic           tag_s2_valid_r;
+  // only the stamp, range sums and limit are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  stage2_t        tag_s2_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           tag_s3_valid_r;
+  half_t          tag_stamp_high_r;
+  half_t          tag_term_low_r;
+  logic           tag_term_borrow_r;
+  logic           tag_s4_valid_r;
+  time_t          tag_term_r;
+  time_t          tag_horizon_r;
+
   // sorter
   single_t        sorter_head;
   logic           sorter_head_valid;
@@ -168,11 +184,16 @@ module pcp_ingress
     s1_invalid   = !s1_idle && !s1_single_ok;
 
     // the raw time decides the tag until the horizon has passed the commit
+    // The tag is taken in the first clock in stage 1 and held while the
+    // stage waits, so that a stall cannot change it.
     s1_tag       = i_tm_cur_tag;
     if (i_tm_pending && (commit_passed_r || earlier_or_equal(
             i_tm_commit_time, s1_beat_r.stamp
         ))) begin
       s1_tag = !i_tm_cur_tag;
+    end
+    if (!s1_first_r) begin
+      s1_tag = s1_tag_r;
     end
     s1_settings = i_tm_settings[s1_tag];
 
@@ -195,6 +216,20 @@ module pcp_ingress
 
     for (int bank = 0; bank < 2; bank++) begin
       s1_cal[bank] = s1_table_r ? table_r[bank] : s1_cal_r[bank];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_first_r <= 1'b0;
+    end else begin
+      s1_first_r <= accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_first_r) begin
+      s1_tag_r <= s1_tag;
     end
   end
 
@@ -458,6 +493,57 @@ module pcp_ingress
   assign o_stale   = stale_r;
   assign o_rejoin  = rejoin_pulse_r;
 
+  // horizon of the tag rule
+  // The watermark and disorder terms are formed again beside the pipeline and
+  // reach the tag of a beat accepted five clocks later, whether or not the
+  // pipeline stalls. Forced releases are left out because their clock depends
+  // on the merge.
+  logic  tag_range_fail;
+  half_t tag_margin;
+  half_t tag_term_low;
+  logic  tag_term_borrow;
+  time_t tag_term;
+
+  always_comb begin
+    tag_range_fail = !tag_s2_r.idle && above_limit(tag_s2_r.ahead, tag_s2_r.limit) &&
+        above_limit(tag_s2_r.behind, tag_s2_r.limit);
+    tag_margin = tag_s2_r.idle ? WATERMARK_MARGIN[HALF_W-1:0] : DISORDER_MARGIN[HALF_W-1:0];
+    {tag_term_borrow, tag_term_low} = {1'b0, tag_s2_r.stamp[HALF_W-1:0]} - {1'b0, tag_margin};
+    tag_term = {tag_stamp_high_r - half_t'(tag_term_borrow_r), tag_term_low_r};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_s2_valid_r <= 1'b0;
+      tag_s3_valid_r <= 1'b0;
+      tag_s4_valid_r <= 1'b0;
+    end else begin
+      tag_s2_valid_r <= s1_valid_r && s1_first_r && !s1_invalid;
+      tag_s3_valid_r <= tag_s2_valid_r && !tag_range_fail;
+      tag_s4_valid_r <= tag_s3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_first_r) begin
+      tag_s2_r <= s2_nxt;
+    end
+    tag_stamp_high_r  <= tag_s2_r.stamp[TIME_W-1:HALF_W];
+    tag_term_low_r    <= tag_term_low;
+    tag_term_borrow_r <= tag_term_borrow;
+    tag_term_r        <= tag_term;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_horizon_r <= '1;
+    end else if (rejoin) begin
+      tag_horizon_r <= i_frontier;
+    end else if (tag_s4_valid_r && earlier(tag_horizon_r, tag_term_r)) begin
+      tag_horizon_r <= tag_term_r;
+    end
+  end
+
   // late commit: singles past stage 1 before the request took the old tag
   logic late_commit;
 
@@ -479,9 +565,14 @@ module pcp_ingress
       commit_limit_r <= i_tm_commit_time + time_t'(OFFSET_SPAN);
 
       // no old-tag single can enter the sorter once the horizon is past T + 2048
+      // A rejoin counts at once, for the beat that rejoins.
       if (!i_tm_pending || !pending_r) begin
         commit_passed_r <= 1'b0;
-      end else if (earlier(commit_limit_r, horizon_r)) begin
+      end else if (rejoin ? earlier(
+              commit_limit_r, i_frontier
+          ) : earlier(
+              commit_limit_r, tag_horizon_r
+          )) begin
         commit_passed_r <= 1'b1;
       end
       late_commit_r <= late_commit;
@@ -581,6 +672,12 @@ module pcp_ingress
       $past(horizon_r), horizon_r
   ))
   else $error("pcp_ingress: horizon moved backward");
+
+  a_tag_horizon_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rejoin |=> time_at_or_before(
+      $past(tag_horizon_r), tag_horizon_r
+  ))
+  else $error("pcp_ingress: tag horizon moved backward");
 
   a_empty_at_rejoin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rejoin |-> pipe_empty)

@@ -129,11 +129,22 @@ module tb_pcp_ingress #(
   longint      report_sum    [4];
   longint      n_released;
 
+  // tag rule: terms of the beats accepted at least five clocks earlier
+  localparam int TAG_CLOCKS = 5;
+  longint m_term_edge [$];
+  time_t  m_term_value[$];
+  time_t  m_tag_h;
+  bit     m_passed;
+
   function automatic void m_reset();
     m_sorter.delete();
     m_seq = 0;
     m_h = '1;
-    m_rejoined = 0;
+    m_tag_h = '1;
+    m_passed = 0;
+    m_term_edge.delete();
+    m_term_value.delete();
+    m_rejoined   = 0;
     m_seen_valid = 0;
     for (int c = 0; c < 7; c++) m_counts[c] = 0;
     for (int c = 0; c < 4; c++) begin
@@ -149,6 +160,23 @@ module tb_pcp_ingress #(
 
   function automatic void m_raise(time_t term);
     if (time_before(m_h, term)) m_h = term;
+  endfunction
+
+  function automatic void m_tag_term(longint accept_at, time_t term);
+    m_term_edge.push_back(accept_at);
+    m_term_value.push_back(term);
+  endfunction
+
+  // tag of a single accepted at an edge
+  function automatic logic m_tag(longint accept_at, time_t stamp);
+    while (m_term_edge.size() > 0 && m_term_edge[0] <= accept_at - TAG_CLOCKS) begin
+      if (time_before(m_tag_h, m_term_value[0])) m_tag_h = m_term_value[0];
+      void'(m_term_edge.pop_front());
+      void'(m_term_value.pop_front());
+    end
+    if (!pending) m_passed = 0;
+    else if (time_before(commit_time + WM_MARGIN, m_tag_h)) m_passed = 1;
+    return (pending && (m_passed || time_at_or_before(commit_time, stamp))) ? !cur_tag : cur_tag;
   endfunction
 
   function automatic int m_oldest(bit after_horizon = 0);
@@ -179,13 +207,14 @@ module tb_pcp_ingress #(
     end
     if (b.kind == BEAT_IDLE) begin
       m_raise(b.stamp - WM_MARGIN);
+      m_tag_term(edge_n, b.stamp - WM_MARGIN);
       return;
     end
     if (b.crystal >= N_CRYSTALS) begin
       m_count(C_INVALID);
       return;
     end
-    tag = (pending && time_at_or_before(commit_time, b.stamp)) ? !cur_tag : cur_tag;
+    tag = m_tag(edge_n, b.stamp);
     s = settings[tag];
     ahead = b.stamp - lt;
     distance = ahead[47] ? lt - b.stamp : ahead;
@@ -196,6 +225,7 @@ module tb_pcp_ingress #(
     if (!m_seen_valid || time_before(m_seen, b.stamp)) m_seen = b.stamp;
     m_seen_valid = 1;
     term = b.stamp - DIS_MARGIN;
+    m_tag_term(edge_n, term);
     x = b.stamp;
     e = b.energy;
     if (s.cal_enable) begin
@@ -246,6 +276,7 @@ module tb_pcp_ingress #(
   bit          rel_q                     [$];
   time_t       jump_pending = '0;
   longint      first_accept_edge = -1;
+  longint      accept_edge               [longint];
   bit          gen_random = 0;
   int unsigned gen_valid_bp = 5000;
   time_t       gen_disorder = DB;
@@ -397,6 +428,7 @@ module tb_pcp_ingress #(
       expect_late_commit = pending && !pending_prev && m_seen_valid &&
           time_at_or_before(commit_time, m_seen);
       pending_prev = pending;
+      if (!pending) m_passed = 0;
 
       // loss reports, one clock after i_report
       if (report_prev) for (int c = 0; c < 4; c++) report_sum[c] += loss_report[c];
@@ -421,6 +453,10 @@ module tb_pcp_ingress #(
       // rejoin on the first offer of a stale sector
       if (stale && tvalid) begin
         m_h = frontier;
+        m_tag_h = frontier;
+        m_term_edge.delete();
+        m_term_value.delete();
+        if (pending && time_before(commit_time + WM_MARGIN, frontier)) m_passed = 1;
         m_rejoined = 1;
         m_rejoin_time = frontier;
         rejoin_expected = 1;
@@ -474,6 +510,7 @@ module tb_pcp_ingress #(
       // accepted beat into the model
       accepted = tvalid && tready;
       if (accepted) begin
+        accept_edge[n_accepted] = edge_n;
         m_beat(tdata, local_time);
         n_accepted++;
         if (first_accept_edge < 0) first_accept_edge = edge_n;

@@ -655,6 +655,93 @@ task automatic test_sorter_rate();
   finish(10000);
 endtask
 
+// a stray single raw before T behind a watermark past T + 2048, with the
+// merge stalled so that the watermark waits in the pipeline
+task automatic tag_stall_round(time_t t, int unsigned gap, output longint distance);
+  longint first;
+  longint stall_clocks;
+  commit_time <= t;
+  pending <= 1'b1;
+  clocks(4);
+
+  // fill the sorter and stage 5
+  ready_pct = 0;
+  clocks(2);
+  for (int i = 0; i < SORTER_DEPTH + 1; i++)
+    send(make_single(t - 48'd1_000_000 + 48'(i * 100), 1, 1500));
+  wait_sent();
+  clocks(4);
+
+  // watermark, two idle beats when the gap is short, then the stray single
+  send(make_idle(t + 48'd10_000), gap);
+  if (gap < 2) begin
+    send(make_idle(t - 48'd2_000_000));
+    send(make_idle(t - 48'd2_000_000));
+  end
+  send(make_single(t - 48'd100, 3, 1000));
+  first = n_accepted;
+  wait_sent();
+  @(negedge clk);
+  distance = accept_edge[n_accepted-1] - accept_edge[first];
+
+  // hold the stall well past the tag decision
+  stall_clocks = 0;
+  repeat (30) begin
+    @(posedge clk);
+    if (single_valid && !single_ready && m_sorter.size() == SORTER_DEPTH + 1) stall_clocks++;
+  end
+  check(stall_clocks == 30, $sformatf("sorter stalled on %0d of 30 clocks", stall_clocks));
+  ready_pct = 100;
+  while (m_sorter.size() > 0) @(posedge clk);
+  clocks(10);
+
+  // retire
+  cur_tag <= !cur_tag;
+  pending <= 1'b0;
+  clocks(4);
+endtask
+
+task automatic test_tag_stall();
+  tm_settings_t old_settings, new_settings;
+  time_t  t;
+  longint distance;
+  longint filtered_before, late_before;
+  check_stale_exact = 0;
+  start();
+  old_settings = default_settings();
+  old_settings.stale_timeout = 32'd5000;
+  new_settings = old_settings;
+  new_settings.energy_low = 12'd2000;
+  settings[0] <= old_settings;
+  settings[1] <= new_settings;
+  clocks(300);
+
+  // accepted five clocks after the watermark: the new tag filters it
+  t = local_time + 48'd4_000_000;
+  filtered_before = m_counts[C_FILTERED];
+  late_before = m_counts[C_LATE];
+  tag_stall_round(t, 6, distance);
+  check(distance >= 5, $sformatf("single %0d clocks after the watermark", distance));
+  check(m_counts[C_FILTERED] == filtered_before + 1 && m_counts[C_LATE] == late_before,
+        "stray single not filtered by the model in the first round");
+
+  // accepted three clocks after it, held in stage 1: the old tag makes it late
+  settings[0] <= new_settings;
+  settings[1] <= old_settings;
+  clocks(4);
+  t = t + 48'd20_000_000;
+  filtered_before = m_counts[C_FILTERED];
+  late_before = m_counts[C_LATE];
+  tag_stall_round(t, 0, distance);
+  check(distance < 5, $sformatf("single %0d clocks after the watermark", distance));
+  check(m_counts[C_LATE] == late_before + 1 && m_counts[C_FILTERED] == filtered_before,
+        "stray single not late in the model in the second round");
+
+  drain();
+  final_checks(2 * (SORTER_DEPTH + 1));
+  finish(100);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "ingress_random_disorder": test_random_disorder();
@@ -675,6 +762,7 @@ task automatic run_test(string name);
     "ingress_stale_rejoin": test_stale_rejoin();
     "ingress_stale_long_silence": test_stale_long_silence();
     "ingress_sorter_rate": test_sorter_rate();
+    "ingress_tag_stall": test_tag_stall();
     default: begin
       $display("TEST FAILED: no test %s", name);
       $error("unknown test");

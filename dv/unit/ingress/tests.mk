@@ -127,3 +127,10 @@ ingress_sorter_rate_TOP      := tb_pcp_ingress
 ingress_sorter_rate_SEED     := 18
 ingress_sorter_rate_ARGS     := +test=ingress_sorter_rate
 ingress_sorter_rate_RANDINIT := 
+
+TESTS += ingress_tag_stall
+ingress_tag_stall_FILES    := $(UI)/ingress.f
+ingress_tag_stall_TOP      := tb_pcp_ingress
+ingress_tag_stall_SEED     := 19
+ingress_tag_stall_ARGS     := +test=ingress_tag_stall
+ingress_tag_stall_RANDINIT := 
