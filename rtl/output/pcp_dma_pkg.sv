@@ -11,6 +11,7 @@ package pcp_dma_pkg;
   localparam int WORD_BYTES = WORD_W / 8;
   localparam int BEAT_BYTES = AXI_DATA_W / 8;
   localparam int RING_W = 32;
+  localparam int LOST_W = BURST_WORDS_W + 1;
 
   // room limits below RING_SIZE for the first word of a clock
   localparam int ROOM_MARGIN = 2 * WORD_BYTES;
@@ -56,6 +57,19 @@ package pcp_dma_pkg;
     logic [BURST_WORDS_W-1:0] delayeds;
     logic [BURST_WORDS_W-1:0] others;
   } burst_info_t;
+
+  // plain ring arithmetic, the reference for the assertions
+  function automatic logic [RING_W-1:0] ring_add(logic [RING_W-1:0] offset,
+                                                 logic [RING_W-1:0] delta, logic [RING_W-1:0] size);
+    logic [RING_W:0] sum;
+    sum = {1'b0, offset} + {1'b0, delta};
+    return (sum >= {1'b0, size}) ? RING_W'(sum - {1'b0, size}) : sum[RING_W-1:0];
+  endfunction
+
+  function automatic logic [RING_W-1:0] ring_distance(
+      logic [RING_W-1:0] to, logic [RING_W-1:0] from, logic [RING_W-1:0] size);
+    return (to >= from) ? to - from : to - from + size;
+  endfunction
 
   function automatic word_class_e word_class(word_type_e word_type);
     case (word_type)
