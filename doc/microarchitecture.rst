@@ -338,6 +338,12 @@ Beat source and gate tagger
    o_refractory_count    out   logic [31:0]                    ECG counter 5, REFRACTORY
    ===================== ===== =============================== ==================================
 
+``pcp_beat_mark_search`` follows the next time mark after local time and, for
+a commit with no beat open, sums the gap from the request to a candidate mark
+and the mark after it, a half of each sum per clock. The classifier holds the
+candidate and the request time over its three search states and reads the
+guard test in the last.
+
 In ``pcp_beat_arrival`` each R-wave input is registered with the active
 BEAT_SOURCE and the low half of its distance from the last R-wave taken. In
 the next clock both refractory rules are checked, and an R-wave that fails
@@ -777,6 +783,28 @@ Output
    o_watermark_hit       out   logic
    o_counts              out   logic [3:0][31:0]               Drop prompts, delayeds, other; words
    ===================== ===== =============================== ==================================
+
+The writer is built from three modules.
+
+.. table:: Modules of the DMA writer
+
+   ================== ==========================================================================
+   Module             Work
+   ================== ==========================================================================
+   pcp_dma_pack       Input pair FIFO, admission of each word against the room limits, loss
+                      marker words, packing into 128-bit beats, flush padding and the idle count
+   pcp_dma_burst      Beat and class FIFOs, burst issue with its address, write data, write
+                      responses, outstanding bursts and the words lost after packing
+   pcp_dma_writer     Start, restart and error state, ring offsets, room and fill distances,
+                      loss counts since the last marker, register counters and the status outputs
+   ================== ==========================================================================
+
+The writer computes the four room flags from its ring offsets and hands them
+to the packing, which returns the words it accepted in each clock. Words are
+conserved in each module on its own: the packing checks that words taken and
+marker words equal the words packed, dropped or still held, and the burst
+module that the words pushed equal those written, lost or still in its FIFOs
+and bursts.
 
 Configuration
 -------------

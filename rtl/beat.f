@@ -3,6 +3,7 @@ beat/pcp_trigger.sv
 beat/pcp_beat_arrival.sv
 beat/pcp_beat_history.sv
 beat/pcp_beat_band.sv
+beat/pcp_beat_mark_search.sv
 beat/pcp_beat_classifier.sv
 beat/pcp_gate_counts.sv
 beat/pcp_gate_tagger.sv

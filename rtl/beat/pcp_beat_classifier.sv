@@ -37,8 +37,6 @@ module pcp_beat_classifier
   } state_e;
 
   localparam int MISS_SPAN_W = COARSE_W + 1;
-  localparam half_t MARK_PERIOD_LOW = TIME_MARK_PERIOD[HALF_W-1:0];
-  localparam half_t MARK_PERIOD_HIGH = TIME_MARK_PERIOD[TIME_W-1:HALF_W];
 
   function automatic time_t coarse_span(logic [MISS_SPAN_W-1:0] value);
     return time_t'(value) << COARSE_SHIFT;
@@ -107,20 +105,10 @@ module pcp_beat_classifier
   logic search_next_r, search_next_nxt;
   time_t commit_time_r, commit_time_nxt;
   time_t request_time_r, request_time_nxt;
-  time_t mark_r, mark_nxt;
-  logic [1:0] mark_moved_r;
-  logic mark_move;
-  logic [HALF_W:0] mark_step_low_r;
-  time_t mark_step_r;
   time_t local_prev_r;
-
-  // search for the first mark past the guard, a half of each sum per clock
-  half_t gap_low_r, gap_low_nxt;
-  logic gap_borrow_r, gap_borrow_nxt;
-  half_t gap_high_r, gap_high_nxt;
-  half_t step_low_r, step_low_nxt;
-  logic step_carry_r, step_carry_nxt;
-  half_t step_high_r, step_high_nxt;
+  time_t mark;
+  time_t next_commit_time;
+  logic search_done;
 
   // rr history, band limits and the reciprocal for the next beat
   logic push;
@@ -153,8 +141,6 @@ module pcp_beat_classifier
   coarse_t rr_coarse;
   logic rr_in_band;
   logic rr_beyond_limit;
-  time_t guard_gap;
-  logic search_done;
 
   pcp_beat_arrival u_arrival (
       .i_clk             (i_clk),
@@ -255,14 +241,18 @@ module pcp_beat_classifier
       TREE_W'(coarse_span({1'b0, beat_miss_limit_r})), TREE_W'(rr_span)
   );
 
-  // time-mark search
-  assign guard_gap = {gap_high_r, gap_low_r};
-  assign search_done = at_least(TREE_W'(guard_gap), TREE_W'(i_commit_guard));
-
-  // next time mark
-  // The sum takes two clocks, a half in each, so the mark moves at most every
-  // third clock. Local time moves far less than a mark period in that time.
-  assign mark_move = (mark_moved_r == '0) && earlier(mark_r, i_local_time);
+  // next time mark and the guard test of a commit with no beat open
+  pcp_beat_mark_search u_mark_search (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_local_time      (i_local_time),
+      .i_commit_time     (commit_time_r),
+      .i_request_time    (request_time_r),
+      .i_commit_guard    (i_commit_guard),
+      .o_mark            (mark),
+      .o_next_commit_time(next_commit_time),
+      .o_guard_met       (search_done)
+  );
 
   assign leadoff_first = leadoff_hold_r && (!hold_valid_r || rwave_after_leadoff_r);
 
@@ -307,13 +297,6 @@ module pcp_beat_classifier
     search_next_nxt = search_next_r;
     commit_time_nxt = commit_time_r;
     request_time_nxt = request_time_r;
-    mark_nxt = mark_move ? mark_step_r : mark_r;
-    gap_low_nxt = gap_low_r;
-    gap_borrow_nxt = gap_borrow_r;
-    gap_high_nxt = gap_high_r;
-    step_low_nxt = step_low_r;
-    step_carry_nxt = step_carry_r;
-    step_high_nxt = step_high_r;
     event_nxt = event_r;
     event_valid_nxt = 1'b0;
     r_applied_nxt = 1'b0;
@@ -384,23 +367,17 @@ module pcp_beat_classifier
           end
         end else if (pending_live && !beat_open_r && !commit_wait_r) begin
           // start at the first mark at or after the local time of the request
-          commit_time_nxt = mark_r;
+          commit_time_nxt = mark;
           state_nxt = STATE_SEARCH;
         end
       end
 
+      // the search sums its low halves, then its high halves
       STATE_SEARCH: begin
-        {gap_borrow_nxt, gap_low_nxt} = {1'b0, commit_time_r[HALF_W-1:0]} -
-            {1'b0, request_time_r[HALF_W-1:0]};
-        {step_carry_nxt, step_low_nxt} = {1'b0, commit_time_r[HALF_W-1:0]} +
-            {1'b0, MARK_PERIOD_LOW};
         state_nxt = STATE_SEARCH_HIGH;
       end
 
       STATE_SEARCH_HIGH: begin
-        gap_high_nxt = commit_time_r[TIME_W-1:HALF_W] - request_time_r[TIME_W-1:HALF_W] -
-            half_t'(gap_borrow_r);
-        step_high_nxt = commit_time_r[TIME_W-1:HALF_W] + MARK_PERIOD_HIGH + half_t'(step_carry_r);
         state_nxt = STATE_SEARCH_CHECK;
       end
 
@@ -409,7 +386,7 @@ module pcp_beat_classifier
           commit_wait_nxt = 1'b1;
           state_nxt = STATE_IDLE;
         end else begin
-          commit_time_nxt = {step_high_r, step_low_r};
+          commit_time_nxt = next_commit_time;
           if (search_next_r) begin
             search_next_nxt = 1'b0;
             commit_wait_nxt = 1'b1;
@@ -589,16 +566,6 @@ module pcp_beat_classifier
       search_next_r <= 1'b0;
       commit_time_r <= '0;
       request_time_r <= '0;
-      mark_r <= TIME_MARK_PERIOD;
-      mark_moved_r <= '1;
-      mark_step_low_r <= '0;
-      mark_step_r <= '0;
-      gap_low_r <= '0;
-      gap_borrow_r <= 1'b0;
-      gap_high_r <= '0;
-      step_low_r <= '0;
-      step_carry_r <= 1'b0;
-      step_high_r <= '0;
       local_prev_r <= '0;
       event_r <= '0;
       event_valid_r <= 1'b0;
@@ -645,19 +612,6 @@ module pcp_beat_classifier
       search_next_r <= search_next_nxt;
       commit_time_r <= commit_time_nxt;
       request_time_r <= request_time_nxt;
-      mark_r <= mark_nxt;
-      mark_moved_r <= {mark_moved_r[0], mark_move};
-      mark_step_low_r <= {1'b0, mark_r[HALF_W-1:0]} + {1'b0, MARK_PERIOD_LOW};
-      mark_step_r <= {
-        mark_r[TIME_W-1:HALF_W] + MARK_PERIOD_HIGH + half_t'(mark_step_low_r[HALF_W]),
-        mark_step_low_r[HALF_W-1:0]
-      };
-      gap_low_r <= gap_low_nxt;
-      gap_borrow_r <= gap_borrow_nxt;
-      gap_high_r <= gap_high_nxt;
-      step_low_r <= step_low_nxt;
-      step_carry_r <= step_carry_nxt;
-      step_high_r <= step_high_nxt;
       local_prev_r <= i_local_time;
       event_r <= event_nxt;
       event_valid_r <= event_valid_nxt;
