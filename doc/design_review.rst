@@ -132,7 +132,7 @@ test or run that covers it. A row whose test is not yet written says so.
      - medium
      - The miss is decided once local time passes the limit plus the
        detection latency bound.
-     - beat_missed, top_missed_beats
+     - beat_missed, top_missed_beats, top_missed_close_mark
    * - DR-15
      - Unused merge leaves given an infinite horizon stall the merge for half
        of each wrap.

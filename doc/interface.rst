@@ -909,7 +909,9 @@ previous beat, as stated under Gates.
 An R-wave that reaches the tagger after an item that the record should have
 preceded is inserted at once, with the late flag set in its R-wave word, and
 counted as LATE_RWAVE. A missed-beat or lead-off close that arrives late is
-inserted at once without a flag or a count.
+inserted at once without a flag or a count. A missed close can arrive late
+when watermarks take the frontier past the next mark before local time reaches
+the miss decision, because the decision waits for DETECT_LATENCY.
 
 The tagger queues up to 8 beat records, and the last entry is kept for a
 record that carries an R-wave class commit. Any other record that finds 7

@@ -152,17 +152,18 @@ Weaknesses
        top_random_2 fails there on the order of a missed close and a time
        mark (below). top_random_5 needs a 6-sector build and was not run.
        The other top-level tests have not been run under Verilator.
-   * - Missed close next to a time mark
-     - The specification inserts a missed-beat close that reaches the gate
-       tagger late at once, without a flag or a count, and a miss is decided
-       only when local time reaches
-       ``t_Rn + (MISSED_LIMIT + DETECT_LATENCY) * 2^16``. The model places
-       every missed close by its event time. With seed 2 under Verilator
-       (top_random_2 arguments) the model placed the missed close
-       of beat 5 before the mark at 2,750,000,000, and the design wrote it
-       after the mark. A close decided after the mark had passed the tagger
-       gives this order, but the timing was not traced. The test passes
-       under the simulator of ``make test``.
+   * - Missed closes after a time mark
+     - A missed close that is decided after the frontier has passed the
+       next mark reaches the tagger after that mark, and the design inserts
+       it there, as the specification states. The model places such a close
+       after the mark when the frontier reached the mark at least 128 clocks
+       before local time reached the miss decision. It takes the frontier's
+       clock from the horizons of the sectors live at the end of the run,
+       and reports a model error when the two clocks are within 128 clocks of
+       each other. The late close is placed before the next coincidence,
+       and coincidences that pass the tagger between the mark and the close
+       are not modelled. top_missed_close_mark places a close 2,600 clocks
+       late.
    * - Time of ``make ci``
      - The aim is under 30 minutes on an 8-core machine. ``.ci/run`` on a
        clean clone took 35 min 46 s of wall time and 253 processor minutes

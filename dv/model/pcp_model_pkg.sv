@@ -15,6 +15,9 @@ package pcp_model_pkg;
 
   // the tag rule counts the beats accepted at least this many clocks earlier
   localparam int TAG_HORIZON_CLOCKS = 5;
+  // a missed close decided this many clocks from the frontier's passing a mark is
+  // too close to call
+  localparam int CLOSE_SLACK = 128;
 
   // sources of beat events
   localparam int EVENT_TRIGGER = 0;
@@ -122,6 +125,7 @@ package pcp_model_pkg;
     logic [63:0] word1;
     logic        has_word1;
     logic        commit;
+    logic [63:0] decision;
   } model_record_t;
 
   function automatic longint sext48(logic [47:0] value);
@@ -215,6 +219,8 @@ package pcp_model_pkg;
     longint sector_count[MAX_SECTORS][SECTOR_COUNTS];
     longint drop_edges[MAX_SECTORS][INGRESS_LOSS_CAUSES][$];
     longint horizon_end[MAX_SECTORS];
+    longint horizon_edge[MAX_SECTORS][$];
+    longint horizon_value[MAX_SECTORS][$];
     longint frontier_end;
     longint window_full;
     longint delay_full;
@@ -224,6 +230,7 @@ package pcp_model_pkg;
     longint refractory_count;
     longint leadoff_entries;
     int settle_decided;
+    int late_closes;
     int rr_history[$];
     longint band_low_used[$];
     longint band_high_used[$];
@@ -507,6 +514,8 @@ package pcp_model_pkg;
       rejoin_index = 0;
       arrival = 0;
       tag_floor = 0;
+      horizon_edge[sector].delete();
+      horizon_value[sector].delete();
       for (int c = 0; c < SECTOR_COUNTS; c++) sector_count[sector][c] = 0;
       for (int c = 0; c < INGRESS_LOSS_CAUSES; c++) drop_edges[sector][c].delete();
       for (int i = 0; i < beats[sector].size(); i++) begin
@@ -530,6 +539,8 @@ package pcp_model_pkg;
         if (previous_edge >= 0) begin
           recent_edge.push_back(previous_edge);
           recent_horizon.push_back(tag_horizon);
+          horizon_edge[sector].push_back(previous_edge);
+          horizon_value[sector].push_back(horizon);
         end
         previous_edge = edge_n;
         while (recent_edge.size() > 0 && recent_edge[0] <= edge_n - TAG_HORIZON_CLOCKS) begin
@@ -666,6 +677,67 @@ package pcp_model_pkg;
              rejoin_time[sector].size()
              ));
       horizon_end[sector] = horizon;
+      if (previous_edge >= 0) begin
+        horizon_edge[sector].push_back(previous_edge);
+        horizon_value[sector].push_back(horizon);
+      end
+    endfunction
+
+    // first edge at which every sector live at the end promised a horizon at or after a time
+    function longint frontier_edge(longint target);
+      longint latest;
+      latest = -1;
+      for (int s = 0; s < n_sectors; s++) begin
+        longint found;
+        if (stale_at_end[s]) continue;
+        found = NEVER;
+        foreach (horizon_value[s][i]) begin
+          if (horizon_value[s][i] >= target) begin
+            found = horizon_edge[s][i];
+            break;
+          end
+        end
+        if (found > latest) latest = found;
+      end
+      return (latest < 0) ? NEVER : latest;
+    endfunction
+
+    // first edge at which local time reaches a time
+    function longint edge_at(longint value);
+      longint low;
+      longint high;
+      low  = 0;
+      high = end_edge;
+      if (local_time(high) < value) return NEVER;
+      while (low < high) begin
+        longint middle;
+        middle = (low + high) / 2;
+        if (local_time(middle) >= value) high = middle;
+        else low = middle + 1;
+      end
+      return low;
+    endfunction
+
+    // A missed close is decided when local time reaches its decision time. A mark that
+    // the frontier passed well before that has left the tagger already, so the close is
+    // inserted after it.
+    function bit close_after_mark(model_record_t record, longint mark);
+      longint mark_edge;
+      longint decision_edge;
+      if (record.decision == 0) return 0;
+      mark_edge = frontier_edge(mark - 1);
+      decision_edge = edge_at(longint'(record.decision));
+      if (mark_edge == NEVER || decision_edge == NEVER) return 0;
+      if (mark_edge + CLOSE_SLACK < decision_edge) return 1;
+      if (decision_edge + CLOSE_SLACK < mark_edge) return 0;
+      note($sformatf(
+           "missed close at %0d decided at edge %0d, mark %0d reached at edge %0d: too close to call",
+           record.key,
+           decision_edge,
+           mark,
+           mark_edge
+           ));
+      return 0;
     endfunction
 
 
@@ -1125,6 +1197,7 @@ package pcp_model_pkg;
       refractory_count = 0;
       leadoff_entries  = 0;
       settle_decided   = 0;
+      late_closes      = 0;
 
       // events in arrival order; a trigger first sampled high at edge k arrives at k + 2,
       // where its time L(k + 2) is taken
@@ -1193,6 +1266,8 @@ package pcp_model_pkg;
         if (open && int'(r_epoch[active].beat_source) == source &&
             t_r - open_r > longint'(r_epoch[active].missed_limit) * 65536) begin
           close_missed(open_x, open_r, beat_number, active, commit_index, floor_x);
+          // the r-wave decides the miss when it arrives
+          records[records.size()-1].decision = local_time(edge_n);
           has_floor = 1;
           open = 0;
           t_r = event_time(events[i], active);
@@ -1368,6 +1443,7 @@ package pcp_model_pkg;
       decision = miss_decision(open_r, active);
       record = '0;
       record.key = close_time;
+      record.decision = decision;
       record.word0 = {WORD_VERDICT, VERDICT_MISSED, 24'd0, 2'b00, beat_number[31:0]};
       spans[spans.size()-1].stop = close_time;
       spans[spans.size()-1].verdict = VERDICT_MISSED;
@@ -1464,10 +1540,20 @@ package pcp_model_pkg;
     int records_waiting;
 
     // the tagger places records and r-wave class markers into the stream
+    function void push_record(ref model_item_t placed[$], input model_record_t record);
+      placed.push_back(make_token(ITEM_RECORD, record.key, record.word0));
+      if (record.has_word1) placed.push_back(make_token(ITEM_RECORD, record.key, record.word1));
+      if (record.commit)
+        placed.push_back(make_token(ITEM_EPOCH_R, record.key, {WORD_EPOCH, EPOCH_CLASS_RWAVE, 58'd0}
+                         ));
+    endfunction
+
     function void place_records();
       model_item_t placed[$];
       int next;
+      bit late;
       next = 0;
+      late = 0;
       for (int i = 0; i < MAX_GATES; i++)
       for (int c = 0; c < GATE_COUNTS; c++) gate_total[i][c] = 0;
       foreach (stream[i]) begin
@@ -1478,13 +1564,13 @@ package pcp_model_pkg;
         ) && item.key >= records[next].key) || (!is_coincidence(
             item
         ) && item.key > records[next].key))) begin
-          placed.push_back(make_token(ITEM_RECORD, records[next].key, records[next].word0));
-          if (records[next].has_word1)
-            placed.push_back(make_token(ITEM_RECORD, records[next].key, records[next].word1));
-          if (records[next].commit)
-            placed.push_back(make_token(
-                             ITEM_EPOCH_R, records[next].key, {WORD_EPOCH, EPOCH_CLASS_RWAVE, 58'd0}
-                             ));
+          if ((item.kind == ITEM_MARK || item.kind == ITEM_EPOCH_TM) && close_after_mark(
+                  records[next], item.key
+              )) begin
+            late = 1;
+            break;
+          end
+          push_record(placed, records[next]);
           next++;
         end
         if (is_coincidence(item)) begin
@@ -1514,6 +1600,14 @@ package pcp_model_pkg;
                 placed.push_back(make_token(
                                  ITEM_EPOCH_R, item.key, {WORD_EPOCH, EPOCH_CLASS_RWAVE, 58'd0}));
             end
+          end
+
+          // a close that arrived after the mark follows it and its epoch markers
+          if (late && last_of_mark) begin
+            push_record(placed, records[next]);
+            next++;
+            late = 0;
+            late_closes++;
           end
         end
       end

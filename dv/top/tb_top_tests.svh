@@ -1233,6 +1233,53 @@ task automatic fast_forward_wait();
   set_time_step(NOMINAL_STEP[31:0]);
 endtask
 
+// a missed close decided after the drain's watermarks took the frontier past the
+// next mark: the mark leaves first and the close follows it
+task automatic test_missed_close_mark();
+  longint trigger_edge;
+  longint mark;
+  longint rwave_time;
+  longint decision;
+  int mark_index;
+  int close_index;
+  bring_up(32'h0004_0000);
+  set_time_step(32'hF424_0000);
+  random_mix(0.5);
+  traffic.start(local_now());
+  start_links();
+  compressed_cardiac(600, 5722);
+  commit(2'b10);
+  wait_commit_idle(2'b10, 2000);
+
+  // one r-wave 3,000 clocks after a mark: its beat closes as missed 371 clocks
+  // before the mark 13,000 clocks later, and the miss is decided 524 clocks
+  // before the close
+  mark = (local_now() / MARK_PERIOD + 1) * MARK_PERIOD;
+  while (local_now() < mark + 3000 * 62500) clocks(1);
+  rwave_pulse(trigger_edge);
+  rwave_time = model.local_time(trigger_edge);
+  mark = mark + 4 * MARK_PERIOD;
+  decision = rwave_time + (5722 * 2 + 100) * 65536;
+
+  // the drain starts 2,600 clocks before the decision
+  clocks(9500);
+  drain(flush_timeout * 4);
+  check(local_now() < decision, "the first drain ended after the miss decision");
+  while (local_now() < decision + 100 * 62500) clocks(100);
+  drain(flush_timeout * 4);
+  finish_and_check();
+
+  mark_index  = -1;
+  close_index = -1;
+  foreach (ring_words[k]) begin
+    if (ring_words[k][63:60] == WORD_TIME_MARK && ring_words[k][47:0] == 48'(mark)) mark_index = k;
+    if (ring_words[k][63:60] == WORD_VERDICT && ring_words[k][59:58] == VERDICT_MISSED)
+      close_index = k;
+  end
+  check(mark_index >= 0 && close_index > mark_index, $sformatf(
+        "missed close at word %0d after the mark %0d at word %0d", close_index, mark, mark_index));
+endtask
+
 // late singles raw before T that arrive once the horizon is past T + 2048: they take the
 // new tag, so the new range and energy window drop them
 task automatic test_tag_settings();
@@ -2142,6 +2189,15 @@ initial begin : run_sweep
   if (test_name == "top_sweep") begin
     test_found = 1;
     test_random(3, 6000);
+    test_done = 1;
+  end
+end
+
+initial begin : run_missed_close_mark
+  wait (test_started);
+  if (test_name == "top_missed_close_mark") begin
+    test_found = 1;
+    test_missed_close_mark();
     test_done = 1;
   end
 end

@@ -265,3 +265,9 @@ top_wrap_TIMEOUT := 1200
 top_wrap_window_TIMEOUT := 1200
 run-test-top_wrap: export TEST_TIMEOUT := $(top_wrap_TIMEOUT)
 run-test-top_wrap_window: export TEST_TIMEOUT := $(top_wrap_window_TIMEOUT)
+
+TESTS += top_missed_close_mark
+top_missed_close_mark_FILES := $(TOP_DV)/tb_top.f
+top_missed_close_mark_TOP := tb_top
+top_missed_close_mark_SEED := 1
+top_missed_close_mark_ARGS := +test=top_missed_close_mark $(TOP_SMALL) +max_cycles=200000
