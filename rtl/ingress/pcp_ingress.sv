@@ -90,14 +90,11 @@ module pcp_ingress
   logic           commit_passed_r;
   logic           late_commit_r;
 
-  // horizon terms of the tag rule, counted at a fixed clock after acceptance
+  // stage 2 values of the first clock in stage 1, and the horizon terms of the
+  // tag rule, counted at a fixed clock after acceptance
   logic           s1_first_r;
-  logic           s1_tag_r;
+  stage2_t        s2_first_r;
   logic           tag_s2_valid_r;
-  // only the stamp, range sums and limit are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  stage2_t        tag_s2_r;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic           tag_s3_valid_r;
   half_t          tag_stamp_high_r;
   half_t          tag_term_low_r;
@@ -184,16 +181,11 @@ module pcp_ingress
     s1_invalid   = !s1_idle && !s1_single_ok;
 
     // the raw time decides the tag until the horizon has passed the commit
-    // The tag is taken in the first clock in stage 1 and held while the
-    // stage waits, so that a stall cannot change it.
     s1_tag       = i_tm_cur_tag;
     if (i_tm_pending && (commit_passed_r || earlier_or_equal(
             i_tm_commit_time, s1_beat_r.stamp
         ))) begin
       s1_tag = !i_tm_cur_tag;
-    end
-    if (!s1_first_r) begin
-      s1_tag = s1_tag_r;
     end
     s1_settings = i_tm_settings[s1_tag];
 
@@ -227,9 +219,11 @@ module pcp_ingress
     end
   end
 
+  // The tag and its settings are taken in the first clock in stage 1 and kept
+  // while the stage waits, so that a stall cannot change them.
   always_ff @(posedge i_clk) begin
     if (s1_first_r) begin
-      s1_tag_r <= s1_tag;
+      s2_first_r <= s2_nxt;
     end
   end
 
@@ -238,7 +232,7 @@ module pcp_ingress
       s1_cal_r <= table_r;
     end
     if (s1_move) begin
-      s2_cal_r <= s1_cal[s1_settings.bank_select];
+      s2_cal_r <= s1_first_r ? s1_cal[s1_settings.bank_select] : s1_cal[s2_first_r.bank_select];
     end else if (s2_table_r) begin
       s2_cal_r <= table_r[s2_r.bank_select];
     end
@@ -413,7 +407,7 @@ module pcp_ingress
       s1_local_r <= i_local_time;
     end
     if (s1_move) begin
-      s2_r <= s2_nxt;
+      s2_r <= s1_first_r ? s2_nxt : s2_first_r;
     end
     if (s2_move) begin
       s3_r <= s3_nxt;
@@ -505,10 +499,10 @@ module pcp_ingress
   time_t tag_term;
 
   always_comb begin
-    tag_range_fail = !tag_s2_r.idle && above_limit(tag_s2_r.ahead, tag_s2_r.limit) &&
-        above_limit(tag_s2_r.behind, tag_s2_r.limit);
-    tag_margin = tag_s2_r.idle ? WATERMARK_MARGIN[HALF_W-1:0] : DISORDER_MARGIN[HALF_W-1:0];
-    {tag_term_borrow, tag_term_low} = {1'b0, tag_s2_r.stamp[HALF_W-1:0]} - {1'b0, tag_margin};
+    tag_range_fail = !s2_first_r.idle && above_limit(s2_first_r.ahead, s2_first_r.limit) &&
+        above_limit(s2_first_r.behind, s2_first_r.limit);
+    tag_margin = s2_first_r.idle ? WATERMARK_MARGIN[HALF_W-1:0] : DISORDER_MARGIN[HALF_W-1:0];
+    {tag_term_borrow, tag_term_low} = {1'b0, s2_first_r.stamp[HALF_W-1:0]} - {1'b0, tag_margin};
     tag_term = {tag_stamp_high_r - half_t'(tag_term_borrow_r), tag_term_low_r};
   end
 
@@ -525,10 +519,7 @@ module pcp_ingress
   end
 
   always_ff @(posedge i_clk) begin
-    if (s1_first_r) begin
-      tag_s2_r <= s2_nxt;
-    end
-    tag_stamp_high_r  <= tag_s2_r.stamp[TIME_W-1:HALF_W];
+    tag_stamp_high_r  <= s2_first_r.stamp[TIME_W-1:HALF_W];
     tag_term_low_r    <= tag_term_low;
     tag_term_borrow_r <= tag_term_borrow;
     tag_term_r        <= tag_term;
