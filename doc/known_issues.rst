@@ -153,17 +153,18 @@ Weaknesses
        mark (below). top_random_5 needs a 6-sector build and was not run.
        The other top-level tests have not been run under Verilator.
    * - Missed closes after a time mark
-     - A missed close that is decided after the frontier has passed the
-       next mark reaches the tagger after that mark, and the design inserts
-       it there, as the specification states. The model places such a close
-       after the mark when the frontier reached the mark at least 128 clocks
-       before local time reached the miss decision. It takes the frontier's
-       clock from the horizons of the sectors live at the end of the run,
-       and reports a model error when the two clocks are within 128 clocks of
-       each other. The late close is placed before the next coincidence,
-       and coincidences that pass the tagger between the mark and the close
-       are not modelled. top_missed_close_mark places a close 2,600 clocks
-       late.
+     - A missed or lead-off close that reaches the gate tagger after the
+       tagger has taken a later time mark is inserted after that mark, as
+       the specification states. Watermarks that take the frontier past the
+       mark before local time reaches the miss decision give this order.
+       Because the order depends on clock timing, the top-level testbench
+       records the clock at which the tagger takes each mark and queues each
+       close, and the model places a close after a mark taken first. When
+       the mark is taken one to four clocks after the close is queued, the
+       model reports an error instead of choosing. The late close is placed
+       before the next coincidence, and coincidences that pass the tagger
+       between the mark and the close are not modelled.
+       top_missed_close_mark makes a close arrive about 2,600 clocks late.
    * - Time of ``make ci``
      - The aim is under 30 minutes on an 8-core machine. ``.ci/run`` on a
        clean clone took 35 min 46 s of wall time and 253 processor minutes

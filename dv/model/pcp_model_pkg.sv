@@ -15,9 +15,9 @@ package pcp_model_pkg;
 
   // the tag rule counts the beats accepted at least this many clocks earlier
   localparam int TAG_HORIZON_CLOCKS = 5;
-  // a missed close decided this many clocks from the frontier's passing a mark is
+  // a close that reaches the tagger this few clocks before a mark is taken is
   // too close to call
-  localparam int CLOSE_SLACK = 128;
+  localparam int CLOSE_SLACK = 4;
 
   // sources of beat events
   localparam int EVENT_TRIGGER = 0;
@@ -125,7 +125,6 @@ package pcp_model_pkg;
     logic [63:0] word1;
     logic        has_word1;
     logic        commit;
-    logic [63:0] decision;
   } model_record_t;
 
   function automatic longint sext48(logic [47:0] value);
@@ -219,8 +218,9 @@ package pcp_model_pkg;
     longint sector_count[MAX_SECTORS][SECTOR_COUNTS];
     longint drop_edges[MAX_SECTORS][INGRESS_LOSS_CAUSES][$];
     longint horizon_end[MAX_SECTORS];
-    longint horizon_edge[MAX_SECTORS][$];
-    longint horizon_value[MAX_SECTORS][$];
+    // clocks at which the tagger took each time mark and queued each close
+    longint mark_taken[longint];
+    longint close_queued[longint];
     longint frontier_end;
     longint window_full;
     longint delay_full;
@@ -514,8 +514,6 @@ package pcp_model_pkg;
       rejoin_index = 0;
       arrival = 0;
       tag_floor = 0;
-      horizon_edge[sector].delete();
-      horizon_value[sector].delete();
       for (int c = 0; c < SECTOR_COUNTS; c++) sector_count[sector][c] = 0;
       for (int c = 0; c < INGRESS_LOSS_CAUSES; c++) drop_edges[sector][c].delete();
       for (int i = 0; i < beats[sector].size(); i++) begin
@@ -539,8 +537,6 @@ package pcp_model_pkg;
         if (previous_edge >= 0) begin
           recent_edge.push_back(previous_edge);
           recent_horizon.push_back(tag_horizon);
-          horizon_edge[sector].push_back(previous_edge);
-          horizon_value[sector].push_back(horizon);
         end
         previous_edge = edge_n;
         while (recent_edge.size() > 0 && recent_edge[0] <= edge_n - TAG_HORIZON_CLOCKS) begin
@@ -677,65 +673,38 @@ package pcp_model_pkg;
              rejoin_time[sector].size()
              ));
       horizon_end[sector] = horizon;
-      if (previous_edge >= 0) begin
-        horizon_edge[sector].push_back(previous_edge);
-        horizon_value[sector].push_back(horizon);
-      end
     endfunction
 
-    // first edge at which every sector live at the end promised a horizon at or after a time
-    function longint frontier_edge(longint target);
-      longint latest;
-      latest = -1;
-      for (int s = 0; s < n_sectors; s++) begin
-        longint found;
-        if (stale_at_end[s]) continue;
-        found = NEVER;
-        foreach (horizon_value[s][i]) begin
-          if (horizon_value[s][i] >= target) begin
-            found = horizon_edge[s][i];
-            break;
-          end
-        end
-        if (found > latest) latest = found;
-      end
-      return (latest < 0) ? NEVER : latest;
+    function void add_mark_taken(longint key, longint edge_n);
+      if (!mark_taken.exists(key)) mark_taken[key] = edge_n;
     endfunction
 
-    // first edge at which local time reaches a time
-    function longint edge_at(longint value);
-      longint low;
-      longint high;
-      low  = 0;
-      high = end_edge;
-      if (local_time(high) < value) return NEVER;
-      while (low < high) begin
-        longint middle;
-        middle = (low + high) / 2;
-        if (local_time(middle) >= value) high = middle;
-        else low = middle + 1;
-      end
-      return low;
+    function void add_close_queued(longint key, longint edge_n);
+      if (!close_queued.exists(key)) close_queued[key] = edge_n;
     endfunction
 
-    // A missed close is decided when local time reaches its decision time. A mark that
-    // the frontier passed well before that has left the tagger already, so the close is
-    // inserted after it.
+    // A close is inserted after a mark that the tagger took before the close
+    // reached its queue, because the close then arrives late.
     function bit close_after_mark(model_record_t record, longint mark);
-      longint mark_edge;
-      longint decision_edge;
-      if (record.decision == 0) return 0;
-      mark_edge = frontier_edge(mark - 1);
-      decision_edge = edge_at(longint'(record.decision));
-      if (mark_edge == NEVER || decision_edge == NEVER) return 0;
-      if (mark_edge + CLOSE_SLACK < decision_edge) return 1;
-      if (decision_edge + CLOSE_SLACK < mark_edge) return 0;
+      longint queued;
+      longint taken;
+      if (record.has_word1 || record.word0[63:60] != WORD_VERDICT) return 0;
+      if (!close_queued.exists(
+              longint'(record.key[47:0])
+          ) || !mark_taken.exists(
+              longint'(wrap48(mark))
+          ))
+        return 0;
+      queued = close_queued[longint'(record.key[47:0])];
+      taken  = mark_taken[longint'(wrap48(mark))];
+      if (taken <= queued) return 1;
+      if (taken > queued + CLOSE_SLACK) return 0;
       note($sformatf(
-           "missed close at %0d decided at edge %0d, mark %0d reached at edge %0d: too close to call",
+           "close at %0d queued at edge %0d, mark %0d taken at edge %0d: too close to call",
            record.key,
-           decision_edge,
+           queued,
            mark,
-           mark_edge
+           taken
            ));
       return 0;
     endfunction
@@ -1266,8 +1235,6 @@ package pcp_model_pkg;
         if (open && int'(r_epoch[active].beat_source) == source &&
             t_r - open_r > longint'(r_epoch[active].missed_limit) * 65536) begin
           close_missed(open_x, open_r, beat_number, active, commit_index, floor_x);
-          // the r-wave decides the miss when it arrives
-          records[records.size()-1].decision = local_time(edge_n);
           has_floor = 1;
           open = 0;
           t_r = event_time(events[i], active);
@@ -1443,7 +1410,6 @@ package pcp_model_pkg;
       decision = miss_decision(open_r, active);
       record = '0;
       record.key = close_time;
-      record.decision = decision;
       record.word0 = {WORD_VERDICT, VERDICT_MISSED, 24'd0, 2'b00, beat_number[31:0]};
       spans[spans.size()-1].stop = close_time;
       spans[spans.size()-1].verdict = VERDICT_MISSED;

@@ -1151,4 +1151,18 @@ module tb_top #(
     end
   end
 
+  // clocks at which the gate tagger takes each time mark and queues each close
+  // The specification leaves their order to clock timing, so the model takes it
+  // from here.
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (dut.u_gate_tagger.take_a && dut.u_gate_tagger.a_item.kind == ITEM_TIME_MARK)
+        model.add_mark_taken(longint'(dut.u_gate_tagger.a_item.stamp), edge_now());
+      if (dut.u_gate_tagger.take_b && dut.u_gate_tagger.b_item.kind == ITEM_TIME_MARK)
+        model.add_mark_taken(longint'(dut.u_gate_tagger.b_item.stamp), edge_now());
+      if (dut.beat_event_valid && dut.beat_event.kind == BEAT_EVENT_MISSED)
+        model.add_close_queued(longint'(dut.beat_event.start), edge_now());
+    end
+  end
+
 endmodule
