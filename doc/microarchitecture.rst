@@ -55,15 +55,17 @@ back its frontier (``i_frontier``), which the ingress uses when it rejoins.
 ``o_rejoin`` pulses for one clock at a rejoin, with ``o_horizon`` holding the
 rejoin time in that clock.
 
-The epoch tag of a beat is decided in its first clock in stage 1 and held
-while the stage waits. The horizon terms that the tag rule counts are formed a
-second time beside the pipeline, from the stage 1 values, in three registers
-that never stall. Each term raises a tag horizon four clocks after its beat was
-accepted, and the commit counts as passed a clock after the tag horizon is past
-``T + 2048``, so a beat accepted five clocks after another always sees that
-beat's term. The tag horizon takes the rejoin time at a rejoin, which counts at
-once for the rejoining beat, and never takes a forced release. It can run
-ahead of ``o_horizon`` while the merge holds the pipeline.
+The epoch tag of a beat is decided in its first clock in stage 1. The stage 2
+values of that clock, the tag and its settings among them, are kept in a
+register that feeds stage 2 when the beat moves later, so a stall cannot
+change them. The same register starts two more stages that never stall, in
+which the beat's watermark or disorder term is formed again. Each term raises a
+tag horizon four clocks after its beat was accepted, and the commit counts as
+passed a clock after the tag horizon is past ``T + 2048``, so a beat accepted
+five clocks after another always sees that beat's term. The tag horizon takes
+the rejoin time at a rejoin, which counts at once for the rejoining beat, and
+never takes a forced release. It can run ahead of ``o_horizon`` while the
+merge holds the pipeline.
 
 Each ingress keeps per-cause loss deltas. The merge pulses ``o_report`` when it
 emits a time mark; every ingress then moves its deltas into

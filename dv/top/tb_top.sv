@@ -958,9 +958,7 @@ module tb_top #(
       $display("LEADOFF and ECG counters not read: the model predicts 0 for each");
     end
     if (model.late_closes > 0)
-      $display(
-          "%0d missed closes decided after the frontier passed the next mark", model.late_closes
-      );
+      $display("%0d closes queued after the tagger took the next mark", model.late_closes);
     if (model.settle_decided > 0)
       $display(
           "%0d trigger arrivals next to RR_SETTLE taken from the RWAVE words", model.settle_decided
