@@ -147,11 +147,14 @@ Weaknesses
        (``make test-verilator``). Verilator's ``$urandom`` gives other streams
        than the simulator of ``make test``, so the random tests there are
        other random tests on the same seeds. top_stale_window and
-       top_random_2 to top_random_4 were run under Verilator once by hand.
-       top_stale_window, top_random_3 and top_random_4 passed, and
-       top_random_2 fails there on the order of a missed close and a time
-       mark (below). top_random_5 needs a 6-sector build and was not run.
-       The other top-level tests have not been run under Verilator.
+       top_random_2 to top_random_4 were run under Verilator by hand and
+       passed, top_random_2 to top_random_4 on the present design with 4.4,
+       4.7 and 4.4 processor minutes for the runs
+       (``tools/run_verilator_test.sh`` on the 4-sector build). In
+       top_random_2 one missed close reached the tagger after its mark (see
+       Missed closes after a time mark). top_random_5 needs a 6-sector build
+       and was not run. The other top-level tests have not been run under
+       Verilator.
    * - Missed closes after a time mark
      - A missed or lead-off close that reaches the gate tagger after the
        tagger has taken a later time mark is inserted after that mark, as
