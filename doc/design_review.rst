@@ -80,7 +80,8 @@ test or run that covers it. A row whose test is not yet written says so.
      - One epoch tag per single from its raw timestamp, calibration and
        energy window by tag, pair settings by the opener's tag, output ordered
        by epoch.
-     - ingress_bank_swap_tags, top_commit_tm, top_reconfig_load
+     - ingress_bank_swap_tags, ingress_tag_stall, top_commit_tm,
+       top_reconfig_load
    * - DR-08
      - A write error with seven bursts in flight lost up to 256 words without
        a count, and a full ring could drop an epoch marker or half a
@@ -131,7 +132,7 @@ test or run that covers it. A row whose test is not yet written says so.
      - medium
      - The miss is decided once local time passes the limit plus the
        detection latency bound.
-     - beat_missed, top_missed_beats
+     - beat_missed, top_missed_beats, top_missed_close_mark
    * - DR-15
      - Unused merge leaves given an infinite horizon stall the merge for half
        of each wrap.

@@ -149,23 +149,28 @@ Weaknesses
        runs under the simulator of ``make test`` only. Verilator's
        ``$urandom`` gives other streams than the simulator of ``make test``,
        so the random tests there are other random tests on the same seeds.
-       top_stale_window and top_random_2 to top_random_4 were run under
-       Verilator once by hand. top_stale_window, top_random_3 and
-       top_random_4 passed, and top_random_2 fails there on the order of a
-       missed close and a time mark (below). top_random_5 needs a 6-sector
-       build and was not run. The other top-level tests have not been run
-       under Verilator.
-   * - Missed close next to a time mark
-     - The specification inserts a missed-beat close that reaches the gate
-       tagger late at once, without a flag or a count, and a miss is decided
-       only when local time reaches
-       ``t_Rn + (MISSED_LIMIT + DETECT_LATENCY) * 2^16``. The model places
-       every missed close by its event time. With seed 2 under Verilator
-       (top_random_2 arguments) the model placed the missed close
-       of beat 5 before the mark at 2,750,000,000, and the design wrote it
-       after the mark. A close decided after the mark had passed the tagger
-       gives this order, but the timing was not traced. The test passes
-       under the simulator of ``make test``.
+       top_stale_window and
+       top_random_2 to top_random_4 were run under Verilator by hand and
+       passed, top_random_2 to top_random_4 on the present design with 4.4,
+       4.7 and 4.4 processor minutes for the runs
+       (``tools/run_verilator_test.sh`` on the 4-sector build). In
+       top_random_2 one missed close reached the tagger after its mark (see
+       Missed closes after a time mark). top_random_5 needs a 6-sector build
+       and was not run. The other top-level tests have not been run under
+       Verilator.
+   * - Missed closes after a time mark
+     - A missed or lead-off close that reaches the gate tagger after the
+       tagger has taken a later time mark is inserted after that mark, as
+       the specification states. Watermarks that take the frontier past the
+       mark before local time reaches the miss decision give this order.
+       Because the order depends on clock timing, the top-level testbench
+       records the clock at which the tagger takes each mark and queues each
+       close, and the model places a close after a mark taken first. When
+       the mark is taken one to four clocks after the close is queued, the
+       model reports an error instead of choosing. The late close is placed
+       before the next coincidence, and coincidences that pass the tagger
+       between the mark and the close are not modelled.
+       top_missed_close_mark makes a close arrive about 2,600 clocks late.
    * - Time of ``make ci``
      - The aim is under 30 minutes on 8 cores and under 90 on 2, about 150
        processor minutes in all, with no job over 25 minutes. ``make ci``
@@ -258,17 +263,6 @@ Weaknesses
        stop the merge. The tests write every entry of the crystals they send
        with calibration on, and the model reports an entry that was never
        written.
-   * - Epoch tag after the horizon passes T + 2048
-     - The model gives the new tag to a single raw before T once the horizon
-       of the beats accepted five or more clocks earlier is past T + 2048, as
-       the specification states. The ingress counts a beat's disorder or
-       watermark term for the tag five clocks after its acceptance only when
-       the pipeline does not stall. A forced release counts from the sixth
-       clock, and a beat held in stage 4 while the merge is not ready counts
-       later still. A single raw before T that arrives in such a gap takes the
-       old tag in the design and the new one in the model. This was found by
-       reading the ingress and has not been run. No test places a stray
-       single there on purpose.
    * - R-wave settle rule
      - A trigger that arrives within 16 clocks of RR_SETTLE after the last
        R-wave taken is classified by the model from the RWAVE words of the

@@ -55,6 +55,18 @@ back its frontier (``i_frontier``), which the ingress uses when it rejoins.
 ``o_rejoin`` pulses for one clock at a rejoin, with ``o_horizon`` holding the
 rejoin time in that clock.
 
+The epoch tag of a beat is decided in its first clock in stage 1. The stage 2
+values of that clock, the tag and its settings among them, are kept in a
+register that feeds stage 2 when the beat moves later, so a stall cannot
+change them. The same register starts two more stages that never stall, in
+which the beat's watermark or disorder term is formed again. Each term raises a
+tag horizon four clocks after its beat was accepted, and the commit counts as
+passed a clock after the tag horizon is past ``T + 2048``, so a beat accepted
+five clocks after another always sees that beat's term. The tag horizon takes
+the rejoin time at a rejoin, which counts at once for the rejoining beat, and
+never takes a forced release. It can run ahead of ``o_horizon`` while the
+merge holds the pipeline.
+
 Each ingress keeps per-cause loss deltas. The merge pulses ``o_report`` when it
 emits a time mark; every ingress then moves its deltas into
 ``o_loss_report`` and clears them in the same clock, so an increment in that
@@ -327,6 +339,12 @@ Beat source and gate tagger
    o_event_valid         out   logic                           Pulse, no backpressure
    o_refractory_count    out   logic [31:0]                    ECG counter 5, REFRACTORY
    ===================== ===== =============================== ==================================
+
+``pcp_beat_mark_search`` follows the next time mark after local time and, for
+a commit with no beat open, sums the gap from the request to a candidate mark
+and the mark after it, a half of each sum per clock. The classifier holds the
+candidate and the request time over its three search states and reads the
+guard test in the last.
 
 In ``pcp_beat_arrival`` each R-wave input is registered with the active
 BEAT_SOURCE and the low half of its distance from the last R-wave taken. In
@@ -797,6 +815,28 @@ Output
    o_watermark_hit       out   logic
    o_counts              out   logic [3:0][31:0]               Drop prompts, delayeds, other; words
    ===================== ===== =============================== ==================================
+
+The writer is built from three modules.
+
+.. table:: Modules of the DMA writer
+
+   ================== ==========================================================================
+   Module             Work
+   ================== ==========================================================================
+   pcp_dma_pack       Input pair FIFO, admission of each word against the room limits, loss
+                      marker words, packing into 128-bit beats, flush padding and the idle count
+   pcp_dma_burst      Beat and class FIFOs, burst issue with its address, write data, write
+                      responses, outstanding bursts and the words lost after packing
+   pcp_dma_writer     Start, restart and error state, ring offsets, room and fill distances,
+                      loss counts since the last marker, register counters and the status outputs
+   ================== ==========================================================================
+
+The writer computes the four room flags from its ring offsets and hands them
+to the packing, which returns the words it accepted in each clock. Words are
+conserved in each module on its own: the packing checks that words taken and
+marker words equal the words packed, dropped or still held, and the burst
+module that the words pushed equal those written, lost or still in its FIFOs
+and bursts.
 
 Configuration
 -------------

@@ -15,6 +15,9 @@ package pcp_model_pkg;
 
   // the tag rule counts the beats accepted at least this many clocks earlier
   localparam int TAG_HORIZON_CLOCKS = 5;
+  // a close that reaches the tagger this few clocks before a mark is taken is
+  // too close to call
+  localparam int CLOSE_SLACK = 4;
 
   // sources of beat events
   localparam int EVENT_TRIGGER = 0;
@@ -215,6 +218,9 @@ package pcp_model_pkg;
     longint sector_count[MAX_SECTORS][SECTOR_COUNTS];
     longint drop_edges[MAX_SECTORS][INGRESS_LOSS_CAUSES][$];
     longint horizon_end[MAX_SECTORS];
+    // clocks at which the tagger took each time mark and queued each close
+    longint mark_taken[longint];
+    longint close_queued[longint];
     longint frontier_end;
     longint window_full;
     longint delay_full;
@@ -224,6 +230,7 @@ package pcp_model_pkg;
     longint refractory_count;
     longint leadoff_entries;
     int settle_decided;
+    int late_closes;
     int rr_history[$];
     longint band_low_used[$];
     longint band_high_used[$];
@@ -493,11 +500,13 @@ package pcp_model_pkg;
       int rejoin_index;
       int arrival;
       longint tag_floor;
+      longint tag_horizon;
       longint counted_horizon;
       longint recent_edge[$];
       longint recent_horizon[$];
       longint previous_edge;
       horizon = -1;
+      tag_horizon = -1;
       counted_horizon = -1;
       previous_edge = -1;
       has_latest = 0;
@@ -524,10 +533,10 @@ package pcp_model_pkg;
         data = beats[sector][i].data;
         now = local_time(edge_n);
 
-        // horizon of the tag rule
+        // horizon of the tag rule, without forced releases
         if (previous_edge >= 0) begin
           recent_edge.push_back(previous_edge);
-          recent_horizon.push_back(horizon);
+          recent_horizon.push_back(tag_horizon);
         end
         previous_edge = edge_n;
         while (recent_edge.size() > 0 && recent_edge[0] <= edge_n - TAG_HORIZON_CLOCKS) begin
@@ -543,6 +552,7 @@ package pcp_model_pkg;
             note($sformatf("sector %0d rejoined at beat %0d without a RECOVER word", sector, i));
           end
           rejoin = horizon;
+          tag_horizon = horizon;
           counted_horizon = horizon;
           recent_edge.delete();
           recent_horizon.delete();
@@ -570,6 +580,7 @@ package pcp_model_pkg;
           longint watermark;
           watermark = unwrap(data[47:0], reference);
           if (watermark - OFFSET_SPAN > horizon) horizon = watermark - OFFSET_SPAN;
+          if (watermark - OFFSET_SPAN > tag_horizon) tag_horizon = watermark - OFFSET_SPAN;
           release_sorter(sorter, horizon);
           continue;
         end
@@ -604,6 +615,8 @@ package pcp_model_pkg;
         // the disorder term follows every single that passed the range check
         if (!has_latest || stamp > latest) latest = stamp;
         has_latest = 1;
+        if (latest - DISORDER_BOUND - 2049 > tag_horizon)
+          tag_horizon = latest - DISORDER_BOUND - 2049;
 
         // calibration
         energy = longint'(data[59:48]);
@@ -660,6 +673,40 @@ package pcp_model_pkg;
              rejoin_time[sector].size()
              ));
       horizon_end[sector] = horizon;
+    endfunction
+
+    function void add_mark_taken(longint key, longint edge_n);
+      if (!mark_taken.exists(key)) mark_taken[key] = edge_n;
+    endfunction
+
+    function void add_close_queued(longint key, longint edge_n);
+      if (!close_queued.exists(key)) close_queued[key] = edge_n;
+    endfunction
+
+    // A close is inserted after a mark that the tagger took before the close
+    // reached its queue, because the close then arrives late.
+    function bit close_after_mark(model_record_t record, longint mark);
+      longint queued;
+      longint taken;
+      if (record.has_word1 || record.word0[63:60] != WORD_VERDICT) return 0;
+      if (!close_queued.exists(
+              longint'(record.key[47:0])
+          ) || !mark_taken.exists(
+              longint'(wrap48(mark))
+          ))
+        return 0;
+      queued = close_queued[longint'(record.key[47:0])];
+      taken  = mark_taken[longint'(wrap48(mark))];
+      if (taken <= queued) return 1;
+      if (taken > queued + CLOSE_SLACK) return 0;
+      note($sformatf(
+           "close at %0d queued at edge %0d, mark %0d taken at edge %0d: too close to call",
+           record.key,
+           queued,
+           mark,
+           taken
+           ));
+      return 0;
     endfunction
 
 
@@ -1119,6 +1166,7 @@ package pcp_model_pkg;
       refractory_count = 0;
       leadoff_entries  = 0;
       settle_decided   = 0;
+      late_closes      = 0;
 
       // events in arrival order; a trigger first sampled high at edge k arrives at k + 2,
       // where its time L(k + 2) is taken
@@ -1458,10 +1506,20 @@ package pcp_model_pkg;
     int records_waiting;
 
     // the tagger places records and r-wave class markers into the stream
+    function void push_record(ref model_item_t placed[$], input model_record_t record);
+      placed.push_back(make_token(ITEM_RECORD, record.key, record.word0));
+      if (record.has_word1) placed.push_back(make_token(ITEM_RECORD, record.key, record.word1));
+      if (record.commit)
+        placed.push_back(make_token(ITEM_EPOCH_R, record.key, {WORD_EPOCH, EPOCH_CLASS_RWAVE, 58'd0}
+                         ));
+    endfunction
+
     function void place_records();
       model_item_t placed[$];
       int next;
+      bit late;
       next = 0;
+      late = 0;
       for (int i = 0; i < MAX_GATES; i++)
       for (int c = 0; c < GATE_COUNTS; c++) gate_total[i][c] = 0;
       foreach (stream[i]) begin
@@ -1472,13 +1530,13 @@ package pcp_model_pkg;
         ) && item.key >= records[next].key) || (!is_coincidence(
             item
         ) && item.key > records[next].key))) begin
-          placed.push_back(make_token(ITEM_RECORD, records[next].key, records[next].word0));
-          if (records[next].has_word1)
-            placed.push_back(make_token(ITEM_RECORD, records[next].key, records[next].word1));
-          if (records[next].commit)
-            placed.push_back(make_token(
-                             ITEM_EPOCH_R, records[next].key, {WORD_EPOCH, EPOCH_CLASS_RWAVE, 58'd0}
-                             ));
+          if ((item.kind == ITEM_MARK || item.kind == ITEM_EPOCH_TM) && close_after_mark(
+                  records[next], item.key
+              )) begin
+            late = 1;
+            break;
+          end
+          push_record(placed, records[next]);
           next++;
         end
         if (is_coincidence(item)) begin
@@ -1508,6 +1566,14 @@ package pcp_model_pkg;
                 placed.push_back(make_token(
                                  ITEM_EPOCH_R, item.key, {WORD_EPOCH, EPOCH_CLASS_RWAVE, 58'd0}));
             end
+          end
+
+          // a close that arrived after the mark follows it and its epoch markers
+          if (late && last_of_mark) begin
+            push_record(placed, records[next]);
+            next++;
+            late = 0;
+            late_closes++;
           end
         end
       end

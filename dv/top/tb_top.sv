@@ -957,6 +957,8 @@ module tb_top #(
     end else begin
       $display("LEADOFF and ECG counters not read: the model predicts 0 for each");
     end
+    if (model.late_closes > 0)
+      $display("%0d closes queued after the tagger took the next mark", model.late_closes);
     if (model.settle_decided > 0)
       $display(
           "%0d trigger arrivals next to RR_SETTLE taken from the RWAVE words", model.settle_decided
@@ -1144,6 +1146,20 @@ module tb_top #(
         check(0, "APB drives an unknown value");
       if ($isunknown({awready, wready, bvalid}) || (bvalid && $isunknown(bresp)))
         check(0, "AXI memory drives an unknown value");
+    end
+  end
+
+  // clocks at which the gate tagger takes each time mark and queues each close
+  // The specification leaves their order to clock timing, so the model takes it
+  // from here.
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (dut.u_gate_tagger.take_a && dut.u_gate_tagger.a_item.kind == ITEM_TIME_MARK)
+        model.add_mark_taken(longint'(dut.u_gate_tagger.a_item.stamp), edge_now());
+      if (dut.u_gate_tagger.take_b && dut.u_gate_tagger.b_item.kind == ITEM_TIME_MARK)
+        model.add_mark_taken(longint'(dut.u_gate_tagger.b_item.stamp), edge_now());
+      if (dut.beat_event_valid && dut.beat_event.kind == BEAT_EVENT_MISSED)
+        model.add_close_queued(longint'(dut.beat_event.start), edge_now());
     end
   end
 

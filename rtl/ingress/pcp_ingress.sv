@@ -90,6 +90,19 @@ module pcp_ingress
   logic           commit_passed_r;
   logic           late_commit_r;
 
+  // stage 2 values of the first clock in stage 1, and the horizon terms of the
+  // tag rule, counted at a fixed clock after acceptance
+  logic           s1_first_r;
+  stage2_t        s2_first_r;
+  logic           tag_s2_valid_r;
+  logic           tag_s3_valid_r;
+  half_t          tag_stamp_high_r;
+  half_t          tag_term_low_r;
+  logic           tag_term_borrow_r;
+  logic           tag_s4_valid_r;
+  time_t          tag_term_r;
+  time_t          tag_horizon_r;
+
   // sorter
   single_t        sorter_head;
   logic           sorter_head_valid;
@@ -199,11 +212,27 @@ module pcp_ingress
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_first_r <= 1'b0;
+    end else begin
+      s1_first_r <= accept;
+    end
+  end
+
+  // The tag and its settings are taken in the first clock in stage 1 and kept
+  // while the stage waits, so that a stall cannot change them.
+  always_ff @(posedge i_clk) begin
+    if (s1_first_r) begin
+      s2_first_r <= s2_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (s1_table_r) begin
       s1_cal_r <= table_r;
     end
     if (s1_move) begin
-      s2_cal_r <= s1_cal[s1_settings.bank_select];
+      s2_cal_r <= s1_first_r ? s1_cal[s1_settings.bank_select] : s1_cal[s2_first_r.bank_select];
     end else if (s2_table_r) begin
       s2_cal_r <= table_r[s2_r.bank_select];
     end
@@ -378,7 +407,7 @@ module pcp_ingress
       s1_local_r <= i_local_time;
     end
     if (s1_move) begin
-      s2_r <= s2_nxt;
+      s2_r <= s1_first_r ? s2_nxt : s2_first_r;
     end
     if (s2_move) begin
       s3_r <= s3_nxt;
@@ -458,6 +487,54 @@ module pcp_ingress
   assign o_stale   = stale_r;
   assign o_rejoin  = rejoin_pulse_r;
 
+  // horizon of the tag rule
+  // The watermark and disorder terms are formed again beside the pipeline and
+  // reach the tag of a beat accepted five clocks later, whether or not the
+  // pipeline stalls. Forced releases are left out because their clock depends
+  // on the merge.
+  logic  tag_range_fail;
+  half_t tag_margin;
+  half_t tag_term_low;
+  logic  tag_term_borrow;
+  time_t tag_term;
+
+  always_comb begin
+    tag_range_fail = !s2_first_r.idle && above_limit(s2_first_r.ahead, s2_first_r.limit) &&
+        above_limit(s2_first_r.behind, s2_first_r.limit);
+    tag_margin = s2_first_r.idle ? WATERMARK_MARGIN[HALF_W-1:0] : DISORDER_MARGIN[HALF_W-1:0];
+    {tag_term_borrow, tag_term_low} = {1'b0, s2_first_r.stamp[HALF_W-1:0]} - {1'b0, tag_margin};
+    tag_term = {tag_stamp_high_r - half_t'(tag_term_borrow_r), tag_term_low_r};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_s2_valid_r <= 1'b0;
+      tag_s3_valid_r <= 1'b0;
+      tag_s4_valid_r <= 1'b0;
+    end else begin
+      tag_s2_valid_r <= s1_valid_r && s1_first_r && !s1_invalid;
+      tag_s3_valid_r <= tag_s2_valid_r && !tag_range_fail;
+      tag_s4_valid_r <= tag_s3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tag_stamp_high_r  <= s2_first_r.stamp[TIME_W-1:HALF_W];
+    tag_term_low_r    <= tag_term_low;
+    tag_term_borrow_r <= tag_term_borrow;
+    tag_term_r        <= tag_term;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_horizon_r <= '1;
+    end else if (rejoin) begin
+      tag_horizon_r <= i_frontier;
+    end else if (tag_s4_valid_r && earlier(tag_horizon_r, tag_term_r)) begin
+      tag_horizon_r <= tag_term_r;
+    end
+  end
+
   // late commit: singles past stage 1 before the request took the old tag
   logic late_commit;
 
@@ -479,9 +556,14 @@ module pcp_ingress
       commit_limit_r <= i_tm_commit_time + time_t'(OFFSET_SPAN);
 
       // no old-tag single can enter the sorter once the horizon is past T + 2048
+      // A rejoin counts at once, for the beat that rejoins.
       if (!i_tm_pending || !pending_r) begin
         commit_passed_r <= 1'b0;
-      end else if (earlier(commit_limit_r, horizon_r)) begin
+      end else if (rejoin ? earlier(
+              commit_limit_r, i_frontier
+          ) : earlier(
+              commit_limit_r, tag_horizon_r
+          )) begin
         commit_passed_r <= 1'b1;
       end
       late_commit_r <= late_commit;
@@ -581,6 +663,12 @@ module pcp_ingress
       $past(horizon_r), horizon_r
   ))
   else $error("pcp_ingress: horizon moved backward");
+
+  a_tag_horizon_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rejoin |=> time_at_or_before(
+      $past(tag_horizon_r), tag_horizon_r
+  ))
+  else $error("pcp_ingress: tag horizon moved backward");
 
   a_empty_at_rejoin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rejoin |-> pipe_empty)
