@@ -132,6 +132,19 @@ Failing tests and unmet targets
        sector. A sector that flaps between stale and live faster than the
        token walk loses markers. STALE_TIMEOUT is at least 64 clocks, which
        keeps legal settings out of this case.
+   * - merge_marker_stall
+     - Legal settings do not keep the merge out of the case above. With
+       STALE_TIMEOUT at 64 clocks, every sector silent for exactly the timeout
+       and stale for one to three clocks, and the sink stalled for 100 to
+       1,500 clocks at a time, a sector is declared stale up to 17 times in
+       one stall. The merge still holds only one pending marker of each kind
+       per sector, so its own assertion ``a_marker_overrun`` fires from the
+       first stall (seed 19, about clock 135) and the first marker out of
+       order is a STALE word of sector 0 with frontier ``0xe80c6fe`` where
+       the one with ``0x162477a`` was due. The specification places a marker
+       for every declaration and every rejoin, and a sink stall of that
+       length happens in pcp_top whenever the ring is full and the host is
+       slow, so the merge must keep markers while its output is stalled.
 
 Weaknesses
 ----------

@@ -35,6 +35,8 @@ module tb_pcp_merge #(
   bit rate_mode;
   bit race_mode;
   int unsigned min_singles;
+  bit flap_mode;
+  int unsigned stale_timeout;
 
   logic clk;
   logic rst_base_n;
@@ -155,6 +157,17 @@ module tb_pcp_merge #(
   longint unsigned rate_window_clocks;
   bit generating;
   bit draining;
+
+  // sectors that flap at the fastest rate that STALE_TIMEOUT allows, and long sink stalls
+  int unsigned quiet[N_SECTORS];
+  int unsigned active_left[N_SECTORS];
+  int unsigned stale_left[N_SECTORS];
+  int unsigned stall_left;
+  int unsigned open_left;
+  int unsigned stales_in_stall[N_SECTORS];
+  int unsigned most_in_stall;
+  longint unsigned stall_stretches;
+  longint unsigned stalled_clocks;
 
   function automatic time_t rand_time(longint unsigned span);
     return time_t'({$urandom, $urandom}) % time_t'(span);
@@ -452,7 +465,9 @@ module tb_pcp_merge #(
 
       // sector drivers
       for (int k = 0; k < N_SECTORS; k++) begin
-        if (!is_stale[k]) begin
+        if (flap_mode && generating) begin
+          flap_sector(k);
+        end else if (!is_stale[k]) begin
           if (generating && sorter[k].size() < SORTER_DEPTH && $urandom_range(
                   99
               ) < single_percent) begin
@@ -492,7 +507,8 @@ module tb_pcp_merge #(
         rejoin[k] <= rejoin_now[k];
         rejoin_now[k] = 1'b0;
       end
-      ready <= rate_mode || ($urandom_range(99) < ready_percent);
+      if (flap_mode && generating) ready <= flap_ready();
+      else ready <= rate_mode || ($urandom_range(99) < ready_percent);
       tm_pending <= commit_live;
       tm_commit_time <= commit_live ? commit_time :
           next_mark + TIME_MARK_PERIOD * time_t'($urandom_range(
@@ -504,6 +520,60 @@ module tb_pcp_merge #(
       if (rate_mode && cycle >= 400 && cycle < 2400) rate_window_clocks++;
     end
   end
+
+  // A flapping sector is live for a random number of active clocks, often none, then silent
+  // for exactly the stale timeout, then stale for one to three clocks. A rejoin counts as
+  // activity, so no two stale declarations of a sector are closer than the timeout allows.
+  function automatic void flap_sector(int k);
+    if (is_stale[k]) begin
+      if (stale_left[k] > 0) stale_left[k]--;
+      if (stale_left[k] == 0 && (sorter[k].size() == 0 || $urandom_range(1))) begin
+        is_stale[k] = 1'b0;
+        rejoin_now[k] = 1'b1;
+        hz[k] = frontier;
+        expect_marker[k].push_back('{ITEM_RECOVER, frontier});
+        rejoin_quiet = 24;
+        n_rejoins++;
+        quiet[k] = 0;
+        active_left[k] = ($urandom_range(99) < 60) ? 0 : $urandom_range(120, 1);
+      end
+    end else if (active_left[k] > 0) begin
+      active_left[k]--;
+      if (sorter[k].size() < SORTER_DEPTH && $urandom_range(99) < single_percent)
+        new_single(k, hz[k]);
+      if (!rejoin_now[k] && $urandom_range(99) < horizon_percent)
+        hz[k] = hz[k] + time_t'($urandom_range(32'(horizon_step), 1));
+    end else begin
+      quiet[k]++;
+      if (quiet[k] >= stale_timeout) begin
+        is_stale[k] = 1'b1;
+        stale_left[k] = ($urandom_range(99) < 70) ? 1 : $urandom_range(3, 2);
+        n_stale_events++;
+        if (stall_left != 0) begin
+          stales_in_stall[k]++;
+          if (stales_in_stall[k] > most_in_stall) most_in_stall = stales_in_stall[k];
+        end
+      end
+    end
+  endfunction
+
+  // the sink stalls for 100 to 1,500 clocks at a time, then takes items for a while
+  function automatic bit flap_ready();
+    if (stall_left != 0) begin
+      stall_left--;
+      stalled_clocks++;
+      if (stall_left == 0) open_left = $urandom_range(300, 20);
+      return 1'b0;
+    end
+    if (open_left != 0) open_left--;
+    if (open_left == 0) begin
+      stall_left = $urandom_range(1500, 100);
+      stall_stretches++;
+      for (int k = 0; k < N_SECTORS; k++) stales_in_stall[k] = 0;
+      return 1'b0;
+    end
+    return $urandom_range(99) < ready_percent;
+  endfunction
 
   // scenario sequencing
   task automatic drive_idle();
@@ -640,6 +710,8 @@ module tb_pcp_merge #(
     rate_mode = 1'b0;
     race_mode = 1'b0;
     min_singles = 2000;
+    flap_mode = 1'b0;
+    stale_timeout = 64;
 
     case (test_name)
       "merge_random": begin
@@ -676,6 +748,15 @@ module tb_pcp_merge #(
         stale_per_mille = 15;
         rejoin_per_mille = 600;
         run_cycles = 12000;
+      end
+      "merge_marker_stall": begin
+        flap_mode = 1'b1;
+        stale_timeout = 64;
+        single_percent = 20;
+        horizon_step = 1_000_000;
+        spread = 3_000_000;
+        run_cycles = 30000;
+        min_singles = 500;
       end
       "merge_ties": begin
         grid = 1000;
@@ -769,7 +850,18 @@ module tb_pcp_merge #(
     cycle = 0;
     rate_window_out = 0;
     rate_window_clocks = 0;
-    for (int k = 0; k < N_SECTORS; k++) crystal_seq[k] = 0;
+    for (int k = 0; k < N_SECTORS; k++) begin
+      crystal_seq[k] = 0;
+      quiet[k] = 0;
+      active_left[k] = $urandom_range(120);
+      stale_left[k] = 0;
+      stales_in_stall[k] = 0;
+    end
+    stall_left = 0;
+    open_left = 0;
+    most_in_stall = 0;
+    stall_stretches = 0;
+    stalled_clocks = 0;
     rst_tb_n   = 1'b1;
     generating = 1'b0;
     draining   = 1'b0;
@@ -872,6 +964,13 @@ module tb_pcp_merge #(
     $display("stale %0d, rejoins %0d, markers %0d, resets %0d, longest releasable wait %0d",
              n_stale_events, n_rejoins, n_markers, n_resets, max_stall);
     if (commit_every != 0) check(n_flags != 0, "no flagged mark");
+    if (flap_mode) begin
+      $display("sink stalled %0d times for %0d clocks in all, up to %0d stale declarations of one sector in one stall",
+               stall_stretches, stalled_clocks, most_in_stall);
+      check(most_in_stall >= 4 && n_markers >= 1000, $sformatf(
+            "%0d markers, at most %0d declarations of a sector in one stall", n_markers,
+            most_in_stall));
+    end
     if (test_name == "merge_wrap") check(n_wraps != 0, "time never wrapped");
     if (test_name == "merge_ties") check(n_ties > 100, "too few ties across sectors");
     if (loss_percent != 0) check(n_loss != 0, "no loss token");

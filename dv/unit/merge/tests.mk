@@ -127,3 +127,10 @@ merge_marker_flood_SEED     := 18
 merge_marker_flood_ARGS     := +test=merge_marker_flood
 merge_marker_flood_RANDINIT := 
 
+
+TESTS += merge_marker_stall
+merge_marker_stall_FILES    := $(UM)/merge.f
+merge_marker_stall_TOP      := tb_pcp_merge
+merge_marker_stall_SEED     := 19
+merge_marker_stall_ARGS     := +test=merge_marker_stall
+merge_marker_stall_RANDINIT := 
