@@ -130,10 +130,11 @@ Failing tests and unmet targets
    * - merge_marker_flood
      - The merge keeps one pending stale and one pending recovery marker per
        sector. A sector that flaps between stale and live faster than the
-       token walk loses markers. STALE_TIMEOUT is at least 64 clocks, which
-       keeps legal settings out of this case.
+       token walk loses markers. The test declares sectors stale at random,
+       faster than STALE_TIMEOUT allows.
    * - merge_marker_stall
-     - Legal settings do not keep the merge out of the case above. With
+     - The limit of 64 clocks on STALE_TIMEOUT does not keep the merge out of
+       the case above when its output is stalled. With
        STALE_TIMEOUT at 64 clocks, every sector silent for exactly the timeout
        and stale for one to three clocks, and the sink stalled for 100 to
        1,500 clocks at a time, a sector is declared stale up to 17 times in

@@ -2,8 +2,8 @@
 # passes) and does not fail on them. One line per test, each with its reason.
 
 # the merge keeps one pending stale and one pending recovery marker per sector,
-# so a sector that flaps faster than the token walk loses markers; the legal
-# STALE_TIMEOUT of 64 clocks or more keeps configurations out of this case
+# so a sector that flaps faster than the token walk loses markers; this test
+# declares sectors stale faster than STALE_TIMEOUT allows
 KNOWN_FAIL += merge_marker_flood
 
 # at STALE_TIMEOUT 64 and with the sink stalled for 100 to 1,500 clocks, a sector is

@@ -546,7 +546,7 @@ module tb_pcp_merge #(
     end else begin
       quiet[k]++;
       if (quiet[k] >= stale_timeout) begin
-        is_stale[k] = 1'b1;
+        is_stale[k]   = 1'b1;
         stale_left[k] = ($urandom_range(99) < 70) ? 1 : $urandom_range(3, 2);
         n_stale_events++;
         if (stall_left != 0) begin
@@ -862,9 +862,9 @@ module tb_pcp_merge #(
     most_in_stall = 0;
     stall_stretches = 0;
     stalled_clocks = 0;
-    rst_tb_n   = 1'b1;
+    rst_tb_n = 1'b1;
     generating = 1'b0;
-    draining   = 1'b0;
+    draining = 1'b0;
     reset_models();
     drive_idle();
     for (int i = 0; i < 8; i++) local_hist[i] = time_origin;
@@ -965,11 +965,13 @@ module tb_pcp_merge #(
              n_stale_events, n_rejoins, n_markers, n_resets, max_stall);
     if (commit_every != 0) check(n_flags != 0, "no flagged mark");
     if (flap_mode) begin
-      $display("sink stalled %0d times for %0d clocks in all, up to %0d stale declarations of one sector in one stall",
-               stall_stretches, stalled_clocks, most_in_stall);
-      check(most_in_stall >= 4 && n_markers >= 1000, $sformatf(
-            "%0d markers, at most %0d declarations of a sector in one stall", n_markers,
-            most_in_stall));
+      $display(
+          "sink stalled %0d times for %0d clocks in all, up to %0d stale declarations of one sector in one stall",
+          stall_stretches, stalled_clocks, most_in_stall);
+      check(
+          most_in_stall >= 4 && n_markers >= 1000, $sformatf(
+          "%0d markers, at most %0d declarations of a sector in one stall", n_markers, most_in_stall
+          ));
     end
     if (test_name == "merge_wrap") check(n_wraps != 0, "time never wrapped");
     if (test_name == "merge_ties") check(n_ties > 100, "too few ties across sectors");
