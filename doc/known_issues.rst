@@ -146,6 +146,9 @@ Failing tests and unmet targets
        for every declaration and every rejoin, and a sink stall of that
        length happens in pcp_top whenever the ring is full and the host is
        slow, so the merge must keep markers while its output is stalled.
+       A copy of the test with stalls of only 10 to 40 clocks, run once on
+       the same seed, still fired the assertion 14 times, because all 16
+       sectors flapping at that rate give about one marker every two clocks.
 
 Weaknesses
 ----------
