@@ -1113,6 +1113,8 @@ package pcp_model_pkg;
       records.delete();
       r_mark_applied.delete();
       rr_history.delete();
+      r_apply_held.delete();
+      adaptive_verdicts = 0;
       band_low_used.delete();
       band_high_used.delete();
       for (int c = 0; c < MODEL_BEAT_COUNTS; c++) beat_count[c] = 0;
@@ -1169,8 +1171,8 @@ package pcp_model_pkg;
         // lead-off: closes the open beat of the ECG source
         if (source == EVENT_LEADOFF) begin
           leadoff_entries++;
-          if (!open && commit_index < r_request.size() && r_request[commit_index] < edge_n &&
-              r_mark[commit_index] <= longint'(events[i].stamp))
+          while (!open && commit_index < r_request.size() && r_request[commit_index] < edge_n &&
+                 r_mark[commit_index] <= longint'(events[i].stamp))
             apply_r_at_mark(commit_index, active);
           if (open && r_epoch[active].beat_source) begin
             close_leadoff(longint'(events[i].stamp), edge_n, beat_number, active, commit_index,
@@ -1192,9 +1194,10 @@ package pcp_model_pkg;
           t_r = event_time(events[i], active);
         end
 
-        // a commit with no beat open applies at its mark unless this r-wave comes first
-        if (!open && commit_index < r_request.size() && r_request[commit_index] < edge_n &&
-            r_mark[commit_index] <= t_r) begin
+        // commits with no beat open apply at their marks unless this r-wave comes first; more
+        // than one can apply between two r-waves, each requested after the previous applied
+        while (!open && commit_index < r_request.size() && r_request[commit_index] < edge_n &&
+               r_mark[commit_index] <= t_r) begin
           apply_r_at_mark(commit_index, active);
           t_r = event_time(events[i], active);
         end
@@ -1244,6 +1247,7 @@ package pcp_model_pkg;
             below = longint'(r_epoch[active].band_below);
             above = r_epoch[active].band_above == 0 ? below : longint'(r_epoch[active].band_above);
             band_low = median * (100 - below) / 100;
+            adaptive_verdicts++;
             band_high = median * (100 + above) / 100;
           end
           band_low_used.push_back(band_low);
@@ -1265,6 +1269,7 @@ package pcp_model_pkg;
         // a pending commit applies at this r-wave, after its timing and verdict
         applied = 0;
         if (commit_index < r_request.size() && r_request[commit_index] < edge_n) begin
+          r_apply_held.push_back(rr_history.size());
           active = commit_index + 1;
           commit_index++;
           applied = 1;
@@ -1308,7 +1313,7 @@ package pcp_model_pkg;
         close_missed(open_x, open_r, beat_number, active, commit_index, floor_x);
         open = 0;
       end
-      if (!open && commit_index < r_request.size()) apply_r_at_mark(commit_index, active);
+      while (!open && commit_index < r_request.size()) apply_r_at_mark(commit_index, active);
       r_commits_applied = commit_index;
     endfunction
 
@@ -1346,9 +1351,13 @@ package pcp_model_pkg;
 
     longint r_mark_applied[$];
     int r_commits_applied;
+    // RR intervals held when each r-wave class commit applied, and verdicts of the adaptive band
+    int r_apply_held[$];
+    int adaptive_verdicts;
 
     function void apply_r_at_mark(ref int commit_index, ref int active);
       r_mark_applied.push_back(r_mark[commit_index]);
+      r_apply_held.push_back(rr_history.size());
       active = commit_index + 1;
       commit_index++;
     endfunction
@@ -1368,6 +1377,7 @@ package pcp_model_pkg;
       spans[spans.size()-1].closed = 1;
       beat_count[BEAT_COUNT_MISSED]++;
       if (commit_index < r_request.size() && local_time(r_request[commit_index]) < decision) begin
+        r_apply_held.push_back(rr_history.size());
         active = commit_index + 1;
         commit_index++;
         record.commit = 1;
@@ -1392,6 +1402,7 @@ package pcp_model_pkg;
       spans[spans.size()-1].closed = 1;
       beat_count[MODEL_BEAT_COUNT_LEADOFF]++;
       if (commit_index < r_request.size() && r_request[commit_index] < edge_n) begin
+        r_apply_held.push_back(rr_history.size());
         active = commit_index + 1;
         commit_index++;
         record.commit = 1;
