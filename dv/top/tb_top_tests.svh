@@ -1477,6 +1477,7 @@ endtask
 
 // time-mark class settings under load, with the crystal table bank swapped now and then
 int reconfig_bank = 1;
+bit reconfig_stale_timeouts = 0;
 
 task automatic reconfig_tm_settings(bit swap_bank);
   reg_write(REG_WINDOW, $urandom_range(WINDOW_MAX, WINDOW_MIN));
@@ -1493,6 +1494,11 @@ task automatic reconfig_tm_settings(bit swap_bank);
     1: reg_write(REG_TS_RANGE, 2000);
     default: reg_write(REG_TS_RANGE, 1000);
   endcase
+  // the links never fall silent for 64 clocks while they run, so no value here makes a
+  // sector stale
+  if (reconfig_stale_timeouts)
+    reg_write(REG_STALE_TIMEOUT, $urandom_range(1) ? $urandom_range(200, 64) :
+                                                     $urandom_range(65536, 1000));
   if (swap_bank) begin
     write_tables(traffic.crystal_limit);
     reconfig_bank = 1 - reconfig_bank;
@@ -1519,8 +1525,19 @@ task automatic show_tm_shadow();
            edge_now(), window, delay, policy, energy, range, cal);
 endtask
 
-// R-wave class settings: source, timing, gates, band and the ECG settings; the trigger
-// gaps are 4,500 to 8,000 clocks, about 4,300 to 7,600 coarse units
+// gate counts are taken in a shuffled round of 1 to MAX_GATES, so that a run with
+// MAX_GATES R-wave class commits applies every one of them
+int gate_round[$];
+
+function automatic int next_gate_count();
+  if (gate_round.size() == 0) begin
+    for (int g = 1; g <= MAX_GATES; g++) gate_round.push_back(g);
+    gate_round.shuffle();
+  end
+  return gate_round.pop_front();
+endfunction
+
+// R-wave class settings: source, timing, gates, band and the ECG settings
 task automatic reconfig_r_settings();
   logic [23:0] nominal;
   logic [23:0] latency;
@@ -1530,14 +1547,14 @@ task automatic reconfig_r_settings();
   reg_write(REG_TRIGGER_LATENCY, $urandom_range(40));
   reg_write(REG_DETECT_LATENCY, {8'd0, latency});
   reg_write(REG_GATE_DELAY, {8'd0, 24'(latency + 24'($urandom_range(700, 50)))});
-  reg_write(REG_GATE_COUNT, $urandom_range(MAX_GATES, 1));
+  reg_write(REG_GATE_COUNT, next_gate_count());
   reg_write(REG_BAND_MODE, $urandom_range(1));
   reg_write(REG_RR_NOMINAL, {8'd0, nominal});
   reg_write(REG_RR_LOW, {8'd0, 24'(nominal - 24'($urandom_range(2500, 200)))});
   reg_write(REG_RR_HIGH, {8'd0, 24'(nominal + 24'($urandom_range(2500, 200)))});
   reg_write(REG_MISSED_LIMIT, {8'd0, 24'($urandom_range(15000, 9000))});
   reg_write(REG_BAND_PERCENT, {16'd0, 8'($urandom_range(100)), 8'($urandom_range(100, 1))});
-  reg_write(REG_REFRACTORY, $urandom_range(2000, 1));
+  reg_write(REG_REFRACTORY, $urandom_range(1500, 1));
   reg_write(REG_DETECT_THRESHOLD, $urandom_range(16'hFFFF));
   reg_write(REG_DETECT_ADAPT, $urandom_range(255));
   reg_write(REG_LEARN_THRESHOLD, $urandom_range(255, 1));
@@ -1546,11 +1563,110 @@ task automatic reconfig_r_settings();
   reg_write(REG_LEADOFF_RECOVER, $urandom_range(16'hFFFF, 1));
 endtask
 
+// the shadow registers of each class, read back at every request; a request that is
+// not refused applies exactly once, which check_epoch_structure and the model confirm
+logic [17:0] tm_class_regs[$];
+logic [17:0] r_class_regs[$];
+logic [31:0] committed_value[logic [17:0]];
+int setting_changes[logic [17:0]];
+bit gate_applied[int];
+bit policy_applied[int];
+bit range_applied[logic [31:0]];
+int requested_tm;
+int requested_r;
+int bank_swaps;
+int source_switches;
+int band_switches;
+
+function automatic void list_class_regs();
+  tm_class_regs = '{REG_WINDOW, REG_DELAY, REG_POLICY, REG_ENERGY_WINDOW, REG_STALE_TIMEOUT,
+                    REG_TS_RANGE, REG_CAL_CTRL};
+  for (int row = 0; row < 16; row++) tm_class_regs.push_back(REG_FOV_MASK_BASE + 18'(4 * row));
+  r_class_regs.delete();
+  for (logic [17:0] addr = REG_BEAT_SOURCE; addr <= REG_LEADOFF_RECOVER; addr += 4)
+    r_class_regs.push_back(addr);
+endfunction
+
+task automatic record_class(logic [17:0] regs[$], bit first);
+  foreach (regs[i]) begin
+    logic [31:0] value;
+    reg_read(regs[i], value);
+    if (!first && committed_value[regs[i]] != value) begin
+      setting_changes[regs[i]]++;
+      if (regs[i] == REG_CAL_CTRL && committed_value[regs[i]][CAL_BANK_BIT] != value[CAL_BANK_BIT])
+        bank_swaps++;
+      if (regs[i] == REG_BEAT_SOURCE) source_switches++;
+      if (regs[i] == REG_BAND_MODE) band_switches++;
+    end
+    if (first) setting_changes[regs[i]] = 0;
+    committed_value[regs[i]] = value;
+    if (regs[i] == REG_GATE_COUNT) gate_applied[int'(value)] = 1;
+    if (regs[i] == REG_POLICY) policy_applied[int'(value)] = 1;
+    if (regs[i] == REG_TS_RANGE) range_applied[value] = 1;
+  end
+endtask
+
+// a commit request whose settings are recorded first
+task automatic reconfig_commit(logic [1:0] classes, bit first = 0);
+  if (classes[COMMIT_TIME_MARK_BIT]) begin
+    record_class(tm_class_regs, first);
+    requested_tm++;
+  end
+  if (classes[COMMIT_RWAVE_BIT]) begin
+    record_class(r_class_regs, first);
+    requested_r++;
+  end
+  commit(classes);
+endtask
+
+// R-wave class commits that switched BAND_MODE with RR_ADAPT_MIN intervals or more held
+function automatic int adaptive_band_switches();
+  int switches;
+  switches = 0;
+  foreach (model.r_apply_held[j])
+    if (j + 1 < model.r_epoch.size() &&
+        model.r_epoch[j+1].band_mode != model.r_epoch[j].band_mode &&
+        model.r_apply_held[j] >= RR_ADAPT_MIN)
+      switches++;
+  return switches;
+endfunction
+
+// the settings of the applied commits, and the minimum counts of the run
+task automatic report_reconfig(int tm_applied, int r_applied);
+  int minimum;
+  int unchanged;
+  string names;
+  $display("commits applied: %0d time-mark class with %0d crystal-table bank swaps, %0d R-wave class with %0d beat-source switches",
+           tm_applied, bank_swaps, r_applied, source_switches);
+  $display("band mode switches %0d, %0d of them with the adaptive band in force; %0d verdicts of the adaptive band",
+           band_switches, adaptive_band_switches(), model.adaptive_verdicts);
+  $display("gate counts applied %0d of %0d, policies %0d, timestamp ranges %0d",
+           gate_applied.size(), MAX_GATES, policy_applied.size(), range_applied.size());
+  unchanged = 0;
+  names = "";
+  foreach (setting_changes[addr])
+    if (setting_changes[addr] == 0) begin
+      unchanged++;
+      names = {names, $sformatf(" %h", addr)};
+    end
+  check(unchanged == 0, $sformatf("settings never changed by an applied commit:%s", names));
+  if (!$value$plusargs("min_commits=%d", minimum)) minimum = 4;
+  check(tm_applied >= minimum && r_applied >= minimum, $sformatf(
+        "at least %0d commits of each class applied", minimum));
+  check(bank_swaps >= 2 && source_switches >= 2 && adaptive_band_switches() >= 1, $sformatf(
+        "bank swaps %0d, source switches %0d, adaptive band switches %0d", bank_swaps,
+        source_switches, adaptive_band_switches()));
+  check(policy_applied.size() == 3 && range_applied.size() == 3 && model.adaptive_verdicts > 0,
+        "every policy, every timestamp range and the adaptive band applied");
+  if ($test$plusargs("all_gate_counts"))
+    check(gate_applied.size() == MAX_GATES, $sformatf(
+          "%0d of %0d gate counts applied", gate_applied.size(), MAX_GATES));
+endtask
+
 // commits of both classes at random times under 1.5 singles per clock over 16 sectors,
 // the 96 Mcps rate at 64 MHz, with local time compressed 16 times so that a mark comes
 // every 4,000 clocks; the AXI sink is ready on every other clock
 task automatic test_reconfig_load(int traffic_clocks);
-  int requests[4];
   int refused;
   int tm_applied;
   int r_applied;
@@ -1573,29 +1689,50 @@ task automatic test_reconfig_load(int traffic_clocks);
     finish_and_check();
     return;
   end
+  list_class_regs();
+  reconfig_stale_timeouts = 1;
+  requested_tm = 0;
+  requested_r = 0;
+  bank_swaps = 0;
+  source_switches = 0;
+  band_switches = 0;
+  links.idle_percent = 40;
+  start_links();
+
+  // twenty trigger intervals before the load, so that the adaptive band is in force
+  // whenever BAND_MODE is 1
   reconfig_tm_settings(0);
   reconfig_r_settings();
   reg_write(REG_BEAT_SOURCE, 0);
-  links.idle_percent = 40;
-  start_links();
-  commit(2'b11);
+  reg_write(REG_BAND_MODE, 0);
+  reg_write(REG_REFRACTORY, 1);
+  reg_write(REG_MISSED_LIMIT, 9000);
+  reconfig_commit(2'b11, 1);
   wait_commit_idle(2'b11, 4000);
   write_tables(16);
+  for (int k = 0; k < 21; k++) begin
+    longint trigger_edge;
+    rwave_pulse(trigger_edge);
+    clocks(int'($urandom_range(900, 600)));
+  end
+
+  // full load, R-waves every 2,000 to 4,000 clocks with one in ten missed
   traffic.pair_gap = gap_for(9.6e6 / 16.0);
   traffic.random_gap = gap_for(40.0e6 / 16.0);
   traffic.scatter_gap = gap_for(28.8e6 / 16.0);
   traffic.echo_gap = gap_for(4.0e6 / 16.0);
   traffic.disorder = DISORDER_BOUND;
   traffic.start(local_now());
+  rwave_gap_min = 2000;
+  rwave_gap_max = 4000;
   rwave_running = 1;
   strays_running = 1;
-  foreach (requests[c]) requests[c] = 0;
   refused = 0;
   deadline = edge_now() + longint'(traffic_clocks);
   while (edge_now() < deadline) begin
     logic [31:0] status;
     logic [1:0] classes;
-    clocks(int'($urandom_range(1500, 100)));
+    clocks(int'($urandom_range(1000, 50)));
     reg_read(REG_COMMIT_STATUS, status);
     classes = (status[1:0] == 0 && $urandom_range(2) == 0) ? 2'b11 :
         2'($urandom_range(3, 1)) & ~status[1:0];
@@ -1605,10 +1742,9 @@ task automatic test_reconfig_load(int traffic_clocks);
       refused++;
       continue;
     end
-    if (classes[COMMIT_TIME_MARK_BIT]) reconfig_tm_settings($urandom_range(3) == 0);
+    if (classes[COMMIT_TIME_MARK_BIT]) reconfig_tm_settings($urandom_range(2) == 0);
     if (classes[COMMIT_RWAVE_BIT]) reconfig_r_settings();
-    commit(classes);
-    requests[classes]++;
+    reconfig_commit(classes);
   end
   rwave_running  = 0;
   strays_running = 0;
@@ -1616,12 +1752,11 @@ task automatic test_reconfig_load(int traffic_clocks);
   drain(flush_timeout * 4);
   finish_and_check();
   check_epoch_structure(tm_applied, r_applied);
-  $display("commits requested: %0d time-mark, %0d R-wave, %0d both, %0d refused while pending",
-           requests[1], requests[2], requests[3], refused);
-  $display("commits applied: %0d time-mark class, %0d R-wave class", tm_applied, r_applied);
-  check(tm_applied == requests[1] + requests[3] + 1 && r_applied == requests[2] + requests[3] + 1,
-        "every requested commit applied once");
-  check(tm_applied >= 4 && r_applied >= 4, "at least four commits of each class under load");
+  $display("commits requested: %0d time-mark class, %0d R-wave class, %0d refused while pending",
+           requested_tm, requested_r, refused);
+  check(tm_applied == requested_tm && r_applied == requested_r &&
+        model.r_commits_applied == requested_r, "every requested commit applied once");
+  report_reconfig(tm_applied, r_applied);
 endtask
 
 // the COMMIT write of both classes completes at the edge where local time reaches a mark
@@ -2087,7 +2222,7 @@ initial begin : run_reconfig_load
   wait (test_started);
   if (test_name == "top_reconfig_load") begin
     test_found = 1;
-    test_reconfig_load(traffic_clocks_arg(30000));
+    test_reconfig_load(traffic_clocks_arg(60000));
     test_done = 1;
   end
 end

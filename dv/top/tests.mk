@@ -192,17 +192,26 @@ top_stale_commit_SEED := 1
 top_stale_commit_ARGS := +test=top_stale_commit $(TOP_SMALL) +max_cycles=400000
 
 # reconfiguration under load, corner cases and the build sweep
+# Commits of both classes at random times under full load. The CI run asserts at least 8
+# applied commits of each class, and the longer runs at least 32 and every gate count.
 TESTS += top_reconfig_load
 top_reconfig_load_FILES := $(TOP_DV)/tb_top.f
 top_reconfig_load_TOP := tb_top
 top_reconfig_load_SEED := 1
-top_reconfig_load_ARGS := +test=top_reconfig_load -GN_SECTORS=16 -GN_CRYSTALS=512 +max_cycles=400000
+top_reconfig_load_ARGS := +test=top_reconfig_load -GN_SECTORS=16 -GN_CRYSTALS=512 +max_cycles=400000 \
+                          +traffic_clocks=40000 +min_commits=8
 
-TESTS += top_reconfig_load_2
-top_reconfig_load_2_FILES := $(TOP_DV)/tb_top.f
-top_reconfig_load_2_TOP := tb_top
-top_reconfig_load_2_SEED := 2
-top_reconfig_load_2_ARGS := +test=top_reconfig_load -GN_SECTORS=16 -GN_CRYSTALS=512 +max_cycles=400000
+define top_reconfig_long
+LONG_RUN += top_reconfig_load_$(1)
+top_reconfig_load_$(1)_FILES := $(TOP_DV)/tb_top.f
+top_reconfig_load_$(1)_TOP := tb_top
+top_reconfig_load_$(1)_SEED := $(1)
+top_reconfig_load_$(1)_ARGS := +test=top_reconfig_load -GN_SECTORS=16 -GN_CRYSTALS=512 +max_cycles=700000 \
+                               +traffic_clocks=180000 +min_commits=32 +all_gate_counts
+top_reconfig_load_$(1)_TIMEOUT := 7200
+run-test-top_reconfig_load_$(1): export TEST_TIMEOUT := 7200
+endef
+$(foreach seed,2 3 4,$(eval $(call top_reconfig_long,$(seed))))
 
 TESTS += top_wrap_window
 top_wrap_window_FILES := $(TOP_DV)/tb_top.f
