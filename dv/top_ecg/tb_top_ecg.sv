@@ -78,6 +78,7 @@ module tb_top #(
   logic                                 ecg_mosi;
   logic                                 ecg_miso;
   logic                                 ecg_drdy_n;
+  logic                                 rtrig = 1'b0;
 
   pcp_top #(
       .N_SECTORS   (N_SECTORS),
@@ -126,7 +127,7 @@ module tb_top #(
       .o_ecg_mosi     (ecg_mosi),
       .i_ecg_miso     (ecg_miso),
       .i_ecg_drdy_n   (ecg_drdy_n),
-      .i_rtrig        (1'b0)
+      .i_rtrig        (rtrig)
   );
 
   tb_sector_links #(

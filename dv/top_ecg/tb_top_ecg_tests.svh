@@ -494,6 +494,10 @@ endfunction
 // clock of t_L + GATE_DELAY, which has not been seen.
 longint leadoff_edge[$];
 
+// R-waves of the trigger, at L(k + 2) with TRIGGER_LATENCY 0, which the model takes from
+// its trigger input rather than from the ECG detector
+bit trigger_rwave[longint];
+
 task automatic check_model();
   logic [63:0] actual[$];
   int mismatches;
@@ -506,7 +510,8 @@ task automatic check_model();
       longint t_r;
       t_r = sext48(ring_words[k][47:0]);
       model.add_design_rwave(ring_words[k][47:0]);
-      model.add_ecg_rwave(edge_before(t_r + longint'(set_detect_latency) * 65536), t_r);
+      if (!trigger_rwave.exists(t_r))
+        model.add_ecg_rwave(edge_before(t_r + longint'(set_detect_latency) * 65536), t_r);
     end
     if (ring_words[k][63:60] == WORD_STALE || ring_words[k][63:60] == WORD_RECOVER)
       check(0, $sformatf("ring word %0d: %s", k, word_text(ring_words[k])));
@@ -988,6 +993,144 @@ task automatic test_clockfit();
   check(rc == 0, $sformatf("clock fit within the bound of a least-squares fit (exit %0d)", rc));
 endtask
 
+// trigger pulse, first sampled high at the returned edge
+task automatic trigger_pulse();
+  longint trigger_edge;
+  @(posedge clk);
+  rtrig <= 1'b1;
+  trigger_edge = edge_now() + 1;
+  model.add_rtrig(trigger_edge);
+  trigger_rwave[model.local_time(trigger_edge+2)] = 1;
+  clocks(8);
+  rtrig <= 1'b0;
+  clocks(8);
+endtask
+
+task automatic random_tm_commit(ref int requested);
+  reg_write(REG_WINDOW, $urandom_range(WINDOW_MAX, WINDOW_MIN));
+  reg_write(REG_DELAY, $urandom_range(DELAY_MAX, DELAY_MIN));
+  reg_write(REG_POLICY, $urandom_range(2));
+  reg_write(REG_ENERGY_WINDOW, {
+            4'd0, 12'($urandom_range(4095, 2400)), 4'd0, 12'($urandom_range(900))});
+  reg_write(REG_STALE_TIMEOUT, $urandom_range(65536, 20000));
+  reg_write(REG_COMMIT, 32'h1);
+  requested++;
+endtask
+
+// The source, gate count and band change with every request. TRIGGER_LATENCY stays 0 and
+// DETECT_LATENCY stays 160 ms, because the model times the ECG R-waves by that latency.
+task automatic random_r_commit(bit source, ref int requested);
+  reg_write(REG_BEAT_SOURCE, source);
+  reg_write(REG_GATE_COUNT, $urandom_range(MAX_GATES, 1));
+  reg_write(REG_GATE_DELAY, 32'(coarse_of_ms(170.0 + real'($urandom_range(80)))));
+  reg_write(REG_BAND_MODE, $urandom_range(1));
+  reg_write(REG_BAND_PERCENT, {16'd0, 8'($urandom_range(60)), 8'($urandom_range(60, 10))});
+  reg_write(REG_COMMIT, 32'h2);
+  requested++;
+endtask
+
+// Beat-source switches between the trigger and the ECG detector under commits of both
+// classes. A trigger pulse follows each true R peak by 5 ms, and R-wave class requests are
+// made 180 to 210 ms after a peak, after the ECG R-wave has reached the classifier and
+// well before the next one, so that no request races an R-wave of either source.
+task automatic test_reconfig_ecg();
+  localparam int BEATS = 26;
+  localparam int LEARNING = 9;
+  int peak_index[$];
+  int fd;
+  string line;
+  int tm_requested;
+  int r_requested;
+  int source_switches;
+  int tm_applied;
+  int r_applied;
+  int trigger_words;
+  int ecg_words;
+  bit source;
+  longint value;
+  bring_up(STEP_ECG);
+  rr_low_ms = 280.0;
+  rr_high_ms = 560.0;
+  rr_nominal_ms = 375.0;
+  missed_limit_ms = 1500.0;
+  refractory_ms = 150.0;
+  commit_r_class();
+  reg_write(REG_BEAT_SOURCE, 0);
+  reg_write(REG_TRIGGER_LATENCY, 0);
+  reg_write(REG_COMMIT, 32'h2);
+  tm_requested = 0;
+  r_requested = 2;
+  source_switches = 0;
+  source = 0;
+  start_singles(300);
+  make_wave($sformatf("--beats %0d --rate 160 --hrv 0.04 --wander 0.3 --hum 0.05 --emg 8", BEATS),
+            31);
+  fd = $fopen({outdir, "/wave.truth"}, "r");
+  check(fd != 0, "truth file opened");
+  while (fd != 0 && !$feof(
+      fd
+  )) begin
+    int beat;
+    real index;
+    string what;
+    if ($fgets(line, fd) == 0) break;
+    if ($sscanf(line, "R %d %f %s", beat, index, what) == 3) peak_index.push_back(int'(index));
+  end
+  if (fd != 0) $fclose(fd);
+  check(peak_index.size() == BEATS, $sformatf("%0d true beats in the wave", peak_index.size()));
+  adc_clock(30.0, 0.0, 5.0);
+  ecg_enable(2);
+
+  foreach (peak_index[i]) begin
+    logic [31:0] status;
+    wait_samples(longint'(peak_index[i]) + 10);
+    trigger_pulse();
+    wait_samples(longint'(peak_index[i]) + 360 + $urandom_range(60));
+    if (i + 1 < peak_index.size())
+      check(adc.index_next + 60 < peak_index[i+1], "request well before the next peak");
+    reg_read(REG_COMMIT_STATUS, status);
+    // the detector has learned its template after the first LEARNING beats
+    if (!status[1] && i + 2 < peak_index.size()) begin
+      bit next_source;
+      next_source = source;
+      if (i >= LEARNING && $urandom_range(1)) next_source = !source;
+      if (next_source != source) source_switches++;
+      source = next_source;
+      random_r_commit(source, r_requested);
+    end
+    if (!status[0] && $urandom_range(1)) random_tm_commit(tm_requested);
+  end
+  wait_last_beat();
+  ecg_disable();
+  drain_ring();
+  check_model();
+
+  tm_applied = 0;
+  r_applied = 0;
+  trigger_words = 0;
+  ecg_words = 0;
+  foreach (ring_words[k]) begin
+    if (ring_words[k][63:60] == WORD_EPOCH && ring_words[k][59:58] == EPOCH_CLASS_TIME_MARK)
+      tm_applied++;
+    if (ring_words[k][63:60] == WORD_EPOCH && ring_words[k][59:58] != EPOCH_CLASS_TIME_MARK)
+      r_applied++;
+    if (ring_words[k][63:60] == WORD_RWAVE) begin
+      if (trigger_rwave.exists(sext48(ring_words[k][47:0]))) trigger_words++;
+      else ecg_words++;
+    end
+  end
+  $display("commits applied: %0d time-mark class, %0d R-wave class with %0d beat-source switches",
+           tm_applied, r_applied, source_switches);
+  $display("R-waves written: %0d from the trigger, %0d from the ECG detector", trigger_words,
+           ecg_words);
+  check(
+      tm_applied == tm_requested && r_applied == r_requested && model.r_commits_applied ==
+        r_requested,
+      $sformatf("requested %0d and %0d commits", tm_requested, r_requested));
+  check(source_switches >= 4 && trigger_words >= 5 && ecg_words >= 5, "both sources gave beats");
+  $display("%0d verdicts of the adaptive band", model.adaptive_verdicts);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "top_ecg_beats_1": test_beats(1);
@@ -998,6 +1141,7 @@ task automatic run_test(string name);
     "top_ecg_refractory": test_refractory();
     "top_ecg_frontend": test_frontend();
     "top_ecg_clockfit": test_clockfit();
+    "top_ecg_reconfig": test_reconfig_ecg();
     default: check(0, $sformatf("no test %s", name));
   endcase
 endtask

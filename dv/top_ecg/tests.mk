@@ -25,3 +25,13 @@ $(foreach t,$(TOP_ECG_TESTS),$(eval run-test-$(t): export TEST_TIMEOUT := $($(t)
 ifneq ($(filter $(T),$(TOP_ECG_TESTS)),)
 test-one: export TEST_TIMEOUT := $($(T)_TIMEOUT)
 endif
+
+# beat-source switches between the trigger and the ECG detector under commits of both
+# classes, 26 beats at 160 a minute
+LONG_RUN += top_ecg_reconfig
+top_ecg_reconfig_FILES := $(TOP_ECG_DV)/tb_top_ecg.f
+top_ecg_reconfig_TOP := tb_top
+top_ecg_reconfig_SEED := 1
+top_ecg_reconfig_ARGS := +test=top_ecg_reconfig -GN_SECTORS=4 -GN_CRYSTALS=512 +outdir=$(TEST_OUT)/top_ecg_reconfig +max_cycles=4000000
+top_ecg_reconfig_TIMEOUT := 3600
+run-test-top_ecg_reconfig: export TEST_TIMEOUT := $(top_ecg_reconfig_TIMEOUT)
