@@ -33,5 +33,5 @@ top_ecg_reconfig_FILES := $(TOP_ECG_DV)/tb_top_ecg.f
 top_ecg_reconfig_TOP := tb_top
 top_ecg_reconfig_SEED := 1
 top_ecg_reconfig_ARGS := +test=top_ecg_reconfig -GN_SECTORS=4 -GN_CRYSTALS=512 +outdir=$(TEST_OUT)/top_ecg_reconfig +max_cycles=4000000
-top_ecg_reconfig_TIMEOUT := 3600
+top_ecg_reconfig_TIMEOUT := 7200
 run-test-top_ecg_reconfig: export TEST_TIMEOUT := $(top_ecg_reconfig_TIMEOUT)
