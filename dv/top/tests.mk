@@ -200,6 +200,8 @@ top_reconfig_load_TOP := tb_top
 top_reconfig_load_SEED := 1
 top_reconfig_load_ARGS := +test=top_reconfig_load -GN_SECTORS=16 -GN_CRYSTALS=512 +max_cycles=400000 \
                           +traffic_clocks=40000 +min_commits=8
+top_reconfig_load_TIMEOUT := 1200
+run-test-top_reconfig_load: export TEST_TIMEOUT := $(top_reconfig_load_TIMEOUT)
 
 define top_reconfig_long
 LONG_RUN += top_reconfig_load_$(1)
