@@ -127,6 +127,15 @@ Failing tests and unmet targets
        signal keeps. A span of 350 band samples found that beat, but let P
        waves through after long RR intervals on seeds 114 and 115 of the
        detection bench.
+   * - top_ecg_reconfig
+     - The first difference from the model is at list-mode word 3394 of
+       seed 1, after the beat source has switched from the trigger to the
+       ECG detector at the trigger R-wave of beat 13. The model takes the
+       ECG R-wave of the next beat (``t_R = 90462893068``) and applies the
+       pending R-wave class commit there, while the design keeps beat 13 open
+       past it. Over the run the design writes 29 beats and 3 misses against
+       the model's 26 and 1. The run has not yet been traced to a fault of
+       the design, of the model or of the test.
    * - merge_marker_flood
      - The merge keeps one pending stale and one pending recovery marker per
        sector. A sector that flaps between stale and live faster than the
@@ -246,9 +255,26 @@ Weaknesses
        every 4,000 clocks. The links carry 1.5 singles per clock, the 96 Mcps
        rate at 64 MHz, but the singles are 16 times sparser in scanner time,
        so there are far fewer coincidences per single than in a real scan.
-       The adaptive band is never in force there (fewer than 16 intervals),
-       and BEAT_SOURCE = 1 gives no R-waves because this testbench has no ADC
-       model. The adaptive band is checked by top_adaptive_band instead.
+       A time-mark commit stays pending for one or two marks, so the CI run
+       applies only 11 commits of each class. The long runs
+       top_reconfig_load_2 to top_reconfig_load_4 apply the rest of the 100
+       of each class and every gate count, and are not part of ``make ci``.
+       BEAT_SOURCE = 1 gives no R-waves in this testbench, which has no ADC
+       model, so the open beat closes as missed and later commits apply at
+       marks. Switches to and from the ECG detector are run by
+       top_ecg_reconfig instead, on the 4-sector build with a pair every 300
+       clocks rather than at full load.
+   * - top_ecg_reconfig
+     - R-wave class requests are made 180 to 210 ms of ECG time after each
+       true R peak, after the ECG R-wave has reached the classifier and well
+       before the next one. The model times an ECG R-wave by the latest
+       arrival that DETECT_LATENCY allows, so a request between the real and
+       the modelled arrival would apply at different R-waves in the design
+       and the model. The requests are therefore not at random times against
+       the beats, and TRIGGER_LATENCY and DETECT_LATENCY stay fixed. The ECG
+       counters are not compared in this test, because the RWAVE words mix
+       both sources and the detector counts its R-waves whichever source is
+       active.
    * - top_stress_8ns
      - Its no-loss check assumes that no window ever holds 8 singles. At that
        density another random stream can produce a WINDOW_FULL drop, which

@@ -27,3 +27,8 @@ KNOWN_FAIL += rwave_gain_step
 # clocks at the largest TIME_STEP, and the run is about 11 million clocks (about 90
 # processor minutes), so it reaches the 1,200 s wall-clock limit before it ends
 KNOWN_FAIL += top_ecg_leadoff_long
+
+# after the first switch from the trigger to the ECG detector the design leaves out an
+# ECG R-wave that the model takes, and gives three more beats and two more misses in
+# all; not yet traced to the design or the test
+KNOWN_FAIL += top_ecg_reconfig
