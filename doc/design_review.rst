@@ -47,8 +47,7 @@ test or run that covers it. A row whose test is not yet written says so.
      - The class applies at the next beat boundary, which includes a
        missed-beat or lead-off close and, with no beat open, the next time
        mark.
-     - beat_rclass_commit, beat_leadoff, top_rclass_commit, top_reconfig_load,
-       top_ecg_reconfig
+     - beat_rclass_commit, beat_leadoff, top_rclass_commit, top_reconfig_load
    * - DR-04
      - A 3-beat flush at ring offset 0 shifted every later burst by 48
        bytes, so bursts crossed 4 KB and the ring end.
