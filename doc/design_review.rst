@@ -47,7 +47,8 @@ test or run that covers it. A row whose test is not yet written says so.
      - The class applies at the next beat boundary, which includes a
        missed-beat or lead-off close and, with no beat open, the next time
        mark.
-     - beat_rclass_commit, beat_leadoff, top_rclass_commit, top_reconfig_load
+     - beat_rclass_commit, beat_leadoff, top_rclass_commit, top_reconfig_load,
+       top_reconfig_load_2 to top_reconfig_load_4
    * - DR-04
      - A 3-beat flush at ring offset 0 shifted every later burst by 48
        bytes, so bursts crossed 4 KB and the ring end.
@@ -80,7 +81,8 @@ test or run that covers it. A row whose test is not yet written says so.
      - One epoch tag per single from its raw timestamp, calibration and
        energy window by tag, pair settings by the opener's tag, output ordered
        by epoch.
-     - ingress_bank_swap_tags, top_commit_tm, top_reconfig_load
+     - ingress_bank_swap_tags, top_commit_tm, top_reconfig_load,
+       top_reconfig_load_2 to top_reconfig_load_4
    * - DR-08
      - A write error with seven bursts in flight lost up to 256 words without
        a count, and a full ring could drop an epoch marker or half a
@@ -192,7 +194,8 @@ test or run that covers it. A row whose test is not yet written says so.
      - The tagger keeps the previous beat's number, start and gate width and
        chooses by each coincidence's key, and the record goes before the
        first item that must follow it.
-     - beat_epoch_boundary, top_commit_mark_rwave, top_reconfig_load
+     - beat_epoch_boundary, top_commit_mark_rwave, top_reconfig_load,
+       top_reconfig_load_2 to top_reconfig_load_4
    * - CR-01
      - Per-single state indexed by sequence number could be overwritten. With
        DISCARD, W = 4 ns and the output ready on half the clocks, a pair
