@@ -194,6 +194,8 @@ top_stale_commit_ARGS := +test=top_stale_commit $(TOP_SMALL) +max_cycles=400000
 # reconfiguration under load, corner cases and the build sweep
 # Commits of both classes at random times under full load. The CI run asserts at least 8
 # applied commits of each class, and the longer runs at least 32 and every gate count.
+# Measured by their .cpu files on a loaded machine, the CI run took 8.6 processor minutes
+# and the long runs 6.6 to 9.9 each.
 TESTS += top_reconfig_load
 top_reconfig_load_FILES := $(TOP_DV)/tb_top.f
 top_reconfig_load_TOP := tb_top
