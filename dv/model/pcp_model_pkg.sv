@@ -1173,7 +1173,7 @@ package pcp_model_pkg;
           leadoff_entries++;
           while (!open && commit_index < r_request.size() && r_request[commit_index] < edge_n &&
                  r_mark[commit_index] <= longint'(events[i].stamp))
-            apply_r_at_mark(commit_index, active);
+          apply_r_at_mark(commit_index, active);
           if (open && r_epoch[active].beat_source) begin
             close_leadoff(longint'(events[i].stamp), edge_n, beat_number, active, commit_index,
                           floor_x);
