@@ -1030,10 +1030,12 @@ task automatic random_r_commit(bit source, ref int requested);
 endtask
 
 // Beat-source switches between the trigger and the ECG detector under commits of both
-// classes. A trigger pulse follows each true R peak by 5 ms, and R-wave class requests are
-// made 180 to 210 ms after a peak, after the ECG R-wave has reached the classifier and
-// well before the next one, so that no request races an R-wave of either source.
-task automatic test_reconfig_ecg();
+// classes. A trigger pulse follows each true R peak by 5 ms, or leads it by 5 ms, and
+// R-wave class requests are made 180 to 210 ms after a peak, after the ECG R-wave has
+// reached the classifier and well before the next one, so that no request races an R-wave
+// of either source. With the trigger behind, the ECG R-wave after a switch to the detector
+// is timed before the trigger R-wave that applied the switch.
+task automatic test_reconfig_ecg(bit trigger_leads);
   localparam int BEATS = 26;
   localparam int LEARNING = 9;
   int peak_index[$];
@@ -1083,7 +1085,7 @@ task automatic test_reconfig_ecg();
 
   foreach (peak_index[i]) begin
     logic [31:0] status;
-    wait_samples(longint'(peak_index[i]) + 10);
+    wait_samples(longint'(peak_index[i]) + (trigger_leads ? -10 : 10));
     trigger_pulse();
     wait_samples(longint'(peak_index[i]) + 360 + $urandom_range(60));
     if (i + 1 < peak_index.size())
@@ -1141,7 +1143,8 @@ task automatic run_test(string name);
     "top_ecg_refractory": test_refractory();
     "top_ecg_frontend": test_frontend();
     "top_ecg_clockfit": test_clockfit();
-    "top_ecg_reconfig": test_reconfig_ecg();
+    "top_ecg_reconfig": test_reconfig_ecg(0);
+    "top_ecg_reconfig_lead": test_reconfig_ecg(1);
     default: check(0, $sformatf("no test %s", name));
   endcase
 endtask

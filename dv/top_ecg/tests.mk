@@ -35,3 +35,12 @@ top_ecg_reconfig_SEED := 1
 top_ecg_reconfig_ARGS := +test=top_ecg_reconfig -GN_SECTORS=4 -GN_CRYSTALS=512 +outdir=$(TEST_OUT)/top_ecg_reconfig +max_cycles=4000000
 top_ecg_reconfig_TIMEOUT := 7200
 run-test-top_ecg_reconfig: export TEST_TIMEOUT := $(top_ecg_reconfig_TIMEOUT)
+
+# the same with each trigger pulse 5 ms ahead of its R peak
+LONG_RUN += top_ecg_reconfig_lead
+top_ecg_reconfig_lead_FILES := $(TOP_ECG_DV)/tb_top_ecg.f
+top_ecg_reconfig_lead_TOP := tb_top
+top_ecg_reconfig_lead_SEED := 1
+top_ecg_reconfig_lead_ARGS := +test=top_ecg_reconfig_lead -GN_SECTORS=4 -GN_CRYSTALS=512 +outdir=$(TEST_OUT)/top_ecg_reconfig_lead +max_cycles=4000000
+top_ecg_reconfig_lead_TIMEOUT := 7200
+run-test-top_ecg_reconfig_lead: export TEST_TIMEOUT := $(top_ecg_reconfig_lead_TIMEOUT)
