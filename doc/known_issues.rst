@@ -128,14 +128,18 @@ Failing tests and unmet targets
        waves through after long RR intervals on seeds 114 and 115 of the
        detection bench.
    * - top_ecg_reconfig
-     - The first difference from the model is at list-mode word 3394 of
-       seed 1, after the beat source has switched from the trigger to the
-       ECG detector at the trigger R-wave of beat 13. The model takes the
-       ECG R-wave of the next beat (``t_R = 90462893068``) and applies the
-       pending R-wave class commit there, while the design keeps beat 13 open
-       past it. Over the run the design writes 29 beats and 3 misses against
-       the model's 26 and 1. The run has not yet been traced to a fault of
-       the design, of the model or of the test.
+     - The design takes an R-wave that is timed before the last R-wave it
+       took. On seed 1 the trigger R-wave of beat 13
+       (``t_R = 84266398437``) applies a switch to the ECG detector, and the
+       detector's R-wave of the same heartbeat, timed 4.9 ms earlier
+       (``t_R = 84186446392``), reaches the classifier about 130 ms later.
+       Its time is less than REFRACTORY after the last R-wave taken, so it
+       must be ignored and counted as REFRACTORY. The design instead closes
+       beat 13 as missed, as if the negative interval were longer than
+       MISSED_LIMIT, and starts beat 14 with it. The first list-mode word that
+       differs is word 3394, where the model places the RWAVE word of the
+       next heartbeat. Over the run the design writes 29 beats and 3 misses
+       against the model's 26 and 1.
    * - merge_marker_flood
      - The merge keeps one pending stale and one pending recovery marker per
        sector. A sector that flaps between stale and live faster than the

@@ -28,7 +28,7 @@ KNOWN_FAIL += rwave_gain_step
 # processor minutes), so it reaches the 1,200 s wall-clock limit before it ends
 KNOWN_FAIL += top_ecg_leadoff_long
 
-# after the first switch from the trigger to the ECG detector the design leaves out an
-# ECG R-wave that the model takes, and gives three more beats and two more misses in
-# all; not yet traced to the design or the test
+# after a switch to the ECG detector at a trigger R-wave, the detector's R-wave of the
+# same heartbeat is timed 4.9 ms before it; the design closes the open beat as missed
+# and takes that R-wave, where the specification ignores it as REFRACTORY
 KNOWN_FAIL += top_ecg_reconfig
