@@ -853,7 +853,7 @@ module tb_pcp_merge #(
     for (int k = 0; k < N_SECTORS; k++) begin
       crystal_seq[k] = 0;
       quiet[k] = 0;
-      active_left[k] = $urandom_range(120);
+      active_left[k] = flap_mode ? $urandom_range(120) : 0;
       stale_left[k] = 0;
       stales_in_stall[k] = 0;
     end
