@@ -139,7 +139,9 @@ Failing tests and unmet targets
        MISSED_LIMIT, and starts beat 14 with it. The first list-mode word that
        differs is word 3394, where the model places the RWAVE word of the
        next heartbeat. Over the run the design writes 29 beats and 3 misses
-       against the model's 26 and 1.
+       against the model's 26 and 1. top_ecg_reconfig_lead, with each
+       trigger pulse 5 ms ahead of its peak, stays clear of this case and
+       passes.
    * - merge_marker_flood
      - The merge keeps one pending stale and one pending recovery marker per
        sector. A sector that flaps between stale and live faster than the
@@ -266,10 +268,11 @@ Weaknesses
        BEAT_SOURCE = 1 gives no R-waves in this testbench, which has no ADC
        model, so the open beat closes as missed and later commits apply at
        marks. Switches to and from the ECG detector are run by
-       top_ecg_reconfig instead, on the 4-sector build with a pair every 300
-       clocks rather than at full load.
-   * - top_ecg_reconfig
-     - R-wave class requests are made 180 to 210 ms of ECG time after each
+       top_ecg_reconfig and top_ecg_reconfig_lead instead, on the 4-sector
+       build with a pair every 300 clocks rather than at full load.
+   * - top_ecg_reconfig, top_ecg_reconfig_lead
+     - Each run is a single seed of 26 beats with 5 source switches.
+       R-wave class requests are made 180 to 210 ms of ECG time after each
        true R peak, after the ECG R-wave has reached the classifier and well
        before the next one. The model times an ECG R-wave by the latest
        arrival that DETECT_LATENCY allows, so a request between the real and

@@ -36,7 +36,8 @@ top_ecg_reconfig_ARGS := +test=top_ecg_reconfig -GN_SECTORS=4 -GN_CRYSTALS=512 +
 top_ecg_reconfig_TIMEOUT := 7200
 run-test-top_ecg_reconfig: export TEST_TIMEOUT := $(top_ecg_reconfig_TIMEOUT)
 
-# the same with each trigger pulse 5 ms ahead of its R peak
+# the same with each trigger pulse 5 ms ahead of its R peak; each of the two took about
+# 15 processor minutes
 LONG_RUN += top_ecg_reconfig_lead
 top_ecg_reconfig_lead_FILES := $(TOP_ECG_DV)/tb_top_ecg.f
 top_ecg_reconfig_lead_TOP := tb_top
