@@ -107,11 +107,43 @@ Failing tests and unmet targets
        signal keeps. A span of 350 band samples found that beat, but let P
        waves through after long RR intervals on seeds 114 and 115 of the
        detection bench.
+   * - top_ecg_reconfig
+     - The design takes an R-wave that is timed before the last R-wave it
+       took. On seed 1 the trigger R-wave of beat 13
+       (``t_R = 84266398437``) applies a switch to the ECG detector, and the
+       detector's R-wave of the same heartbeat, timed 4.9 ms earlier
+       (``t_R = 84186446392``), reaches the classifier about 130 ms later.
+       Its time is less than REFRACTORY after the last R-wave taken, so it
+       must be ignored and counted as REFRACTORY. The design instead closes
+       beat 13 as missed, as if the negative interval were longer than
+       MISSED_LIMIT, and starts beat 14 with it. The first list-mode word that
+       differs is word 3394, where the model places the RWAVE word of the
+       next heartbeat. Over the run the design writes 29 beats and 3 misses
+       against the model's 26 and 1. top_ecg_reconfig_lead, with each
+       trigger pulse 5 ms ahead of its peak, stays clear of this case and
+       passes.
    * - merge_marker_flood
      - The merge keeps one pending stale and one pending recovery marker per
        sector. A sector that flaps between stale and live faster than the
-       token walk loses markers. STALE_TIMEOUT is at least 64 clocks, which
-       keeps legal settings out of this case.
+       token walk loses markers. The test declares sectors stale at random,
+       faster than STALE_TIMEOUT allows.
+   * - merge_marker_stall
+     - The limit of 64 clocks on STALE_TIMEOUT does not keep the merge out of
+       the case above when its output is stalled. With
+       STALE_TIMEOUT at 64 clocks, every sector silent for exactly the timeout
+       and stale for one to three clocks, and the sink stalled for 100 to
+       1,500 clocks at a time, a sector is declared stale up to 17 times in
+       one stall. The merge still holds only one pending marker of each kind
+       per sector, so its own assertion ``a_marker_overrun`` fires from the
+       first stall (seed 19, about clock 135) and the first marker out of
+       order is a STALE word of sector 0 with frontier ``0xe80c6fe`` where
+       the one with ``0x162477a`` was due. The specification places a marker
+       for every declaration and every rejoin, and a sink stall of that
+       length happens in pcp_top whenever the ring is full and the host is
+       slow, so the merge must keep markers while its output is stalled.
+       A copy of the test with stalls of only 10 to 40 clocks, run once on
+       the same seed, still fired the assertion 14 times, because all 16
+       sectors flapping at that rate give about one marker every two clocks.
 
 Weaknesses
 ----------
@@ -277,9 +309,27 @@ Weaknesses
        every 4,000 clocks. The links carry 1.5 singles per clock, the 96 Mcps
        rate at 64 MHz, but the singles are 16 times sparser in scanner time,
        so there are far fewer coincidences per single than in a real scan.
-       The adaptive band is never in force there (fewer than 16 intervals),
-       and BEAT_SOURCE = 1 gives no R-waves because this testbench has no ADC
-       model. The adaptive band is checked by top_adaptive_band instead.
+       A time-mark commit stays pending for one or two marks, so the CI run
+       applies only 11 commits of each class. The long runs
+       top_reconfig_load_2 to top_reconfig_load_4 apply the rest of the 100
+       of each class and every gate count, and are not part of ``make ci``.
+       BEAT_SOURCE = 1 gives no R-waves in this testbench, which has no ADC
+       model, so the open beat closes as missed and later commits apply at
+       marks. Switches to and from the ECG detector are run by
+       top_ecg_reconfig and top_ecg_reconfig_lead instead, on the 4-sector
+       build with a pair every 300 clocks rather than at full load.
+   * - top_ecg_reconfig, top_ecg_reconfig_lead
+     - Each run is a single seed of 26 beats with 5 source switches.
+       R-wave class requests are made 180 to 210 ms of ECG time after each
+       true R peak, after the ECG R-wave has reached the classifier and well
+       before the next one. The model times an ECG R-wave by the latest
+       arrival that DETECT_LATENCY allows, so a request between the real and
+       the modelled arrival would apply at different R-waves in the design
+       and the model. The requests are therefore not at random times against
+       the beats, and TRIGGER_LATENCY and DETECT_LATENCY stay fixed. The ECG
+       counters are not compared in this test, because the RWAVE words mix
+       both sources and the detector counts its R-waves whichever source is
+       active.
    * - top_stress_8ns
      - Its no-loss check assumes that no window ever holds 8 singles. At that
        density another random stream can produce a WINDOW_FULL drop, which
