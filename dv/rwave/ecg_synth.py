@@ -32,15 +32,24 @@ def beat_wave(t, r_time, shape, scale):
     return out
 
 
+def peak_offset(shape):
+    """Time of the clean beat's largest value from its R time, on a 1 us grid."""
+    grid = np.arange(-0.03, 0.03, 1e-6)
+    return grid[np.argmax(beat_wave(grid, 0.0, shape, 1.0))]
+
+
 def make(seconds, seed, rr_mean=0.8, rr_jitter=0.05, ectopic=0.0, spikes=0.0,
          wander_mv=0.5, hum_mv=0.1, noise_mv=0.02, gain_steps=(), tall_t=1.0, t_offset=0.26, ectopic_run=None,
          offset_codes=300000):
-    """Returns (samples, r_times, kinds). gain_steps is a list of (time, gain)."""
+    """Returns (samples, r_times, kinds, peaks). gain_steps is a list of (time, gain).
+
+    r_times are the centres of the R waves and peaks the true R peaks, the times of the
+    largest value of each clean beat."""
     rng = np.random.default_rng(seed)
     n = int(seconds * FS)
     t = np.arange(n) / FS
     ecg = np.zeros(n)
-    r_times, kinds = [], []
+    r_times, kinds, peaks = [], [], []
     now = 0.6 + rng.uniform(0, 0.3)
     while now < seconds - 0.6:
         kind = 'N'
@@ -55,6 +64,7 @@ def make(seconds, seed, rr_mean=0.8, rr_jitter=0.05, ectopic=0.0, spikes=0.0,
                 now -= 0.2 * rr_mean
         r_times.append(now)
         kinds.append(kind)
+        peaks.append(now + peak_offset(shape))
         ecg += beat_wave(t, now, shape, rng.uniform(0.9, 1.1))
         rr = rr_mean * (1 + rng.normal(0, rr_jitter))
         if kind == 'V' and not in_run:
@@ -73,4 +83,4 @@ def make(seconds, seed, rr_mean=0.8, rr_jitter=0.05, ectopic=0.0, spikes=0.0,
             ecg[s:s + 1] += rng.choice([-1, 1]) * rng.uniform(2, 6)
     codes = np.round(ecg * CODES_PER_MV + offset_codes)
     codes = np.clip(codes, -(1 << 23), (1 << 23) - 1).astype(np.int64)
-    return codes, np.array(r_times), kinds
+    return codes, np.array(r_times), kinds, np.array(peaks)

@@ -2,7 +2,7 @@
 """Writes the R-wave unit test vectors into the folder given as argument.
 
 Each case folder holds stim.txt (ADC code and flags per sample), truth.txt
-(true R positions in samples, with a flag for beats that must be reported)
+(true R peaks in samples, with a flag for beats that must be reported)
 and, for the filter case, ref.txt with SciPy's output for the same input.
 """
 
@@ -45,18 +45,27 @@ def leadoff_flags(codes):
     return rail, flags
 
 
-def blind_spans(rail, flags):
-    """Sample spans in which the detector is not required to report beats."""
+def blind_spans(rail, flags, before):
+    """Sample spans in which the detector is not required to report beats: the start, and
+    each stretch of rails and lead-off from `before` samples ahead of it."""
     spans = [(0, SETTLE + LEARN_SPAN + MARGIN)]
-    rail_at = np.flatnonzero(rail | flags)
-    if len(rail_at):
-        first, last = rail_at[0], rail_at[-1]
-        end = last + SETTLE + MARGIN
-        spans.append((first - MARGIN, end))
+    off = (rail | flags).astype(int)
+    starts = np.flatnonzero(np.diff(np.concatenate([[0], off])) == 1)
+    ends = np.flatnonzero(np.diff(np.concatenate([off, [0]])) == -1)
+    for first, last in zip(starts, ends):
+        spans.append((first - before, last + SETTLE + MARGIN))
     return spans
 
 
-def write_case(folder, codes, r_times, kinds, missing=None):
+def held(codes):
+    """The filters' input: each rail sample replaced by the last one off the rails."""
+    rail, _ = leadoff_flags(codes)
+    index = np.where(rail, -1, np.arange(len(codes)))
+    last = np.maximum.accumulate(index)
+    return np.where(last >= 0, codes[np.maximum(last, 0)], 0)
+
+
+def write_case(folder, codes, r_times, kinds, missing=None, before=MARGIN):
     folder.mkdir(parents=True, exist_ok=True)
     rail, flags = leadoff_flags(codes)
     if missing is None:
@@ -65,7 +74,7 @@ def write_case(folder, codes, r_times, kinds, missing=None):
         f.write(f"{len(codes)}\n")
         for c, m, l in zip(codes, missing, flags):
             f.write(f"{int(c) & 0xFFFFFF:06x} {int(m) | (int(l) << 1)}\n")
-    spans = blind_spans(rail, flags)
+    spans = blind_spans(rail, flags, before)
     with open(folder / "truth.txt", "w") as f:
         f.write(f"{len(r_times)}\n")
         for r, k in zip(r_times, kinds):
@@ -77,7 +86,7 @@ def write_case(folder, codes, r_times, kinds, missing=None):
 def filter_reference(codes):
     """SciPy reference of the filter chain and the bound of each output."""
     aa, bp = design_fixed()
-    median = signal.medfilt(np.concatenate([np.zeros(8), codes]).astype(float), 9)[4:-4]
+    median = signal.medfilt(np.concatenate([np.zeros(8), held(codes)]).astype(float), 9)[4:-4]
     # the design saturates each stage's output to 24 bits
     aa_out = np.clip(signal.lfilter(aa / (1 << COEF_FRAC), [1.0], median), -(1 << 23), (1 << 23) - 1)
     boxes = signal.lfilter(np.ones(HUM_50), [1.0], aa_out)
@@ -94,10 +103,10 @@ def filter_reference(codes):
 def main():
     out = Path(sys.argv[1])
     # filter: noise, hum, spikes and a rail excursion
-    codes, r, k = ecg_synth.make(6, 11, spikes=2.0, hum_mv=0.3, noise_mv=0.05)
+    codes, _, k, peaks = ecg_synth.make(6, 11, spikes=2.0, hum_mv=0.3, noise_mv=0.05)
     codes[7000:7100] = (1 << 23) - 1
     codes[7100:7150] = -(1 << 23)
-    write_case(out / "filter", codes, r, k)
+    write_case(out / "filter", codes, peaks, k)
     full, band, fb, bb = filter_reference(codes)
     with open(out / "filter" / "ref.txt", "w") as f:
         f.write(f"{fb:.6f} {bb:.6f}\n")
@@ -115,7 +124,7 @@ def main():
     for name, kw in cases.items():
         seconds = kw.pop("seconds")
         seed = kw.pop("seed")
-        codes, r, k = ecg_synth.make(seconds, seed, **kw)
+        codes, r, k, peaks = ecg_synth.make(seconds, seed, **kw)
         if name == "refractory":
             # pacing spikes 120 ms after every beat, inside the refractory period
             for t in r:
@@ -124,7 +133,15 @@ def main():
                     codes[s:s + 2] += 100000
         if name == "leadoff":
             codes[16000:18000] = (1 << 23) - 1
-        write_case(out / name, codes, r, k)
+        write_case(out / name, codes, peaks, k)
+
+    # lead-offs 55 ms and 150 ms after a beat, whose R-waves must be kept
+    codes, _, k, peaks = ecg_synth.make(34, 26)
+    for after_s, near_s, rail in ((0.055, 12.0, (1 << 23) - 1), (0.150, 23.0, -(1 << 23))):
+        beat = peaks[np.argmin(np.abs(peaks - near_s))]
+        start = int(round((beat + after_s) * ecg_synth.FS))
+        codes[start:start + 2000] = rail
+    write_case(out / "leadoff_beat", codes, peaks, k, before=0)
 
 
 if __name__ == "__main__":

@@ -28,9 +28,16 @@ WINDOW = 2 * HALF + 1
 ENERGY_GATE = 64
 LEAD_FLOOR = 8
 TALL = 0.75
+TALL_FAR = 0.5
+STRONG = 0.875
+SLOPE_SPAN = 192
+LEVEL_SHIFT = 12
 DECAY_SPAN = 500
 BACKUP = True
 SETTLE = 640
+DRAIN = CAND_LAG + 4 * SEARCH_HOLD
+LEADOFF_TIME = 200
+LEADOFF_RECOVER = 1000
 LEARN_SPAN = 150
 AMPLITUDE_START = 3000.0
 LEARN_BEATS = 8
@@ -47,9 +54,47 @@ def median(codes):
     return np.sort(stack, axis=0)[w // 2]
 
 
-def filters(codes):
+def hold_rails(codes, rail):
+    """Each rail sample replaced by the last sample off the rails (zero before the first)."""
+    if rail is None:
+        return codes
+    index = np.where(rail, -1, np.arange(len(codes)))
+    last = np.maximum.accumulate(index)
+    return np.where(last >= 0, codes[np.maximum(last, 0)], 0)
+
+
+def ready_flags(rail):
+    """Per sample: whether the band record of that sample is judged, and the samples at
+    which the lead comes back."""
+    n = len(rail)
+    ready = np.zeros(n, bool)
+    recoveries = []
+    quiet = drain = run = 0
+    off = False
+    for i in range(n):
+        if rail[i] and quiet == SETTLE and not off and drain == 0:
+            drain = DRAIN
+        elif drain:
+            drain -= 1
+        quiet = 0 if rail[i] else min(quiet + 1, SETTLE)
+        was_off = off
+        if not off:
+            run = run + 1 if rail[i] else 0
+            if run == LEADOFF_TIME:
+                off, run = True, 0
+        else:
+            run = run + 1 if not rail[i] else 0
+            if run == LEADOFF_RECOVER:
+                off, run = False, 0
+        if was_off and not off:
+            recoveries.append(i)
+        ready[i] = not off and (quiet == SETTLE or drain > 0)
+    return ready, recoveries
+
+
+def filters(codes, rail=None):
     aa, bp = design_fixed()
-    full = sat24((np.convolve(median(codes), aa)[:len(codes)] + (1 << 16)) >> 17)
+    full = sat24((np.convolve(median(hold_rails(codes, rail)), aa)[:len(codes)] + (1 << 16)) >> 17)
     dec = full[3::4]
     band = sat24((np.convolve(dec, bp)[:len(dec)] + (1 << 16)) >> 17)
     return full, band
@@ -57,7 +102,11 @@ def filters(codes):
 
 def detect(codes, refractory_s=0.2, threshold=0.5, adapt=160 / 256, learn=128 / 256,
            leadoff=None, stats=None):
-    full, band = filters(codes)
+    full, band = filters(codes, leadoff)
+    if leadoff is None:
+        leadoff = np.zeros(len(codes), bool)
+    ready, recoveries = ready_flags(leadoff)
+    recoveries = set(recoveries)
     ref = np.convolve(np.convolve(full, np.ones(HUM_50)), np.ones(HUM_60))[:len(full)]
     refr = refractory_s * 2000
     padded = np.concatenate([np.zeros(LINE), band])
@@ -70,7 +119,6 @@ def detect(codes, refractory_s=0.2, threshold=0.5, adapt=160 / 256, learn=128 / 
     peak_metric = 0.0
     cand = None
     last_r = -1e9
-    quiet = 0
     energy_ref = 0.0
     quiet_span = 0
     armed = False
@@ -80,10 +128,9 @@ def detect(codes, refractory_s=0.2, threshold=0.5, adapt=160 / 256, learn=128 / 
     for d in range(len(band)):
         n = 4 * d + 3
         line = padded[d + LINE:d:-1]
-        quiet = min(quiet + 4, 1 << 20)
-        if leadoff is not None and leadoff[max(0, n - 3):n + 1].any():
-            quiet = 0
-        if quiet < SETTLE:
+        if recoveries.intersection(range(n - 3, n + 1)):
+            last_r = max(recoveries.intersection(range(n - 3, n + 1))) - refr
+        if not ready[n]:
             cand = None
             continue
         if learn_count < LEARN_SPAN:
@@ -107,14 +154,15 @@ def detect(codes, refractory_s=0.2, threshold=0.5, adapt=160 / 256, learn=128 / 
             c = float(np.dot(template, x))
             e = float(np.dot(x, x))
             gate = e * ENERGY_GATE >= energy_ref and line[LEAD] * LEAD_FLOOR >= amp
-            value = c * c / (e * t_energy) if c > 0 and gate else 0.0
+            metric = c * c / (e * t_energy) if c > 0 else 0.0
+            value = metric if gate or metric >= STRONG else 0.0
             level = max(threshold, adapt * peak_metric)
             sign = pol
             metrics.append((d, value))
         energy = float(np.dot(line[:TAPS], line[:TAPS]))
         if template is not None:
             above = value >= level
-            big = BACKUP and line[LEAD] > 0 and line[LEAD] >= TALL * amp
+            big = BACKUP and line[LEAD] > 0 and line[LEAD] >= (TALL_FAR if guard_free else TALL) * amp
             if cand is None:
                 if free and (above or big) and (guard_free or big):
                     cand = [d, value if above else 0.0, sign, energy, 'n' if above else 'a', line[LEAD]]
@@ -140,10 +188,16 @@ def detect(codes, refractory_s=0.2, threshold=0.5, adapt=160 / 256, learn=128 / 
             cand = None
             energy_ref = e_peak if energy_ref == 0 else 0.75 * energy_ref + 0.25 * e_peak
             win = sign * ref[n - REF_LAG - HALF:n - REF_LAG + HALF + 1][::-1]
+            # a linear baseline through the far points is taken out before the search
+            if SLOPE_SPAN:
+                centre = n - REF_LAG
+                rise = sign * (ref[centre + SLOPE_SPAN] - ref[centre - SLOPE_SPAN])
+                win = np.floor((2 * SLOPE_SPAN * win + rise * np.arange(WINDOW)) / (1 << LEVEL_SHIFT))
             j = 1 + int(np.argmax(win[1:WINDOW - 1]))
             newer, mid, older = win[j - 1], win[j], win[j + 1]
             den = 2 * (2 * mid - newer - older)
             delta = (newer - older) / den if den > 0 else 0.0
+            delta = min(max(delta, -0.5), 0.5)
             lag = REF_LAG - HALF + j + HUM_DELAY + AA_DELAY - delta
             r_index = n - lag
             last_r = r_index

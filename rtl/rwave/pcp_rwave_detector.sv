@@ -20,6 +20,7 @@ module pcp_rwave_detector
   localparam int SPAN_W = $clog2(LEARN_SPAN + 1);
   localparam int SILENT_W = $clog2(DECAY_SPAN + 1);
   localparam int HOLD_W = $clog2(SEARCH_HOLD + 1);
+  localparam int DRAIN_W = $clog2(DRAIN + 1);
   localparam int BEATS_W = $clog2(LEARN_BEATS + 1);
   localparam int METRIC_W = 16;
   localparam int QUOTIENT_W = MANT_W + METRIC_W + 1;
@@ -45,6 +46,7 @@ module pcp_rwave_detector
   // record state
   logic leadoff_r;
   logic [QUIET_W-1:0] quiet_r;
+  logic [DRAIN_W-1:0] drain_r;
   time_t stamp_r;
   logic [ECG_PERIOD_W-1:0] period_r;
   logic band_pending_r;
@@ -84,7 +86,7 @@ module pcp_rwave_detector
   logic [WINDOW_ENERGY_W-1:0] ncc_energy;
   logic [TEMPLATE_ENERGY_W-1:0] ncc_template_energy;
   value_t ncc_lead;
-  logic metric_start, metric_done, metric_above, metric_better;
+  logic metric_start, metric_done, metric_above, metric_strong, metric_better;
   mag_t metric_square, metric_energy, metric_product;
   logic [15:0] threshold;
   logic [15:0] adapted;
@@ -103,7 +105,7 @@ module pcp_rwave_detector
   time_t guard_end;
   logic guard_free;
   logic boot_above, boot_better;
-  logic tall_above, amplitude_above;
+  logic tall_above, tall_far_above, amplitude_above;
   logic ncc_gate, ncc_floor, ncc_above;
   logic above, better;
   logic cand_ncc_r;
@@ -121,7 +123,7 @@ module pcp_rwave_detector
   logic signed [VALUE_W+4:0] boot_low_r, boot_high_r;
   logic [31:0] boot_level_r;
   logic [15:0] threshold_r;
-  logic boot_above_r, tall_above_r, ncc_floor_r, boot_better_r;
+  logic boot_above_r, tall_above_r, tall_far_above_r, ncc_floor_r, boot_better_r;
   logic  recover_r;
   time_t recover_stamp_r;
   logic [LAG_PART_W-1:0] span_low_r, span_high_r;
@@ -145,7 +147,9 @@ module pcp_rwave_detector
   assign sample_value = (VALUE_W + 1)'(i_filtered.sample.value);
   assign level = signed'((VALUE_W + 1)'(i_settings.leadoff_level));
   assign rail = (sample_value >= RAIL_HIGH - level) || (sample_value <= RAIL_LOW + level);
-  assign ready = (quiet_r == QUIET_W'(SETTLE)) && !leadoff_r;
+  // after the first rail sample, band samples whose candidate lies before it are still
+  // judged, because the filters hold the last value off the rails
+  assign ready = !leadoff_r && ((quiet_r == QUIET_W'(SETTLE)) || (drain_r != '0));
 
   pcp_rwave_ncc u_ncc (
       .i_clk            (i_clk),
@@ -201,14 +205,16 @@ module pcp_rwave_detector
   // comparisons of the lead sample with the amplitude and the candidate
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
-      boot_above_r  <= 1'b0;
-      tall_above_r  <= 1'b0;
-      ncc_floor_r   <= 1'b0;
+      boot_above_r <= 1'b0;
+      tall_above_r <= 1'b0;
+      tall_far_above_r <= 1'b0;
+      ncc_floor_r <= 1'b0;
       boot_better_r <= 1'b0;
     end else begin
-      boot_above_r  <= boot_above;
-      tall_above_r  <= tall_above;
-      ncc_floor_r   <= ncc_floor;
+      boot_above_r <= boot_above;
+      tall_above_r <= tall_above;
+      tall_far_above_r <= tall_far_above;
+      ncc_floor_r <= ncc_floor;
       boot_better_r <= boot_better;
     end
   end
@@ -226,6 +232,7 @@ module pcp_rwave_detector
       .i_cand_energy    (cand_energy_r),
       .o_done           (metric_done),
       .o_above          (metric_above),
+      .o_strong         (metric_strong),
       .o_better         (metric_better),
       .o_square         (metric_square),
       .o_energy         (metric_energy),
@@ -251,8 +258,11 @@ module pcp_rwave_detector
       guard_borrow_r      <= 1'b0;
       guard_free          <= 1'b1;
     end else begin
-      span_low_r <= LAG_PART_W'(period_r[PERIOD_HALF_W-1:0]) * LAG_PART_W'(CAND_LAG);
-      span_high_r <= LAG_PART_W'(period_r[ECG_PERIOD_W-1:PERIOD_HALF_W]) * LAG_PART_W'(CAND_LAG);
+      // the period is read only while a band record waits for its decision
+      if (band_pending_r) begin
+        span_low_r  <= LAG_PART_W'(period_r[PERIOD_HALF_W-1:0]) * LAG_PART_W'(CAND_LAG);
+        span_high_r <= LAG_PART_W'(period_r[ECG_PERIOD_W-1:PERIOD_HALF_W]) * LAG_PART_W'(CAND_LAG);
+      end
       cand_span <= {
         span_high_r + LAG_PART_W'(span_low_r[LAG_PART_W-1:PERIOD_HALF_W]),
         span_low_r[PERIOD_HALF_W-1:ECG_PERIOD_FRAC_W]
@@ -322,13 +332,22 @@ module pcp_rwave_detector
       ((32'(unsigned'(ncc_lead)) << 8) >= boot_level_r);
   assign tall_above = !ncc_lead[VALUE_W-1] &&
       (((VALUE_W + 3)'(ncc_lead) <<< 2) >= (VALUE_W + 3)'(TALL_QUARTERS) * (VALUE_W + 3)'(amplitude_r));
-  assign amplitude_above = (mode_r == MODE_NCC) ? tall_above_r : boot_above_r;
+  assign tall_far_above = !ncc_lead[VALUE_W-1] &&
+      (((VALUE_W + 1)'(ncc_lead) <<< TALL_FAR_SHIFT) >= (VALUE_W + 1)'(amplitude_r));
+  // away from the guard a lower amplitude suffices, so that an ectopic beat is not lost
+  always_comb begin
+    if (mode_r != MODE_NCC) amplitude_above = boot_above_r;
+    else if (guard_free) amplitude_above = tall_far_above_r;
+    else amplitude_above = tall_above_r;
+  end
   assign boot_better = ncc_lead > cand_value_r;
   // the gate terms are settled before the metric is done
   assign ncc_gate = gate_high_above_r || (gate_high_equal_r && gate_low_r);
   assign ncc_floor = ((VALUE_W + LEAD_FLOOR_SHIFT)'(ncc_lead) <<< LEAD_FLOOR_SHIFT) >=
       (VALUE_W + LEAD_FLOOR_SHIFT)'(amplitude_r);
-  assign ncc_above = metric_above && ncc_gate && ncc_floor_r;
+  // a metric of STRONG_METRIC or more needs no energy or amplitude gate, so a fall in
+  // amplitude does not cost the next beat
+  assign ncc_above = metric_above && ((ncc_gate && ncc_floor_r) || metric_strong);
   // past the bootstrap, a tall beat of another shape is still taken on its amplitude
   assign above = amplitude_above || ((mode_r == MODE_NCC) && ncc_above);
   always_comb begin
@@ -384,6 +403,7 @@ module pcp_rwave_detector
     if (!i_rst_n || i_restart) begin
       leadoff_r          <= 1'b0;
       quiet_r            <= '0;
+      drain_r            <= '0;
       stamp_r            <= '0;
       period_r           <= '0;
       band_pending_r     <= 1'b0;
@@ -431,6 +451,11 @@ module pcp_rwave_detector
       if (i_filtered_valid) begin
         leadoff_r <= i_filtered.sample.leadoff;
         quiet_r   <= rail ? '0 : ((quiet_r == QUIET_W'(SETTLE)) ? quiet_r : quiet_r + 1'b1);
+        if (rail && (quiet_r == QUIET_W'(SETTLE)) && !leadoff_r && (drain_r == '0)) begin
+          drain_r <= DRAIN_W'(DRAIN);
+        end else if (drain_r != '0) begin
+          drain_r <= drain_r - 1'b1;
+        end
         if (i_filtered.band_valid) begin
           stamp_r        <= i_filtered.sample.stamp;
           period_r       <= i_filtered.sample.period;

@@ -3,13 +3,14 @@ module pcp_rwave_filter
   import pcp_rwave_pkg::*;
   import pcp_rwave_coef_pkg::*;
 (
-    input  logic          i_clk,
-    input  logic          i_rst_n,
-    input  logic          i_restart,
-    input  ecg_sample_t   i_sample,
-    input  logic          i_sample_valid,
-    output ecg_filtered_t o_filtered,
-    output logic          o_filtered_valid
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_restart,
+    input  ecg_sample_t                      i_sample,
+    input  logic                             i_sample_valid,
+    input  logic          [ECG_SAMPLE_W-1:0] i_leadoff_level,
+    output ecg_filtered_t                    o_filtered,
+    output logic                             o_filtered_valid
 );
 
   localparam int AA_FOLDS = (AA_TAPS + 1) / 2;
@@ -21,6 +22,8 @@ module pcp_rwave_filter
   localparam int COEF_HIGH_W = COEF_W - COEF_LOW_W;
   localparam int PART_W = PAIR_W + COEF_HIGH_W;
   localparam int HALF_W = MAC_W / 2;
+  localparam logic signed [VALUE_W:0] RAIL_HIGH = (VALUE_W + 1)'(2 ** (VALUE_W - 1) - 1);
+  localparam logic signed [VALUE_W:0] RAIL_LOW = -(VALUE_W + 1)'(2 ** (VALUE_W - 1));
   localparam logic [HALF_W-1:0] ROUND_HALF = HALF_W'(1) << (COEF_FRAC - 1);
 
   typedef enum logic [3:0] {
@@ -53,6 +56,9 @@ module pcp_rwave_filter
   logic band_valid_r;
   logic out_valid_r;
   value_t median;
+  value_t held_r;
+  logic signed [VALUE_W:0] sample_value, level;
+  logic rail;
   logic [MEDIAN_TAPS-1:0] is_median, is_median_r;
 
   // mac pipeline: folded operand, two partial products, product, split sum
@@ -93,6 +99,12 @@ module pcp_rwave_filter
     if (scaled < -MAC_W'(2 ** (VALUE_W - 1))) return value_t'(-(2 ** (VALUE_W - 1)));
     return value_t'(scaled);
   endfunction
+
+  // A sample at a rail enters the filters as the last sample off the rails. The rail is
+  // hundreds of times the R-wave, and would otherwise swamp the beat before a lead-off.
+  assign sample_value = (VALUE_W + 1)'(i_sample.value);
+  assign level = signed'((VALUE_W + 1)'(i_leadoff_level));
+  assign rail = (sample_value >= RAIL_HIGH - level) || (sample_value <= RAIL_LOW + level);
 
   // median of nine: the entry with four smaller, ranked in one clock and taken in the next
   always_comb begin
@@ -209,6 +221,7 @@ module pcp_rwave_filter
       high_part_r  <= '0;
       carry_r      <= 1'b0;
       acc_done_r   <= 1'b0;
+      held_r       <= '0;
       for (int i = 0; i < MEDIAN_TAPS; i++) raw_line_r[i] <= '0;
       for (int i = 0; i < AA_TAPS; i++) aa_line_r[i] <= '0;
       for (int i = 0; i < BP_TAPS; i++) bp_line_r[i] <= '0;
@@ -222,8 +235,9 @@ module pcp_rwave_filter
       // new sample
       if (state_r == ST_IDLE && i_sample_valid) begin
         sample_r      <= i_sample;
-        raw_line_r[0] <= i_sample.value;
+        raw_line_r[0] <= rail ? held_r : i_sample.value;
         for (int i = 1; i < MEDIAN_TAPS; i++) raw_line_r[i] <= raw_line_r[i-1];
+        if (!rail) held_r <= i_sample.value;
       end
 
       if (state_r == ST_RANK) is_median_r <= is_median;

@@ -13,6 +13,7 @@ module pcp_rwave_metric
     input  mag_t                                i_cand_energy,
     output logic                                o_done,
     output logic                                o_above,
+    output logic                                o_strong,
     output logic                                o_better,
     output mag_t                                o_square,
     output mag_t                                o_energy,
@@ -39,6 +40,7 @@ module pcp_rwave_metric
     ST_SQUARE,
     ST_PRODUCT,
     ST_LEVEL,
+    ST_STRONG,
     ST_CROSS_A,
     ST_CROSS_B,
     ST_DONE
@@ -54,13 +56,13 @@ module pcp_rwave_metric
   logic [WINDOW_ENERGY_W-1:0] template_energy_r;
   logic [WINDOW_ENERGY_W-1:0] threshold_r;
   logic positive_r;
-  mag_t cross_mag_r, square_r, energy_mag_r, product_r, level_r, weigh_a_r;
-  logic above_r, better_r, done_r;
+  mag_t cross_mag_r, square_r, energy_mag_r, product_r, level_r, strong_level_r, weigh_a_r;
+  logic above_r, strong_r, better_r, done_r;
   mag_t mul_a, mul_b, mul_out;
   logic [PROD_W-1:0] prod_r;
   logic signed [EXP_W-1:0] prod_expo_r;
   logic prod_zero_r;
-  mag_t template_mag, threshold_mag;
+  mag_t template_mag, threshold_mag, strong_mag;
 
   function automatic mag_t normalize_cross(logic [CROSS_W-1:0] value);
     mag_t result;
@@ -119,6 +121,10 @@ module pcp_rwave_metric
         mul_a = product_r;
         mul_b = threshold_mag;
       end
+      ST_STRONG: begin
+        mul_a = product_r;
+        mul_b = strong_mag;
+      end
       ST_CROSS_A: begin
         mul_a = square_r;
         mul_b = i_cand_energy;
@@ -153,14 +159,17 @@ module pcp_rwave_metric
       threshold_r       <= '0;
       template_mag      <= '0;
       threshold_mag     <= '0;
+      strong_mag        <= '0;
       positive_r        <= 1'b0;
       cross_mag_r       <= '0;
       square_r          <= '0;
       energy_mag_r      <= '0;
       product_r         <= '0;
       level_r           <= '0;
+      strong_level_r    <= '0;
       weigh_a_r         <= '0;
       above_r           <= 1'b0;
+      strong_r          <= 1'b0;
       better_r          <= 1'b0;
       done_r            <= 1'b0;
       prod_r            <= '0;
@@ -182,12 +191,14 @@ module pcp_rwave_metric
         energy_mag_r  <= normalize_energy(energy_r, 0);
         template_mag  <= normalize_energy(template_energy_r, 0);
         threshold_mag <= normalize_energy(threshold_r, THRESHOLD_FRAC);
+        strong_mag    <= normalize_energy(WINDOW_ENERGY_W'(STRONG_METRIC), THRESHOLD_FRAC);
         state_r       <= ST_SQUARE;
         step_r        <= STEP_OPERAND;
       end else if (state_r == ST_DONE) begin
-        above_r <= positive_r && at_least(square_r, level_r);
-        done_r  <= 1'b1;
-        state_r <= ST_IDLE;
+        above_r  <= positive_r && at_least(square_r, level_r);
+        strong_r <= positive_r && at_least(square_r, strong_level_r);
+        done_r   <= 1'b1;
+        state_r  <= ST_IDLE;
       end else if (step_r == STEP_OPERAND) begin
         op_a_r      <= mul_a.mant;
         op_b_r      <= mul_b.mant;
@@ -218,7 +229,11 @@ module pcp_rwave_metric
           end
           ST_LEVEL: begin
             level_r <= mul_out;
-            state_r <= ST_CROSS_A;
+            state_r <= ST_STRONG;
+          end
+          ST_STRONG: begin
+            strong_level_r <= mul_out;
+            state_r        <= ST_CROSS_A;
           end
           ST_CROSS_A: begin
             weigh_a_r <= mul_out;
@@ -235,6 +250,7 @@ module pcp_rwave_metric
 
   assign o_done    = done_r;
   assign o_above   = above_r;
+  assign o_strong  = strong_r;
   assign o_better  = better_r;
   assign o_square  = square_r;
   assign o_energy  = energy_mag_r;

@@ -32,6 +32,8 @@ package pcp_rwave_pkg;
   localparam int ENERGY_GATE_SHIFT = 6;
   localparam int LEAD_FLOOR_SHIFT = 3;
   localparam int TALL_QUARTERS = 3;
+  localparam int TALL_FAR_SHIFT = 1;
+  localparam int STRONG_METRIC = 57344;
   localparam int DECAY_SPAN = 500;
 
   // mantissa and exponent form of the metric terms
@@ -44,6 +46,9 @@ package pcp_rwave_pkg;
 
   // timing, in input samples: the candidate's R behind the record that carries its metric
   localparam int CAND_LAG = 228;
+  // band records judged from the first rail sample on, so that a candidate whose R lies
+  // before it can be declared
+  localparam int DRAIN = CAND_LAG + DECIMATE * SEARCH_HOLD;
 
   // refinement window in the hum-free full-rate signal
   localparam int HISTORY_DEPTH = 512;
@@ -51,6 +56,11 @@ package pcp_rwave_pkg;
   localparam int WINDOW_LEN = 11;
   localparam int WINDOW_READ_LAG = 200;
   localparam int DELTA_FRAC = 10;
+  // baseline points SLOPE_SPAN samples either side of the window centre
+  localparam int SLOPE_SPAN = 192;
+  localparam int SLOPE_NEW_LAG = WINDOW_READ_LAG + (WINDOW_LEN - 1) / 2 - SLOPE_SPAN;
+  localparam int SLOPE_OLD_LAG = WINDOW_READ_LAG + (WINDOW_LEN - 1) / 2 + SLOPE_SPAN;
+  localparam int LEVEL_SHIFT = 12;
   // input-sample lag of window entry 0 in units of 2^-DELTA_FRAC (255.5 samples)
   localparam int LAG_BASE = 261632;
   localparam int LAG_W = 19;

@@ -19,7 +19,11 @@ module pcp_rwave_refine
 
   localparam int ADDR_W = $clog2(HISTORY_DEPTH);
   localparam int INDEX_W = $clog2(WINDOW_LEN);
-  localparam int POINT_W = HUM_PAIR_W + 1;
+  // a window entry times 2 SLOPE_SPAN plus up to WINDOW_LEN - 1 baseline rises, of which
+  // the low LEVEL_SHIFT bits are dropped to keep the divider short
+  localparam int RISE_W = HUM_PAIR_W + 1;
+  localparam int LEVEL_W = HUM_PAIR_W + $clog2(2 * SLOPE_SPAN) + $clog2(WINDOW_LEN) + 1;
+  localparam int POINT_W = LEVEL_W - LEVEL_SHIFT;
   // The vertex offset diff / (2 curve) in units of 2^-DELTA_FRAC is divided as
   // (diff << (DELTA_FRAC - 1)) / curve, the same quotient on a narrower divider.
   localparam int NUM_W = POINT_W + DELTA_FRAC;
@@ -34,7 +38,10 @@ module pcp_rwave_refine
   localparam int ROUNDED_W = UPPER_W + ECG_PERIOD_W - SPAN_SHIFT;
   localparam logic [NUM_W-1:0] DELTA_LIMIT = NUM_W'(1) << (DELTA_FRAC - 1);
   localparam logic [ADDR_W-1:0] READ_BACK = ADDR_W'(WINDOW_READ_LAG);
-  localparam int FILL_W = $clog2(WINDOW_READ_LAG + WINDOW_LEN + 1);
+  // the far reads follow the write address's step
+  localparam logic [ADDR_W-1:0] NEW_BACK = ADDR_W'(SLOPE_NEW_LAG + 1);
+  localparam logic [ADDR_W-1:0] OLD_BACK = ADDR_W'(SLOPE_OLD_LAG + 1);
+  localparam int FILL_W = $clog2(SLOPE_OLD_LAG + 2);
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -62,6 +69,10 @@ module pcp_rwave_refine
   full_t held_r[WINDOW_LEN];
   logic band_write_r, band_read_r, band_data_r;
   full_t read_value;
+  logic new_data_r, old_data_r;
+  full_t far_new_r, far_old_r;
+  logic rise_valid_r;
+  logic signed [RISE_W-1:0] rise_r;
 
   // refinement
   state_t state_r;
@@ -99,9 +110,14 @@ module pcp_rwave_refine
   logic [POINT_W+1:0] diff_magnitude;
   logic unused_bits;
 
-  assign ram_en   = i_rst_n && (write_r || read_r);
-  assign ram_we   = write_r;
-  assign ram_addr = write_r ? write_addr_r : write_addr_r - READ_BACK;
+  assign ram_en = i_rst_n && (write_r || read_r || band_data_r || new_data_r);
+  assign ram_we = write_r;
+  always_comb begin
+    if (write_r) ram_addr = write_addr_r;
+    else if (band_data_r) ram_addr = write_addr_r - NEW_BACK;
+    else if (new_data_r) ram_addr = write_addr_r - OLD_BACK;
+    else ram_addr = write_addr_r - READ_BACK;
+  end
 
   pcp_ram_1p #(
       .DEPTH(HISTORY_DEPTH),
@@ -128,6 +144,12 @@ module pcp_rwave_refine
       band_write_r <= 1'b0;
       band_read_r  <= 1'b0;
       band_data_r  <= 1'b0;
+      new_data_r   <= 1'b0;
+      old_data_r   <= 1'b0;
+      far_new_r    <= '0;
+      far_old_r    <= '0;
+      rise_valid_r <= 1'b0;
+      rise_r       <= '0;
       for (int i = 0; i < WINDOW_LEN; i++) window_r[i] <= '0;
       for (int i = 0; i < WINDOW_LEN; i++) held_r[i] <= '0;
     end else begin
@@ -137,6 +159,9 @@ module pcp_rwave_refine
       band_write_r <= i_record && i_band;
       band_read_r  <= band_write_r;
       band_data_r  <= band_read_r;
+      new_data_r   <= band_data_r;
+      old_data_r   <= new_data_r;
+      rise_valid_r <= old_data_r;
       if (i_record) full_r <= i_full;
       if (read_r) write_addr_r <= write_addr_r + 1'b1;
       if (read_data_r) begin
@@ -151,12 +176,31 @@ module pcp_rwave_refine
         held_r[0] <= read_value;
         for (int i = 1; i < WINDOW_LEN; i++) held_r[i] <= window_r[i-1];
       end
+
+      // baseline points of the same band record, and their rise
+      if (new_data_r) begin
+        far_new_r <= (fill_r > FILL_W'(SLOPE_NEW_LAG)) ? full_t'(ram_rdata[HUM_PAIR_W-1:0]) : '0;
+      end
+      if (old_data_r) begin
+        far_old_r <= (fill_r > FILL_W'(SLOPE_OLD_LAG)) ? full_t'(ram_rdata[HUM_PAIR_W-1:0]) : '0;
+      end
+      if (rise_valid_r) rise_r <= RISE_W'(far_new_r) - RISE_W'(far_old_r);
     end
   end
 
   // entries older than the restart read as zero
   assign read_value = (fill_r >= FILL_W'(WINDOW_READ_LAG)) ? full_t'(ram_rdata[HUM_PAIR_W-1:0]) :
       '0;
+
+  // An entry i samples older than entry 0 has the baseline's rise times i added to it,
+  // scaled by the span of the rise, so a slope of baseline wander does not move the vertex.
+  function automatic logic signed [POINT_W-1:0] level(full_t value, int index,
+                                                      logic signed [RISE_W-1:0] rise);
+    logic signed [LEVEL_W-1:0] sum;
+    sum = signed'(LEVEL_W'(value)) * signed'(LEVEL_W'(2 * SLOPE_SPAN)) +
+        signed'(LEVEL_W'(index)) * signed'(LEVEL_W'(rise));
+    return POINT_W'(sum >>> LEVEL_SHIFT);
+  endfunction
 
   // searched entry and the neighbours of the largest; the loop keeps every read inside
   // the window
@@ -233,7 +277,7 @@ module pcp_rwave_refine
         ST_IDLE: begin
           if (i_start) begin
             for (int i = 0; i < WINDOW_LEN; i++) begin
-              point_r[i] <= i_negate ? -POINT_W'(held_r[i]) : POINT_W'(held_r[i]);
+              point_r[i] <= i_negate ? -level(held_r[i], i, rise_r) : level(held_r[i], i, rise_r);
             end
             stamp_r  <= i_stamp;
             period_r <= i_period;
@@ -332,7 +376,7 @@ module pcp_rwave_refine
   else $error("pcp_rwave_refine: start while busy");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
-      i_record |-> !write_r && !read_r)
+      i_record |-> !write_r && !read_r && !band_data_r && !new_data_r)
   else $error("pcp_rwave_refine: records too close");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)

@@ -312,6 +312,7 @@ module pcp_top
       .i_restart       (ecg_restart),
       .i_sample        (ecg_sample),
       .i_sample_valid  (ecg_sample_valid),
+      .i_leadoff_level (r_active.leadoff_level),
       .o_filtered      (ecg_filtered),
       .o_filtered_valid(ecg_filtered_valid)
   );

@@ -52,6 +52,7 @@ module tb_pcp_rwave #(
       .i_restart       (restart),
       .i_sample        (sample),
       .i_sample_valid  (sample_valid),
+      .i_leadoff_level (settings.leadoff_level),
       .o_filtered      (filtered),
       .o_filtered_valid(filtered_valid)
   );
@@ -270,9 +271,11 @@ module tb_pcp_rwave #(
   // correlation terms and metric decisions against the testbench's own sums
   int  band_count;
   real metric_at  [MAX_SAMPLES/4];
-  int above_count, decided;
+  int above_count, decided, strong_count;
+  localparam real STRONG = real'(STRONG_METRIC) / 65536.0;
   initial begin
     band_count = 0;
+    strong_count = 0;
     above_count = 0;
     decided = 0;
   end
@@ -323,6 +326,12 @@ module tb_pcp_rwave #(
         level = real'(dut.u_metric.i_threshold) / 65536.0;
         metric_at[band_count] = m;
         expect_above = (c > 0) && (m >= level);
+        if (m < STRONG * (1.0 - 1e-5) || m > STRONG * (1.0 + 1e-5) || c <= 0) begin
+          check(dut.u_metric.o_strong == ((c > 0) && (m >= STRONG)), $sformatf(
+                "band %0d: metric %f, design says strong %0b", band_count, m, dut.u_metric.o_strong
+                ));
+          if (dut.u_metric.o_strong) strong_count++;
+        end
         // ties within the mantissa rounding are not judged
         if (m < level * (1.0 - 1e-5) || m > level * (1.0 + 1e-5) || c <= 0) begin
           check(dut.u_metric.o_above == expect_above, $sformatf(
@@ -347,22 +356,29 @@ module tb_pcp_rwave #(
     end
   end
 
-  // the refinement rule of the specification on the filter's own outputs: the largest of
-  // entries 1 to 9 of the hum sums 200 to 210 records before the declaring band record,
-  // a parabola through it and its neighbours, and the lag with the filter delays removed
+  // the refinement rule of the specification on the filter's own outputs: the hum sums
+  // 200 to 210 records before the declaring band record less the baseline through the
+  // sums 13 and 397 records before it, the largest of entries 1 to 9, a parabola through
+  // it and its neighbours, and the lag with the filter delays removed
   int refined;
   task automatic check_refinement();
     int n, best;
-    real newer, older, peak, curve, delta, lag, expected;
+    real rise, newer, older, peak, curve, delta, lag, expected;
+    real level[WINDOW_LEN];
     n = last_band_record;
-    if (n < WINDOW_READ_LAG + WINDOW_LEN) return;
+    if (n < SLOPE_OLD_LAG) return;
+    rise = full_hist[n-SLOPE_NEW_LAG] - full_hist[n-SLOPE_OLD_LAG];
+    for (int j = 0; j < WINDOW_LEN; j++) begin
+      level[j] = $floor((2.0 * SLOPE_SPAN * full_hist[n-WINDOW_READ_LAG-j] + real'(j) * rise) /
+                        real'(64'd1 << LEVEL_SHIFT));
+    end
     best = 1;
     for (int j = 2; j <= WINDOW_LEN - 2; j++) begin
-      if (full_hist[n-WINDOW_READ_LAG-j] > full_hist[n-WINDOW_READ_LAG-best]) best = j;
+      if (level[j] > level[best]) best = j;
     end
-    newer = full_hist[n-WINDOW_READ_LAG-best+1];
-    peak  = full_hist[n-WINDOW_READ_LAG-best];
-    older = full_hist[n-WINDOW_READ_LAG-best-1];
+    newer = level[best-1];
+    peak  = level[best];
+    older = level[best+1];
     curve = 2.0 * peak - newer - older;
     delta = (curve > 0.0) ? (newer - older) / (2.0 * curve) : 0.0;
     if (delta > 0.5) delta = 0.5;
@@ -400,12 +416,19 @@ module tb_pcp_rwave #(
         else lead_off_now = 1'b0;
       end
       if (leadoff_valid) begin
-        int first;
-        first = -1;
-        for (int i = 0; i < n_samples && first < 0; i++) if (flags[i][1]) first = i;
+        int first, entries;
+        first   = -1;
+        entries = 0;
+        for (int i = 0; i < n_samples && first < 0; i++) begin
+          if (flags[i][1] && (i == 0 || !flags[i-1][1])) begin
+            if (entries == leadoffs) first = i;
+            entries++;
+          end
+        end
         leadoffs++;
         check(first >= 0 && leadoff_time == stamp_of(first), $sformatf(
-              "lead-off at %0d, expected the stamp of sample %0d", leadoff_time, first));
+              "lead-off %0d at %0d, expected the stamp of sample %0d", leadoffs, leadoff_time, first
+              ));
       end
       if (rwave_valid) begin
         real best, err;
@@ -477,8 +500,8 @@ module tb_pcp_rwave #(
           filter_band_max, filter_other_max, judged_max);
       $display("r-wave at most %0d clocks after its band record, %0d after its sample", rwave_max,
                declare_max);
-      $display("metric decisions judged %0d, above %0d; lead-offs %0d; counts %0d %0d", decided,
-               above_count, leadoffs, counts[0], counts[1]);
+      $display("metric decisions judged %0d, above %0d, strong %0d; lead-offs %0d; counts %0d %0d",
+               decided, above_count, strong_count, leadoffs, counts[0], counts[1]);
       if (CHECK_FILTER)
         $display(
             "worst filter error: full %f (bound %f), band %f (bound %f)",

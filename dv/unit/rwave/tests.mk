@@ -67,8 +67,17 @@ rwave_leadoff_randinit_SEED := 2
 rwave_leadoff_randinit_ARGS := +vectors=$(BUILD)/rwave/leadoff -G MIN_RWAVES=25 -G MIN_LEADOFF=1 -G RELEARN=1
 rwave_leadoff_randinit_RANDINIT := pcp_rwave_detector
 
+# lead-offs 55 ms and 150 ms after a beat, whose R-waves must be reported
+RWAVE_TESTS += rwave_leadoff_beat
+rwave_leadoff_beat_FILES := $(UR)/rwave.f
+rwave_leadoff_beat_TOP := tb_pcp_rwave
+rwave_leadoff_beat_SEED := 1
+rwave_leadoff_beat_ARGS := +vectors=$(BUILD)/rwave/leadoff_beat -G MIN_RWAVES=30 -G MIN_LEADOFF=2 -G RELEARN=2
+rwave_leadoff_beat_RANDINIT :=
+
 TESTS += $(RWAVE_TESTS)
 $(addprefix run-test-,$(RWAVE_TESTS)): $(RWAVE_VECTORS)
 ifneq ($(filter $(T),$(RWAVE_TESTS)),)
 test-one: $(RWAVE_VECTORS)
 endif
+
