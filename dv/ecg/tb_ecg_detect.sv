@@ -41,6 +41,7 @@ module tb_ecg_detect;
       .i_restart       (restart),
       .i_sample        (sample),
       .i_sample_valid  (sample_valid),
+      .i_leadoff_level (settings.leadoff_level),
       .o_filtered      (filtered),
       .o_filtered_valid(filtered_valid)
   );
@@ -101,11 +102,18 @@ module tb_ecg_detect;
     if (rst_n && template_valid === 1'b1) template_seen = 1;
   end
 
+  // seeds 5 to 8 repeat the events and clocks of seeds 1 to 4 on other waveforms
+  function automatic int events_of(int seed);
+    return (seed - 1) % 4 + 1;
+  endfunction
+
   // events at fixed fractions of the run, so that shorter runs keep them
   function automatic string options_for(int seed, int beats);
     real span;
     span = real'(beats) * 60.0 / 72.0;
-    case (seed)
+    case (events_of(
+        seed
+    ))
       1: return $sformatf("--step %.1f:10", 0.43 * span);
       2: return $sformatf("--leadoff %.1f:4 --step %.1f:0.1", 0.36 * span, 0.62 * span);
       3: return $sformatf("--tall-t 0.8 --step %.1f:10", 0.48 * span);
@@ -120,7 +128,9 @@ module tb_ecg_detect;
   endfunction
 
   function automatic real ppm_for(int seed);
-    case (seed)
+    case (events_of(
+        seed
+    ))
       1: return 37.0;
       2: return -120.0;
       3: return 180.0;
@@ -128,9 +138,10 @@ module tb_ecg_detect;
     endcase
   endfunction
 
-  // scanner time wraps in the middle of the seed 4 run
+  // scanner time wraps in the middle of the runs of seeds 4 and 8
   function automatic longint t0_for(int seed, int beats);
-    if (seed >= 4) return WRAP - longint'(0.48 * real'(beats) * 60.0 / 72.0 * LSB_PER_SECOND);
+    if (events_of(seed) == 4)
+      return WRAP - longint'(0.48 * real'(beats) * 60.0 / 72.0 * LSB_PER_SECOND);
     return 64'd123_456_789_012 * longint'(seed);
   endfunction
 

@@ -26,10 +26,12 @@ ecg_detect_$(1)_SEED := $(1)
 ecg_detect_$(1)_ARGS := +wave_seed=$(1) +beats=500 +outdir=$(TEST_OUT)/ecg_detect_$(1) +max_cycles=200000000
 endef
 
-$(foreach seed,1 2 3 4,$(eval $(call ecg_detect_test,$(seed))))
+# seeds 5 to 8 were drawn after the detector's constants had been chosen, and not run
+# while they were tuned
+$(foreach seed,1 2 3 4 5 6 7 8,$(eval $(call ecg_detect_test,$(seed))))
 
 # about 110 million clocks per detection seed
-ECG_LONG_TESTS := ecg_frontend ecg_detect_1 ecg_detect_2 ecg_detect_3 ecg_detect_4
+ECG_LONG_TESTS := ecg_frontend $(foreach seed,1 2 3 4 5 6 7 8,ecg_detect_$(seed))
 $(foreach t,$(ECG_LONG_TESTS),$(eval run-test-$(t): export TEST_TIMEOUT := 1800))
 ifneq ($(filter $(T),$(ECG_LONG_TESTS)),)
 test-one: export TEST_TIMEOUT := 1800
