@@ -45,6 +45,7 @@ module pcp_rwave_refine
 
   typedef enum logic [3:0] {
     ST_IDLE,
+    ST_RISE,
     ST_SEARCH,
     ST_POINTS,
     ST_SIDES,
@@ -76,7 +77,8 @@ module pcp_rwave_refine
 
   // refinement
   state_t state_r;
-  logic signed [POINT_W-1:0] point_r[WINDOW_LEN];
+  logic signed [LEVEL_W-1:0] point_r[WINDOW_LEN];
+  logic negate_r;
   logic [INDEX_W-1:0] index_r, best_r;
   logic signed [POINT_W-1:0] best_value_r;
   logic signed [POINT_W-1:0] point_at, point_newer, point_older;
@@ -192,26 +194,16 @@ module pcp_rwave_refine
   assign read_value = (fill_r >= FILL_W'(WINDOW_READ_LAG)) ? full_t'(ram_rdata[HUM_PAIR_W-1:0]) :
       '0;
 
-  // An entry i samples older than entry 0 has the baseline's rise times i added to it,
-  // scaled by the span of the rise, so a slope of baseline wander does not move the vertex.
-  function automatic logic signed [POINT_W-1:0] level(full_t value, int index,
-                                                      logic signed [RISE_W-1:0] rise);
-    logic signed [LEVEL_W-1:0] sum;
-    sum = signed'(LEVEL_W'(value)) * signed'(LEVEL_W'(2 * SLOPE_SPAN)) +
-        signed'(LEVEL_W'(index)) * signed'(LEVEL_W'(rise));
-    return POINT_W'(sum >>> LEVEL_SHIFT);
-  endfunction
-
-  // searched entry and the neighbours of the largest; the loop keeps every read inside
-  // the window
+  // searched entry and the neighbours of the largest, without the low LEVEL_SHIFT bits;
+  // the loop keeps every read inside the window
   always_comb begin
     point_at    = '0;
     point_newer = '0;
     point_older = '0;
     for (int i = 0; i < WINDOW_LEN; i++) begin
-      if (index_r == INDEX_W'(i)) point_at = point_r[i];
-      if (best_r == INDEX_W'(i + 1)) point_newer = point_r[i];
-      if (best_r == INDEX_W'(i - 1)) point_older = point_r[i];
+      if (index_r == INDEX_W'(i)) point_at = POINT_W'(point_r[i] >>> LEVEL_SHIFT);
+      if (best_r == INDEX_W'(i + 1)) point_newer = POINT_W'(point_r[i] >>> LEVEL_SHIFT);
+      if (best_r == INDEX_W'(i - 1)) point_older = POINT_W'(point_r[i] >>> LEVEL_SHIFT);
     end
   end
 
@@ -270,21 +262,33 @@ module pcp_rwave_refine
       time_borrow_r <= 1'b0;
       done_r        <= 1'b0;
       time_r        <= '0;
+      negate_r      <= 1'b0;
       for (int i = 0; i < WINDOW_LEN; i++) point_r[i] <= '0;
     end else begin
       done_r <= 1'b0;
       case (state_r)
         ST_IDLE: begin
           if (i_start) begin
+            // entries scaled by the span of the rise, the rise added in the next clock
             for (int i = 0; i < WINDOW_LEN; i++) begin
-              point_r[i] <= i_negate ? -level(held_r[i], i, rise_r) : level(held_r[i], i, rise_r);
+              point_r[i] <= i_negate ? -(LEVEL_W'(held_r[i]) * LEVEL_W'(2 * SLOPE_SPAN)) :
+                  LEVEL_W'(held_r[i]) * LEVEL_W'(2 * SLOPE_SPAN);
             end
+            negate_r <= i_negate;
             stamp_r  <= i_stamp;
             period_r <= i_period;
             index_r  <= INDEX_W'(1);
             best_r   <= INDEX_W'(1);
-            state_r  <= ST_SEARCH;
+            state_r  <= ST_RISE;
           end
+        end
+        ST_RISE: begin
+          // entry i lies i samples before entry 0, so it takes i times the baseline's rise
+          for (int i = 0; i < WINDOW_LEN; i++) begin
+            point_r[i] <= negate_r ? point_r[i] - LEVEL_W'(i) * LEVEL_W'(rise_r) :
+                point_r[i] + LEVEL_W'(i) * LEVEL_W'(rise_r);
+          end
+          state_r <= ST_SEARCH;
         end
         ST_SEARCH: begin
           // first largest of entries 1 to WINDOW_LEN-2, so both neighbours exist
