@@ -24,6 +24,7 @@ module pcp_rwave_refine
   localparam int RISE_W = HUM_PAIR_W + 1;
   localparam int LEVEL_W = HUM_PAIR_W + $clog2(2 * SLOPE_SPAN) + $clog2(WINDOW_LEN) + 1;
   localparam int POINT_W = LEVEL_W - LEVEL_SHIFT;
+  localparam int LEVEL_LOW_W = LEVEL_W / 2;
   // The vertex offset diff / (2 curve) in units of 2^-DELTA_FRAC is divided as
   // (diff << (DELTA_FRAC - 1)) / curve, the same quotient on a narrower divider.
   localparam int NUM_W = POINT_W + DELTA_FRAC;
@@ -45,7 +46,6 @@ module pcp_rwave_refine
 
   typedef enum logic [3:0] {
     ST_IDLE,
-    ST_RISE,
     ST_SEARCH,
     ST_POINTS,
     ST_SIDES,
@@ -74,11 +74,14 @@ module pcp_rwave_refine
   full_t far_new_r, far_old_r;
   logic rise_valid_r;
   logic signed [RISE_W-1:0] rise_r;
+  logic signed [LEVEL_W-1:0] trend_r[WINDOW_LEN];
+  logic trend_step_r, sum_low_r, sum_high_r;
+  logic [WINDOW_LEN-1:0] carry_r;
+  logic [LEVEL_LOW_W:0] low_sum[WINDOW_LEN];
 
   // refinement
   state_t state_r;
   logic signed [LEVEL_W-1:0] point_r[WINDOW_LEN];
-  logic negate_r;
   logic [INDEX_W-1:0] index_r, best_r;
   logic signed [POINT_W-1:0] best_value_r;
   logic signed [POINT_W-1:0] point_at, point_newer, point_older;
@@ -151,7 +154,11 @@ module pcp_rwave_refine
       far_new_r    <= '0;
       far_old_r    <= '0;
       rise_valid_r <= 1'b0;
+      trend_step_r <= 1'b0;
+      sum_low_r    <= 1'b0;
+      sum_high_r   <= 1'b0;
       rise_r       <= '0;
+      for (int i = 0; i < WINDOW_LEN; i++) trend_r[i] <= '0;
       for (int i = 0; i < WINDOW_LEN; i++) window_r[i] <= '0;
       for (int i = 0; i < WINDOW_LEN; i++) held_r[i] <= '0;
     end else begin
@@ -164,6 +171,9 @@ module pcp_rwave_refine
       new_data_r   <= band_data_r;
       old_data_r   <= new_data_r;
       rise_valid_r <= old_data_r;
+      trend_step_r <= rise_valid_r;
+      sum_low_r    <= trend_step_r;
+      sum_high_r   <= sum_low_r;
       if (i_record) full_r <= i_full;
       if (read_r) write_addr_r <= write_addr_r + 1'b1;
       if (read_data_r) begin
@@ -187,12 +197,22 @@ module pcp_rwave_refine
         far_old_r <= (fill_r > FILL_W'(SLOPE_OLD_LAG)) ? full_t'(ram_rdata[HUM_PAIR_W-1:0]) : '0;
       end
       if (rise_valid_r) rise_r <= RISE_W'(far_new_r) - RISE_W'(far_old_r);
+
+      // entry i lies i samples before entry 0, so it takes i times the rise; the products
+      // are ready long before a declaration reads them
+      for (int i = 0; i < WINDOW_LEN; i++) trend_r[i] <= LEVEL_W'(i) * LEVEL_W'(rise_r);
     end
   end
 
   // entries older than the restart read as zero
   assign read_value = (fill_r >= FILL_W'(WINDOW_READ_LAG)) ? full_t'(ram_rdata[HUM_PAIR_W-1:0]) :
       '0;
+
+  always_comb begin
+    for (int i = 0; i < WINDOW_LEN; i++) begin
+      low_sum[i] = {1'b0, point_r[i][LEVEL_LOW_W-1:0]} + {1'b0, trend_r[i][LEVEL_LOW_W-1:0]};
+    end
+  end
 
   // searched entry and the neighbours of the largest, without the low LEVEL_SHIFT bits;
   // the loop keeps every read inside the window
@@ -262,33 +282,35 @@ module pcp_rwave_refine
       time_borrow_r <= 1'b0;
       done_r        <= 1'b0;
       time_r        <= '0;
-      negate_r      <= 1'b0;
+      carry_r       <= '0;
       for (int i = 0; i < WINDOW_LEN; i++) point_r[i] <= '0;
     end else begin
       done_r <= 1'b0;
+
+      // levels of the held window, formed while the unit is idle after each band record:
+      // the entries scaled, then the rise added in halves
+      for (int i = 0; i < WINDOW_LEN; i++) begin
+        if (new_data_r) point_r[i] <= LEVEL_W'(held_r[i]) * LEVEL_W'(2 * SLOPE_SPAN);
+        if (sum_low_r) begin
+          point_r[i][LEVEL_LOW_W-1:0] <= low_sum[i][LEVEL_LOW_W-1:0];
+          carry_r[i] <= low_sum[i][LEVEL_LOW_W];
+        end
+        if (sum_high_r) begin
+          point_r[i][LEVEL_W-1:LEVEL_LOW_W] <= point_r[i][LEVEL_W-1:LEVEL_LOW_W] +
+              trend_r[i][LEVEL_W-1:LEVEL_LOW_W] + (LEVEL_W - LEVEL_LOW_W)'(carry_r[i]);
+        end
+      end
+
       case (state_r)
         ST_IDLE: begin
           if (i_start) begin
-            // entries scaled by the span of the rise, the rise added in the next clock
-            for (int i = 0; i < WINDOW_LEN; i++) begin
-              point_r[i] <= i_negate ? -(LEVEL_W'(held_r[i]) * LEVEL_W'(2 * SLOPE_SPAN)) :
-                  LEVEL_W'(held_r[i]) * LEVEL_W'(2 * SLOPE_SPAN);
-            end
-            negate_r <= i_negate;
+            for (int i = 0; i < WINDOW_LEN; i++) if (i_negate) point_r[i] <= -point_r[i];
             stamp_r  <= i_stamp;
             period_r <= i_period;
             index_r  <= INDEX_W'(1);
             best_r   <= INDEX_W'(1);
-            state_r  <= ST_RISE;
+            state_r  <= ST_SEARCH;
           end
-        end
-        ST_RISE: begin
-          // entry i lies i samples before entry 0, so it takes i times the baseline's rise
-          for (int i = 0; i < WINDOW_LEN; i++) begin
-            point_r[i] <= negate_r ? point_r[i] - LEVEL_W'(i) * LEVEL_W'(rise_r) :
-                point_r[i] + LEVEL_W'(i) * LEVEL_W'(rise_r);
-          end
-          state_r <= ST_SEARCH;
         end
         ST_SEARCH: begin
           // first largest of entries 1 to WINDOW_LEN-2, so both neighbours exist
@@ -374,6 +396,11 @@ module pcp_rwave_refine
   assign o_done = done_r;
   assign o_time = time_r;
   assign o_busy = (state_r != ST_IDLE);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
+      (new_data_r || old_data_r || rise_valid_r || trend_step_r || sum_low_r || sum_high_r) |->
+      state_r == ST_IDLE && !i_start)
+  else $error("pcp_rwave_refine: window levels formed while a refinement runs");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
       i_start |-> state_r == ST_IDLE)
