@@ -602,6 +602,12 @@ Every sample, missing or not, passes the filters once, and sample indices
 count from 0 at each enable. The R-wave is taken as the positive peak of the
 lead, so a lead with an inverted QRS must be reversed at the electrodes.
 
+A sample at a rail (as judged for lead-off) enters the filters as the last
+sample that was not at a rail, or as zero when there was none since the
+enable. The filters then see the lead hold its value instead of a step of
+several hundred times the R-wave, so the beat before a lead-off can still be
+judged.
+
 Filters
 ~~~~~~~
 
@@ -688,28 +694,34 @@ For each band sample, the cross sum C of the last 64 band samples with the
 template, the energy E of those samples and the template energy T are exact
 integers (46, 54 and 38 bits). E is kept by adding the square of the newest
 sample and subtracting that of the sample that leaves. A sample is above the
-threshold when C > 0, ``E * 64 >= R``, ``z * 8 >= A`` with z the band
-value at the template's peak tap, and ``C^2 >= theta * E * T`` with
-``theta = max(DETECT_THRESHOLD, DETECT_ADAPT * P / 256) / 2^16``. The products are formed from 24-bit
-mantissas with exponents, so a metric within a relative 10^-5 of theta may
-be judged either way. P, the recent peak metric, is set to 65535 when the
-template is complete and is updated with the metric M of each peak that the
-correlation declares as ``P = P - P / 8 + M / 8``, with
+threshold when C > 0, ``C^2 >= theta * E * T`` with
+``theta = max(DETECT_THRESHOLD, DETECT_ADAPT * P / 256) / 2^16``, and either
+the sample passes the gates ``E * 64 >= R`` and ``z * 8 >= A`` (z is the band
+value at the template's peak tap) or its metric is strong,
+``C^2 >= 0.875 * E * T``. A strong metric needs no gate because the metric
+does not depend on the amplitude, so the first beat after a fall in amplitude
+is taken at once. In the model runs used for tuning, P waves reached a metric
+of 0.70 and no sample away from a beat passed 0.76. The products are formed
+from 24-bit mantissas with exponents, so a metric within a relative 10^-5 of
+theta or of 0.875 may be judged either way. P, the recent peak metric, is set
+to 65535 when the template is complete and is updated with the metric M of
+each peak that the correlation declares as ``P = P - P / 8 + M / 8``, with
 ``M = floor(2^16 * C^2 / (E * T))`` from the divider, saturated to 65535. R,
 the energy reference, is the energy at the first declared peak and is then
 updated with each declared peak's energy e as ``R = R - R / 4 + e / 4``.
 
-A tall beat of another shape (an ectopic beat) is still taken when its band
-value meets ``z * 4 >= 3 * A``, a condition that stays active beside the
-correlation. It is stricter than the bootstrap's, so that the P wave of the
-first beat after a rise in amplitude is not taken on the old A. A candidate
-taken on the metric replaces one taken on amplitude, and A follows every
-declared peak.
+A tall beat of another shape (an ectopic beat) is still taken on its band
+value alone, a condition that stays active beside the correlation. The
+candidate R must meet ``z * 2 >= A`` when it lies at least
+``2 * REFRACTORY * 2^16`` after the last reported R time, and
+``z * 4 >= 3 * A`` when it lies closer, so that the T-wave of the first beat
+after a rise in amplitude is not taken on the old A. A candidate taken on the
+metric replaces one taken on amplitude, and A follows every declared peak.
 
 When 500 band samples pass without a declared peak, R and A are halved, so
-that the detector follows a fall in amplitude within a few seconds. The
-energy and amplitude conditions keep P waves out, whose band value is about
-a twentieth of the R-wave's.
+that the gates follow a fall in amplitude for beats whose metric is not
+strong. The gates keep P waves out, whose band value is about a twentieth of
+the R-wave's.
 
 Peak search and refractory period
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -721,7 +733,7 @@ is above the threshold and whose candidate R is at least
 time is its fitted time less the filter delays (228 samples before the band
 record). A candidate R less than ``2 * REFRACTORY * 2^16`` after the last
 reported R time must also meet the amplitude condition (the bootstrap's, or
-the tall beats' once the template is complete), so that a tall T-wave that
+``z * 4 >= 3 * A`` once the template is complete), so that a tall T-wave that
 correlates with the template is not taken. A later sample replaces the
 candidate when it is better (a larger metric, compared by
 cross-multiplication, or a larger z while the bootstrap rules). The candidate is declared when eight band samples have passed
@@ -730,10 +742,14 @@ without a replacement.
 Refinement and R time
 ~~~~~~~~~~~~~~~~~~~~~
 
-At the declaration, the hum sums of the eleven samples 200 to 210 samples
+At the declaration, the hum sums h of the eleven samples 200 to 210 samples
 before the declaring band record hold the candidate's peak near their middle.
-The largest of entries 1 to 9 (the first one on a tie) and its two
-neighbours fit a parabola, whose vertex offset
+Baseline wander is taken out by a line through the hum sums 13 and 397
+samples before that record, 192 samples either side of the window's middle.
+Entry i (i samples older than entry 0) becomes
+``floor((384 * h_i + i * (h_13 - h_397)) / 4096)``, which is the entry less
+that line, scaled. The largest of entries 1 to 9 (the first one on a tie) and
+its two neighbours fit a parabola, whose vertex offset
 ``(newer - older) / (2 * (2 * peak - newer - older))`` is divided by
 ``pcp_divider`` to 10 fraction bits and limited to half a sample. With the
 declaring sample's fitted time s and period p, the R time is
@@ -764,7 +780,8 @@ true beat at most once. An unmatched report is a false detection and an
 unmatched true beat a miss. Beats whose R peak lies between the first rail
 sample of a lead-off and LEADOFF_RECOVER samples after its last rail sample
 are not scored, and a report timed in that stretch counts as false. The R
-time error of a matched beat is its R time less the true peak time.
+time error of a matched beat is its R time less the true peak time, the time
+of the largest value of the beat without noise or wander.
 
 Lead-off
 ~~~~~~~~
@@ -779,9 +796,13 @@ clears, and only candidates whose R time is not earlier than that sample's
 fitted time are taken. A rail sample without lead-off only holds detection
 for 640 samples.
 
-A beat whose R peak lies less than 228 samples before the first rail sample
-is lost, because its band samples are judged after the rail has reached the
-filters.
+Because the filters hold the last value off the rails, band samples go on
+being judged for the 260 samples that start with the first rail sample of a
+run, so that a candidate whose R lies before the rail can be declared. The
+beat is reported when it is declared and refined before the lead-off flag is
+set. At a sample every 128 clocks this holds when its R peak lies at least
+``266 - LEADOFF_TIME`` samples before the first rail sample (33 ms at the
+reset value of 200).
 
 .. table:: Detector settings and outputs
 

@@ -74,17 +74,6 @@ Failing tests and unmet targets
        1.994 items per clock out. What limits the first case has not been
        found. The throughput target at 96 Mcps with a 4 ns window is met
        (top_throughput).
-   * - Open mutant survivor M059
-     - The row of ``dv/mutants/mutants.tsv`` that changes the reset value of
-       the R-wave detector's period register survives. Every band sample
-       writes the register, and its value reaches the refractory test only
-       after learning has ended, so no test can see the change. It has no
-       equivalence proof. A one-step induction like that of M052 would need an
-       invariant that ties the difference to the learning phase, and so to the
-       correlator's template pipeline, whose completion ends that phase. It is
-       marked ``known:`` and is not one of the two waivers, so the table does
-       not yet meet the rule that every survivor is killed, proved equivalent
-       or one of at most two waivers.
    * - top_ecg_leadoff_long
      - The lead must stay off for more than 2,048 ms of scanner time, which
        takes at least 7.8 million clocks at the largest TIME_STEP. With the
@@ -109,24 +98,6 @@ Failing tests and unmet targets
        because every run spends about 3.6 s of ECG time on its start and its
        eight learning beats. A machine loaded by a full ``make ci`` can take
        these runs past their 1,200 s wall-clock limits.
-   * - rwave_ectopic_run
-     - One of the 31 required beats is lost and two of the 31 R-waves are
-       1.0 to 1.1 ms off. The test's ectopic beats are wide with a deep, late
-       S wave, and the hum sums that the refinement works on (about 36 ms
-       wide) pull the refined peak toward it. The lost beat is the first
-       ectopic one, whose band value is 0.66 of A and which does not
-       correlate with the template, so it meets neither the metric nor the
-       tall-beat condition ``z * 4 >= 3 * A``. The ectopic beats of the
-       detection runs' generator reach 0.87 of A and are taken.
-   * - rwave_gain_step
-     - After the amplitude falls tenfold, the energy reference halves only
-       after 500 band samples without a beat, so one of the 36 required
-       beats is lost. Two of the 36 R-waves are more than 1 ms off (worst
-       1.25 ms), because the 0.12 mV R-waves after the fall are moved by the
-       slope of the test's 0.5 mV baseline wander, which the refinement
-       signal keeps. A span of 350 band samples found that beat, but let P
-       waves through after long RR intervals on seeds 114 and 115 of the
-       detection bench.
    * - merge_marker_flood
      - The merge keeps one pending stale and one pending recovery marker per
        sector. A sector that flaps between stale and live faster than the
@@ -259,7 +230,7 @@ Weaknesses
        48-bit range after every sector went stale takes about 1.8 million
        clocks to catch up.
    * - Mutant equivalence proofs
-     - The proofs of M026, M047, M052 and M055 are of the netlists that yosys
+     - The proofs of M026, M047, M052, M055 and M059 are of the netlists that yosys
        builds with read_slang. In M047 and M055 a mutated loop reads past the
        end of a vector, and the front end follows the language there: a branch
        whose condition is unknown is not taken, so the netlist equals that of
@@ -268,7 +239,13 @@ Weaknesses
        the same rule, in four states and with the window stage in two states
        (``--two-state=1``), where coinc_random_init still passes on M055. The
        clock fit's slot RAM is a black box in the proof of M052, read alike
-       by both copies.
+       by both copies. In the proof of M059 the correlator, the metric, the
+       dividers and the history RAM are black boxes fed alike, which holds
+       because the mutated line lies outside them. The span of the
+       candidate's lag is formed only while a band record waits for its
+       decision, which is what lets a one-step induction see that the period
+       register is not read before a band record has written it. The same
+       proof fails when the span is formed at every clock.
    * - top_wrap and top_wrap_window
      - Marks are never skipped and the first is 250,000,000 LSBs after reset,
        so a single near the wrap leaves the merge only after the frontier has
@@ -301,13 +278,14 @@ Weaknesses
        can lose its first beat to its P wave. After a lead-off the detector
        keeps what it learned and needs no time beyond LEADOFF_RECOVER.
    * - R-wave detector, beat before a lead-off
-     - A beat whose R peak lies less than 228 samples before the first rail
-       sample of a lead-off is lost, because its band samples are judged
-       after the rail has reached the filters. The lead-off at 120.8 s of the
-       detection bench's default events fell 33 to 117 ms after a beat on
-       seeds 107, 108, 110 and 112, which lost that beat, and ecg_detect_4
-       loses its beat 141 this way. The fall in amplitude of ecg_detect_2
-       costs its beat 305 (see rwave_gain_step).
+     - A beat is reported only when it is declared and refined before the
+       lead-off flag is set, so one whose R peak lies less than
+       ``266 - LEADOFF_TIME`` samples (33 ms at the reset value) before the
+       first rail sample of a lead-off is lost. rwave_leadoff_beat keeps
+       beats 55 ms and 150 ms before a lead-off. A rail run shorter than
+       LEADOFF_TIME is judged on the held value for 260 samples, so a step
+       between the values before and after a short run can be taken for a
+       beat in that time.
    * - R-wave detector, amplitude steps
      - A step of the whole input (ECG, wander and noise together, as the
        generator's ``--step`` makes) is a discontinuity that the band-pass
@@ -317,7 +295,11 @@ Weaknesses
        rise of the detection bench gave one false R-wave on eight of the
        nine seeds 107 to 115, and seed 111 also lost the next beat. After
        a rise, a T-wave can also meet the old A until A has risen with the
-       next R-wave (one false R-wave in ecg_detect_3).
+       next R-wave (one false R-wave in ecg_detect_3). Beyond the guard a
+       band value of A / 2 suffices, so the P wave of the first beat after a
+       tenfold rise, between A / 2 and 3 A / 4 of the old A, can be taken and
+       its beat lost (beat 210 of ecg_detect_1, 206 of ecg_detect_5 and
+       257 of ecg_detect_8).
    * - R-wave detector, P waves
      - A P wave whose band-passed shape correlates above the threshold, whose
        energy is above 1/64 of the recent beats and whose band value is
@@ -328,20 +310,42 @@ Weaknesses
        1/128 it was seen twice on seed 104 of the detection bench, so the
        gate was kept at 1/64. A pacing spike without a capture was taken for
        a beat once, on seed 113. One P wave is taken and its beat lost in
-       ecg_detect_4.
+       ecg_detect_4, and two in ecg_detect_5 (one of them that of the first
+       beat after the tenfold rise, see R-wave detector, amplitude steps). A
+       P wave whose metric reaches 0.875 is taken whatever its energy and
+       band value. In the model runs used for tuning no P wave passed 0.70.
+   * - R-wave detector, fall in amplitude
+     - After a fall in amplitude only beats of the template's shape are
+       taken at once, on the strong metric. A and R then fall by a quarter
+       of their distance to the new beats at each declared beat, so an
+       ectopic or paced beat, whose metric is not strong, is lost until A
+       has come down to twice its band value (about five beats after a
+       tenfold fall). The energy and amplitude references are not halved
+       meanwhile, because beats are declared.
    * - R-wave detector tuning
-     - The detector's constants were tuned on the detection bench
+     - The detector's first constants were tuned on the detection bench
        (tb_ecg_detect) with seeds 104 and 106 to 115, and on waveforms of
        the same generator written as unit-test vectors by
        ``dv/rwave/wave_to_vectors.py``: seed 103 with ``--tall-t 0.8 --step
-       60:10`` and seed 102 with ``--step 60:0.1``, 150 beats each. Seeds 1
-       to 4 were not used.
+       60:10`` and seed 102 with ``--step 60:0.1``, 150 beats each. The
+       strong metric (0.875), the lower tall-beat condition away from the
+       guard, the baseline span of 192 samples and the drain of 260 samples
+       were chosen on the floating-point model with seeds 101, 104 and 106
+       to 115 of the generator, each with the events of one of the detection
+       runs, and on the unit-test vectors. Seeds 1 to 4 were not run while
+       tuning. Seeds 5 to 8 were set aside before the rework started and
+       were first run after the constants were fixed.
    * - R-wave detector, refinement bias
      - The refined peak is the peak of the hum sums, which are about 36 ms
-       wide, so a QRS with unequal Q and S waves is placed off its true peak
-       by an amount that depends on its shape (worst 0.48 ms on the normal
-       beats of rwave_ncc_basic, 1.0 to 1.1 ms on the wide ectopic beats of
-       rwave_ectopic_run).
+       wide, less a baseline through the sums 96 ms either side. A QRS with
+       unequal Q and S waves is placed off its true peak by an amount that
+       depends on its shape, and a T-wave or a wide S wave near a baseline
+       point tilts the baseline (worst 0.35 ms in rwave_ncc_basic, 0.58 ms
+       on the wide ectopic beats of rwave_ectopic_run and 0.67 ms with the
+       tall T-waves of rwave_refractory). The 1.0 to 1.1 ms once listed for
+       rwave_ectopic_run were measured against the centre of the R wave,
+       which the unit vectors then took for the true peak. The ectopic
+       beats of that generator peak 1.19 ms after that centre.
    * - Detection scoring
      - The detection runs (ecg_detect_1 to ecg_detect_4) score by the rules
        of the specification, with a matching window of 75 ms. That window,

@@ -469,9 +469,11 @@ N + 1 clocks from start to done.
 R-wave filter and detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``pcp_rwave_filter`` works on one sample at a time. It ranks the nine values
-of the median window in one clock and takes the median in the next, then runs
-the anti-alias filter and, on every fourth sample, the band-pass filter on one
+``pcp_rwave_filter`` works on one sample at a time. A sample at a rail, judged
+with LEADOFF_LEVEL of the active settings, is replaced at the input by the
+last sample off the rails, which a register holds. It ranks the nine values of
+the median window in one clock and takes the median in the next, then runs the
+anti-alias filter and, on every fourth sample, the band-pass filter on one
 multiplier. Both filters are symmetric, so taps k and N-1-k are added before
 they are multiplied, which leaves 17 anti-alias and 30 band-pass steps. A step
 passes six registers:
@@ -510,12 +512,13 @@ refractory period, lead-off, counters) and four parts:
    ``pcp_rwave_ncc``     Band line of 72 samples (1,728 bits), template sums of 64 x 27 bits
                          (1,728 bits), exact energy, one multiplier; 66 products per band
                          sample (two squares and the cross sum), 64 for the template energy
-   ``pcp_rwave_metric``  Threshold and candidate comparisons on 24-bit mantissas with
-                         exponents, five products on one multiplier in 5 clocks each,
-                         27 clocks in all
+   ``pcp_rwave_metric``  Threshold, strong-metric and candidate comparisons on 24-bit
+                         mantissas with exponents, six products on one multiplier in 5
+                         clocks each, 32 clocks in all
    ``pcp_rwave_refine``  History of the hum sums in ``pcp_ram_1p`` (512 x 64, one write and
-                         one read per sample), the 11-entry window and its copy taken at
-                         each band record, the parabola divider (46 by 37 bits) and the
+                         one read per sample, two more reads per band record for the
+                         baseline points), the 11-entry window and its copy taken at
+                         each band record, the parabola divider (47 by 38 bits) and the
                          lag-times-period product as six 19x8 products, one a clock
    ``pcp_divider``       The declared peak's metric (41 by 24 bits)
    ===================== ===================================================================
@@ -533,12 +536,32 @@ candidate's R time (the 48-bit stamp less the lag of 228 samples), the
 refractory and guard comparisons, the blended energy reference and the
 energy gate. These terms change only at band records, declarations and
 reported R-waves, and settle within a few clocks, long before the next band
-sample is judged. The blended energy reference is written three clocks after
-the declaration, once its sum has settled.
+sample is judged. The lag of 228 periods is formed only while a band record
+waits for its decision, from the period that the record wrote. The blended
+energy reference is written three clocks after the declaration, once its sum
+has settled.
 
-In ``make test-one T=rwave_ncc_basic`` a band record is judged at most 101
-clocks after it arrives and an R-wave leaves at most 174 clocks after its band
-record, so the detector keeps up with a sample every 128 clocks. The window
+A rail sample that finds the detector ready loads a drain count of 260
+records, and band samples are judged while it runs even though the rail has
+cleared the quiet count. The lead-off flag ends it, as it ends any other
+judging.
+
+The refinement reads the two baseline points of each band record in the two
+clocks after its window entry, 14 and 398 entries behind the write address
+(which has moved on by one), and forms their rise a clock later. The levels of
+the held window are formed within six clocks of each band record, while the
+refinement is idle and long before a declaration can refer to that record.
+Each entry is scaled by 384 in the clock after it is held, the rise times the
+entry's index is registered, and the two are added in halves over two clocks.
+Added in one clock, the 49-bit sum missed the clock in synthesis. The search
+and the parabola take the levels without their low 12 bits. With those bits
+the divider would need twelve more steps, and the R-wave would leave more than
+256 clocks after its declaring sample.
+
+In ``make test-one T=rwave_ncc_basic`` a band record is judged at most 106
+clocks after it arrives and an R-wave leaves at most 181 clocks after its band
+record (250 clocks after the declaring sample entered the filter), so the
+detector keeps up with a sample every 128 clocks. The window
 copy is needed because at that rate the next record shifts the window before
 the declaration is made. The template is the accumulated sum scaled by a
 shift on the fly, so no second template array is kept.

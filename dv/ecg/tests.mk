@@ -26,11 +26,10 @@ ecg_detect_$(1)_SEED := $(1)
 ecg_detect_$(1)_ARGS := +wave_seed=$(1) +beats=500 +outdir=$(TEST_OUT)/ecg_detect_$(1) +max_cycles=200000000
 endef
 
-# seeds 5 to 8 were drawn after the detector's constants had been chosen, and not run
-# while they were tuned
+# seeds 5 to 8 were not run while the detector's constants were tuned
 $(foreach seed,1 2 3 4 5 6 7 8,$(eval $(call ecg_detect_test,$(seed))))
 
-# about 110 million clocks per detection seed
+# about 110 million clocks per detection seed, 0.9 to 1.4 processor minutes in make test-one
 ECG_LONG_TESTS := ecg_frontend $(foreach seed,1 2 3 4 5 6 7 8,ecg_detect_$(seed))
 $(foreach t,$(ECG_LONG_TESTS),$(eval run-test-$(t): export TEST_TIMEOUT := 1800))
 ifneq ($(filter $(T),$(ECG_LONG_TESTS)),)
