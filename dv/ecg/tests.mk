@@ -29,7 +29,7 @@ endef
 # seeds 5 to 8 were not run while the detector's constants were tuned
 $(foreach seed,1 2 3 4 5 6 7 8,$(eval $(call ecg_detect_test,$(seed))))
 
-# about 110 million clocks per detection seed, 0.9 to 1.4 processor minutes in make test-one
+# about 110 million clocks per detection seed, 0.8 to 1.4 processor minutes in make test-one
 ECG_LONG_TESTS := ecg_frontend $(foreach seed,1 2 3 4 5 6 7 8,ecg_detect_$(seed))
 $(foreach t,$(ECG_LONG_TESTS),$(eval run-test-$(t): export TEST_TIMEOUT := 1800))
 ifneq ($(filter $(T),$(ECG_LONG_TESTS)),)
