@@ -19,7 +19,12 @@ module pcp_rwave_refine
 
   localparam int ADDR_W = $clog2(HISTORY_DEPTH);
   localparam int INDEX_W = $clog2(WINDOW_LEN);
-  localparam int POINT_W = HUM_PAIR_W + 1;
+  // a window entry times 2 SLOPE_SPAN plus up to WINDOW_LEN - 1 baseline rises, of which
+  // the low LEVEL_SHIFT bits are dropped to keep the divider short
+  localparam int RISE_W = HUM_PAIR_W + 1;
+  localparam int LEVEL_W = HUM_PAIR_W + $clog2(2 * SLOPE_SPAN) + $clog2(WINDOW_LEN) + 1;
+  localparam int POINT_W = LEVEL_W - LEVEL_SHIFT;
+  localparam int LEVEL_LOW_W = LEVEL_W / 2;
   // The vertex offset diff / (2 curve) in units of 2^-DELTA_FRAC is divided as
   // (diff << (DELTA_FRAC - 1)) / curve, the same quotient on a narrower divider.
   localparam int NUM_W = POINT_W + DELTA_FRAC;
@@ -34,7 +39,10 @@ module pcp_rwave_refine
   localparam int ROUNDED_W = UPPER_W + ECG_PERIOD_W - SPAN_SHIFT;
   localparam logic [NUM_W-1:0] DELTA_LIMIT = NUM_W'(1) << (DELTA_FRAC - 1);
   localparam logic [ADDR_W-1:0] READ_BACK = ADDR_W'(WINDOW_READ_LAG);
-  localparam int FILL_W = $clog2(WINDOW_READ_LAG + WINDOW_LEN + 1);
+  // the far reads follow the write address's step
+  localparam logic [ADDR_W-1:0] NEW_BACK = ADDR_W'(SLOPE_NEW_LAG + 1);
+  localparam logic [ADDR_W-1:0] OLD_BACK = ADDR_W'(SLOPE_OLD_LAG + 1);
+  localparam int FILL_W = $clog2(SLOPE_OLD_LAG + 2);
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -62,10 +70,18 @@ module pcp_rwave_refine
   full_t held_r[WINDOW_LEN];
   logic band_write_r, band_read_r, band_data_r;
   full_t read_value;
+  logic new_data_r, old_data_r;
+  full_t far_new_r, far_old_r;
+  logic rise_valid_r;
+  logic signed [RISE_W-1:0] rise_r;
+  logic signed [LEVEL_W-1:0] trend_r[WINDOW_LEN];
+  logic trend_step_r, sum_low_r, sum_high_r;
+  logic [WINDOW_LEN-1:0] carry_r;
+  logic [LEVEL_LOW_W:0] low_sum[WINDOW_LEN];
 
   // refinement
   state_t state_r;
-  logic signed [POINT_W-1:0] point_r[WINDOW_LEN];
+  logic signed [LEVEL_W-1:0] point_r[WINDOW_LEN];
   logic [INDEX_W-1:0] index_r, best_r;
   logic signed [POINT_W-1:0] best_value_r;
   logic signed [POINT_W-1:0] point_at, point_newer, point_older;
@@ -99,9 +115,14 @@ module pcp_rwave_refine
   logic [POINT_W+1:0] diff_magnitude;
   logic unused_bits;
 
-  assign ram_en   = i_rst_n && (write_r || read_r);
-  assign ram_we   = write_r;
-  assign ram_addr = write_r ? write_addr_r : write_addr_r - READ_BACK;
+  assign ram_en = i_rst_n && (write_r || read_r || band_data_r || new_data_r);
+  assign ram_we = write_r;
+  always_comb begin
+    if (write_r) ram_addr = write_addr_r;
+    else if (band_data_r) ram_addr = write_addr_r - NEW_BACK;
+    else if (new_data_r) ram_addr = write_addr_r - OLD_BACK;
+    else ram_addr = write_addr_r - READ_BACK;
+  end
 
   pcp_ram_1p #(
       .DEPTH(HISTORY_DEPTH),
@@ -128,6 +149,16 @@ module pcp_rwave_refine
       band_write_r <= 1'b0;
       band_read_r  <= 1'b0;
       band_data_r  <= 1'b0;
+      new_data_r   <= 1'b0;
+      old_data_r   <= 1'b0;
+      far_new_r    <= '0;
+      far_old_r    <= '0;
+      rise_valid_r <= 1'b0;
+      trend_step_r <= 1'b0;
+      sum_low_r    <= 1'b0;
+      sum_high_r   <= 1'b0;
+      rise_r       <= '0;
+      for (int i = 0; i < WINDOW_LEN; i++) trend_r[i] <= '0;
       for (int i = 0; i < WINDOW_LEN; i++) window_r[i] <= '0;
       for (int i = 0; i < WINDOW_LEN; i++) held_r[i] <= '0;
     end else begin
@@ -137,6 +168,12 @@ module pcp_rwave_refine
       band_write_r <= i_record && i_band;
       band_read_r  <= band_write_r;
       band_data_r  <= band_read_r;
+      new_data_r   <= band_data_r;
+      old_data_r   <= new_data_r;
+      rise_valid_r <= old_data_r;
+      trend_step_r <= rise_valid_r;
+      sum_low_r    <= trend_step_r;
+      sum_high_r   <= sum_low_r;
       if (i_record) full_r <= i_full;
       if (read_r) write_addr_r <= write_addr_r + 1'b1;
       if (read_data_r) begin
@@ -151,6 +188,19 @@ module pcp_rwave_refine
         held_r[0] <= read_value;
         for (int i = 1; i < WINDOW_LEN; i++) held_r[i] <= window_r[i-1];
       end
+
+      // baseline points of the same band record, and their rise
+      if (new_data_r) begin
+        far_new_r <= (fill_r > FILL_W'(SLOPE_NEW_LAG)) ? full_t'(ram_rdata[HUM_PAIR_W-1:0]) : '0;
+      end
+      if (old_data_r) begin
+        far_old_r <= (fill_r > FILL_W'(SLOPE_OLD_LAG)) ? full_t'(ram_rdata[HUM_PAIR_W-1:0]) : '0;
+      end
+      if (rise_valid_r) rise_r <= RISE_W'(far_new_r) - RISE_W'(far_old_r);
+
+      // entry i lies i samples before entry 0, so it takes i times the rise; the products
+      // are ready long before a declaration reads them
+      for (int i = 0; i < WINDOW_LEN; i++) trend_r[i] <= LEVEL_W'(i) * LEVEL_W'(rise_r);
     end
   end
 
@@ -158,16 +208,22 @@ module pcp_rwave_refine
   assign read_value = (fill_r >= FILL_W'(WINDOW_READ_LAG)) ? full_t'(ram_rdata[HUM_PAIR_W-1:0]) :
       '0;
 
-  // searched entry and the neighbours of the largest; the loop keeps every read inside
-  // the window
+  always_comb begin
+    for (int i = 0; i < WINDOW_LEN; i++) begin
+      low_sum[i] = {1'b0, point_r[i][LEVEL_LOW_W-1:0]} + {1'b0, trend_r[i][LEVEL_LOW_W-1:0]};
+    end
+  end
+
+  // searched entry and the neighbours of the largest, without the low LEVEL_SHIFT bits;
+  // the loop keeps every read inside the window
   always_comb begin
     point_at    = '0;
     point_newer = '0;
     point_older = '0;
     for (int i = 0; i < WINDOW_LEN; i++) begin
-      if (index_r == INDEX_W'(i)) point_at = point_r[i];
-      if (best_r == INDEX_W'(i + 1)) point_newer = point_r[i];
-      if (best_r == INDEX_W'(i - 1)) point_older = point_r[i];
+      if (index_r == INDEX_W'(i)) point_at = POINT_W'(point_r[i] >>> LEVEL_SHIFT);
+      if (best_r == INDEX_W'(i + 1)) point_newer = POINT_W'(point_r[i] >>> LEVEL_SHIFT);
+      if (best_r == INDEX_W'(i - 1)) point_older = POINT_W'(point_r[i] >>> LEVEL_SHIFT);
     end
   end
 
@@ -226,15 +282,29 @@ module pcp_rwave_refine
       time_borrow_r <= 1'b0;
       done_r        <= 1'b0;
       time_r        <= '0;
+      carry_r       <= '0;
       for (int i = 0; i < WINDOW_LEN; i++) point_r[i] <= '0;
     end else begin
       done_r <= 1'b0;
+
+      // levels of the held window, formed while the unit is idle after each band record:
+      // the entries scaled, then the rise added in halves
+      for (int i = 0; i < WINDOW_LEN; i++) begin
+        if (new_data_r) point_r[i] <= LEVEL_W'(held_r[i]) * LEVEL_W'(2 * SLOPE_SPAN);
+        if (sum_low_r) begin
+          point_r[i][LEVEL_LOW_W-1:0] <= low_sum[i][LEVEL_LOW_W-1:0];
+          carry_r[i] <= low_sum[i][LEVEL_LOW_W];
+        end
+        if (sum_high_r) begin
+          point_r[i][LEVEL_W-1:LEVEL_LOW_W] <= point_r[i][LEVEL_W-1:LEVEL_LOW_W] +
+              trend_r[i][LEVEL_W-1:LEVEL_LOW_W] + (LEVEL_W - LEVEL_LOW_W)'(carry_r[i]);
+        end
+      end
+
       case (state_r)
         ST_IDLE: begin
           if (i_start) begin
-            for (int i = 0; i < WINDOW_LEN; i++) begin
-              point_r[i] <= i_negate ? -POINT_W'(held_r[i]) : POINT_W'(held_r[i]);
-            end
+            for (int i = 0; i < WINDOW_LEN; i++) if (i_negate) point_r[i] <= -point_r[i];
             stamp_r  <= i_stamp;
             period_r <= i_period;
             index_r  <= INDEX_W'(1);
@@ -328,11 +398,16 @@ module pcp_rwave_refine
   assign o_busy = (state_r != ST_IDLE);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
+      (new_data_r || old_data_r || rise_valid_r || trend_step_r || sum_low_r || sum_high_r) |->
+      state_r == ST_IDLE && !i_start)
+  else $error("pcp_rwave_refine: window levels formed while a refinement runs");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
       i_start |-> state_r == ST_IDLE)
   else $error("pcp_rwave_refine: start while busy");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
-      i_record |-> !write_r && !read_r)
+      i_record |-> !write_r && !read_r && !band_data_r && !new_data_r)
   else $error("pcp_rwave_refine: records too close");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
