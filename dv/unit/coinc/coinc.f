@@ -6,3 +6,4 @@ ${RTL_DIR}/common/pcp_fifo.sv
 ../../common/pcp_tb_clk.sv
 pcp_coinc_model_pkg.sv
 tb_pcp_coinc.sv
+pcp_coinc_pairing_sva.sv

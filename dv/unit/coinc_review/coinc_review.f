@@ -8,3 +8,4 @@ ${RTL_DIR}/common/pcp_fifo.sv
 ../../common/pcp_tb_clk.sv
 ../coinc/pcp_coinc_model_pkg.sv
 tb_pcp_coinc_review.sv
+../coinc/pcp_coinc_pairing_sva.sv
