@@ -286,10 +286,25 @@ Weaknesses
      - No faulty variant of the unit was run against coinc_cr01_slot_reuse,
        coinc_cr02_queue_deadlock, coinc_cr03_final_state and
        coinc_cr05_shared_credits, so that they catch their faults is argued
-       from the stimulus only. In coinc_cr01_slot_reuse the unit took at most
-       48 singles after a pair under test before the pair left, so the
-       64-single overwrite was offered (100 to 400 singles follow each pair)
-       but not reached.
+       from the stimulus only. In coinc_cr01_slot_reuse the output is
+       stalled for 1,000 clocks once each pair under test is in, while 100 to
+       400 partnerless singles are offered behind it. The unit held its input
+       during every one of the 25 waits of a lone pair, and at most 51 singles
+       entered between a pair's arrival and its departure, so the 64-single
+       overwrite of CR-01 is offered but not reached. The interface lets the
+       unit hold its input while its output is stalled, so the test requires
+       64 singles only in a wait during which the input was never held, and
+       prints the largest count.
+   * - Pairing assertions of the coincidence unit
+     - ``pcp_coinc_pairing_sva`` is bound into both unit testbenches of the
+       coincidence unit. It checks at the ports that every pair that leaves
+       names two partners inside the opener's window with the key and TOF of
+       the specification, and that no pair leaves more often than its singles
+       allow. It owes a pair only under ALL with the mask bit set, and owes a
+       delayed pair only while the DELAY_FULL and HOLD_CLOSED counts are zero,
+       because it does not track the windows that those rules close. Under
+       DISCARD and BEST it checks no more than that. The order of the pairs is
+       left to the comparison with the model.
    * - R-wave detector start
      - No beat is reported before the filters settle and the learning span
        ends, 640 samples and 150 band samples after the enable (0.62 s at

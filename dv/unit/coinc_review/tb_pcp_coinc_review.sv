@@ -57,6 +57,8 @@ module tb_pcp_coinc_review;
   int ready_pct;
   int stall_every;
   int stall_len;
+  int pair_stall;
+  int min_wait_singles;
   int pair_pct;
   int token_pct;
   int min_coinc;
@@ -87,6 +89,9 @@ module tb_pcp_coinc_review;
   longint last_take_cycle;
   longint singles_taken;
   longint taken_at[];
+  longint stall_until;
+  bit stall_after[int];
+  longint blocked_at[$];
   item_t got[$];
   longint got_cycle[$];
   int retires;
@@ -239,6 +244,7 @@ module tb_pcp_coinc_review;
       check_opener.push_back(a);
       check_kind.push_back(kind);
       check_last.push_back(last);
+      stall_after[last] = 1;
 
       // partnerless singles, now and then a pair
       for (int i = urand(100, 400); i > 0; i--) begin
@@ -432,6 +438,7 @@ module tb_pcp_coinc_review;
     check_opener.delete();
     check_kind.delete();
     check_last.delete();
+    stall_after.delete();
     commit = 0;
     case (scenario)
       "slot_reuse": build_slot_reuse();
@@ -464,8 +471,10 @@ module tb_pcp_coinc_review;
       int next;
       take = 0;
       if (in_ready) take = in_valid[1] ? 2 : in_valid[0] ? 1 : 0;
+      if (in_valid[0] && !in_ready) blocked_at.push_back(cycle);
       for (int i = 0; i < take; i++) begin
         taken_at[sent+i] = cycle;
+        if (pair_stall != 0 && stall_after.exists(sent + i)) stall_until = cycle + pair_stall;
         if (in_items[i].kind == ITEM_SINGLE) begin
           singles_taken++;
           last_take_cycle = cycle;
@@ -510,6 +519,7 @@ module tb_pcp_coinc_review;
 
   function automatic bit ready_now();
     if (stall_every != 0 && (cycle % stall_every) < stall_len) return 0;
+    if (cycle < stall_until) return 0;
     return urand(0, 99) < ready_pct;
   endfunction
 
@@ -562,6 +572,8 @@ module tb_pcp_coinc_review;
     sent = 0;
     stuck = 0;
     taken_at = new[stream.size()];
+    blocked_at.delete();
+    stall_until = 0;
     got.delete();
     got_cycle.delete();
     driving = 1;
@@ -836,6 +848,64 @@ module tb_pcp_coinc_review;
         most, real'(total) / real'(check_last.size()));
   endtask
 
+  // Singles that enter between the arrival of a lone pair under test (its later
+  // single taken) and its departure (the pair out). The interface lets the unit
+  // hold its input while its output is stalled, so a wait with fewer singles
+  // passes only when the input was held during it.
+  task automatic report_pair_wait();
+    int most;
+    int reached;
+    int held;
+    int lone;
+    most = 0;
+    reached = 0;
+    held = 0;
+    lone = 0;
+    foreach (check_kind[i]) begin
+      int a;
+      int b;
+      int n;
+      longint arrival;
+      longint departure;
+      bit input_held;
+      crystal_t low;
+      crystal_t high;
+      if (check_kind[i] != 0) continue;
+      a = check_opener[i];
+      b = check_single[i];
+      low = stream[a].crystal_a <= stream[b].crystal_a ? stream[a].crystal_a : stream[b].crystal_a;
+      high = stream[a].crystal_a <= stream[b].crystal_a ? stream[b].crystal_a : stream[a].crystal_a;
+      departure = -1;
+      foreach (got[j]) begin
+        if (got[j].kind == ITEM_PROMPT && got[j].stamp == stream[b].stamp &&
+            got[j].crystal_a == low && got[j].crystal_b == high) begin
+          departure = got_cycle[j];
+          break;
+        end
+      end
+      check(departure >= 0, $sformatf("lone pair under test %0d left the unit", i));
+      if (departure < 0) continue;
+      arrival = taken_at[b];
+      n = 0;
+      for (int k = b + 1; k < stream.size(); k++) begin
+        if (stream[k].kind == ITEM_SINGLE && taken_at[k] > arrival && taken_at[k] <= departure) n++;
+      end
+      input_held = 0;
+      foreach (blocked_at[j])
+      if (blocked_at[j] > arrival && blocked_at[j] < departure) input_held = 1;
+      lone++;
+      if (n > most) most = n;
+      if (n >= min_wait_singles) reached++;
+      if (input_held) held++;
+      check(n >= min_wait_singles || input_held, $sformatf(
+            "lone pair %0d: %0d singles entered while it waited, the input was never held", i, n));
+    end
+    $display("singles entered between a lone pair's arrival and its departure: largest %0d", most);
+    $display(
+        "lone pairs under test: %0d, %0d with at least %0d singles during the wait, %0d with the input held during the wait",
+        lone, reached, min_wait_singles, held);
+  endtask
+
   initial begin
     int new_delay;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "slot_reuse";
@@ -846,6 +916,8 @@ module tb_pcp_coinc_review;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 100;
     if (!$value$plusargs("stall_every=%d", stall_every)) stall_every = 0;
     if (!$value$plusargs("stall_len=%d", stall_len)) stall_len = 0;
+    if (!$value$plusargs("pair_stall=%d", pair_stall)) pair_stall = 0;
+    if (!$value$plusargs("min_wait=%d", min_wait_singles)) min_wait_singles = 64;
     if (!$value$plusargs("pair=%d", pair_pct)) pair_pct = 50;
     if (!$value$plusargs("token=%d", token_pct)) token_pct = 0;
     if (!$value$plusargs("min_coinc=%d", min_coinc)) min_coinc = 100;
@@ -896,7 +968,10 @@ module tb_pcp_coinc_review;
     run_stream();
     if (scenario == "two_epoch") compare_two_epoch();
     else compare_exact();
-    if (scenario == "slot_reuse") report_exposure();
+    if (scenario == "slot_reuse") begin
+      report_exposure();
+      report_pair_wait();
+    end
     if (commit)
       check(retires == 1, $sformatf("o_epoch_retire pulsed %0d times, expected once", retires));
 

@@ -3,14 +3,15 @@
 # chosen by +scenario; the reference is dv/unit/coinc/pcp_coinc_model_pkg.
 UCR := dv/unit/coinc_review
 
-# DISCARD, W = 4 ns, output ready half the clocks and stalled 1500 of every
-# 4000; each pair under test waits behind the output while 100 to 400
-# partnerless singles follow it
+# DISCARD, W = 4 ns, output ready half the clocks and stalled for 1000 clocks
+# once the last single of each pair under test is taken, so the pair waits in
+# the unit while 100 to 400 partnerless singles are offered behind it. A lone
+# pair must see 64 singles enter during its wait unless the unit held its input.
 TESTS += coinc_cr01_slot_reuse
 coinc_cr01_slot_reuse_FILES := $(UCR)/coinc_review.f
 coinc_cr01_slot_reuse_TOP   := tb_pcp_coinc_review
 coinc_cr01_slot_reuse_SEED  := 1
-coinc_cr01_slot_reuse_ARGS  := +scenario=slot_reuse +window=1000 +delay=64000 +policy=0 +ready=50 +stall_every=4000 +stall_len=1500 +count=80 +token=10
+coinc_cr01_slot_reuse_ARGS  := +scenario=slot_reuse +window=1000 +delay=64000 +policy=0 +ready=50 +pair_stall=1000 +min_wait=64 +count=60 +token=10
 
 # bursts of up to 9 singles in 4 ns, each anchoring 28 prompts and 64
 # delayeds, with the output backpressured; then the same across a commit that
