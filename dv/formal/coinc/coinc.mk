@@ -1,0 +1,18 @@
+# bounded proof of the pairing rule of the coincidence unit
+# A failed, undecided or timed-out proof fails the target.
+FORMAL_COINC_OUT = $(BUILD)/formal/coinc
+FORMAL_COINC_TASK ?= prove
+FORMAL_COINC_TIMEOUT ?= 14400
+
+.PHONY: formal-coinc
+formal-coinc:
+	@mkdir -p $(BUILD)/formal; rm -f $(FORMAL_COINC_OUT).log
+	@echo "formal-coinc: task $(FORMAL_COINC_TASK) of dv/formal/coinc/coinc.sby (log build/formal/coinc.log)"
+	@cd dv/formal/coinc && timeout --kill-after=30 $(FORMAL_COINC_TIMEOUT) \
+	  sby -f -d $(FORMAL_COINC_OUT) coinc.sby $(FORMAL_COINC_TASK) > $(FORMAL_COINC_OUT).log 2>&1; \
+	rc=$$?; status=$$(head -n 1 $(FORMAL_COINC_OUT)/status 2>/dev/null); \
+	grep -E 'summary|DONE|Checking assertions in step' $(FORMAL_COINC_OUT).log | tail -n 8; \
+	if [[ $$rc -ne 0 || $$status != PASS* ]]; then \
+	  echo "formal-coinc: FAILED (exit $$rc, status '$$status')" >&2; exit 1; \
+	fi; \
+	echo "formal-coinc: PASS ($$status)"
