@@ -4,29 +4,29 @@ module pcp_coinc_pairing_formal
     parameter int SINGLES = 4,
     parameter int WINDOW = 250,
     parameter int DELAY = 8000,
-    parameter int OFFSET_W = 14,
+    parameter int SPAN_W = 14,
     parameter logic [TIME_W-1:0] BASE = 48'd1_000_000,
     parameter int RESET_CYCLES = 2,
     parameter int STOP = 7,
     parameter int CHECK = 24
 ) (
-    input logic              i_clk,
-    input logic [       1:0] i_offer,
-    input logic [OFFSET_W:0] i_horizon,
-    input logic              i_ready
+    input logic            i_clk,
+    input logic [     1:0] i_offer,
+    input logic [SPAN_W:0] i_horizon,
+    input logic            i_ready
 );
 
   localparam int INDEX_W = $clog2(SINGLES + 1);
   localparam int CYCLE_W = $clog2(CHECK + 2);
-  localparam logic [OFFSET_W:0] HORIZON_FINAL = '1;
+  localparam logic [SPAN_W:0] HORIZON_FINAL = '1;
   localparam int PAIRS_W = $clog2(SINGLES * SINGLES + 1);
 
   // free choices fixed for the whole trace
-  logic [OFFSET_W-1:0] offset_r [SINGLES];
-  logic [         1:0] sector_r [SINGLES];
-  logic [         1:0] local_r  [SINGLES];
-  logic [ INDEX_W-1:0] first_r;
-  logic [ INDEX_W-1:0] second_r;
+  logic [ SPAN_W-1:0] offset_r [SINGLES];
+  logic [        1:0] sector_r [SINGLES];
+  logic [        1:0] local_r  [SINGLES];
+  logic [INDEX_W-1:0] first_r;
+  logic [INDEX_W-1:0] second_r;
 
   always_ff @(posedge i_clk) begin
     offset_r <= offset_r;
@@ -112,7 +112,7 @@ module pcp_coinc_pairing_formal
   // input lanes
   logic [INDEX_W-1:0] taken_r;
   logic [INDEX_W-1:0] taken_nxt;
-  logic [ OFFSET_W:0] horizon_r;
+  logic [SPAN_W:0] horizon_r;
 
   always_comb begin
     in_valid = '0;
@@ -143,14 +143,14 @@ module pcp_coinc_pairing_formal
 
   // expected pairs
   function automatic logic prompt_due(int a, int b);
-    return offset_r[b] - offset_r[a] <= (OFFSET_W + 1)'(WINDOW);
+    return offset_r[b] - offset_r[a] <= (SPAN_W + 1)'(WINDOW);
   endfunction
 
   function automatic logic delayed_due(int a, int c);
-    logic [OFFSET_W+1:0] start;
-    start = (OFFSET_W + 2)'(offset_r[a]) + (OFFSET_W + 2)'(DELAY);
-    return (OFFSET_W + 2)'(offset_r[c]) >= start
-        && (OFFSET_W + 2)'(offset_r[c]) <= start + (OFFSET_W + 2)'(WINDOW);
+    logic [SPAN_W+1:0] start;
+    start = (SPAN_W + 2)'(offset_r[a]) + (SPAN_W + 2)'(DELAY);
+    return (SPAN_W + 2)'(offset_r[c]) >= start
+        && (SPAN_W + 2)'(offset_r[c]) <= start + (SPAN_W + 2)'(WINDOW);
   endfunction
 
   logic               watched_prompt;
@@ -198,13 +198,15 @@ module pcp_coinc_pairing_formal
   logic [        1:0] delayeds_out_r;
   logic [PAIRS_W-1:0] pairs_out_r;
 
+  logic               watched;
+
   always_comb begin
     prompts_out  = prompts_out_r;
     delayeds_out = delayeds_out_r;
     pairs_out    = pairs_out_r;
     for (int lane = 0; lane < LANES; lane++) begin
+      watched = 1'b0;
       if (out_valid[lane] && out_ready && rst_n) begin
-        logic watched;
         watched = out_items[lane].crystal_a == watched_low
             && out_items[lane].crystal_b == watched_high && out_items[lane].stamp == watched_key;
         if (out_items[lane].kind == ITEM_PROMPT || out_items[lane].kind == ITEM_DELAYED) begin
@@ -242,7 +244,7 @@ module pcp_coinc_pairing_formal
     if (rst_n) begin
       assume (i_horizon >= horizon_r);
       for (int i = 0; i < SINGLES; i++) begin
-        if (INDEX_W'(i) >= taken_r) assume (i_horizon <= (OFFSET_W + 1)'(offset_r[i]));
+        if (INDEX_W'(i) >= taken_r) assume (i_horizon <= (SPAN_W + 1)'(offset_r[i]));
       end
     end
     if (cycle_r >= CYCLE_W'(STOP)) begin
