@@ -74,6 +74,16 @@ Failing tests and unmet targets
        1.994 items per clock out. What limits the first case has not been
        found. The throughput target at 96 Mcps with a 4 ns window is met
        (top_throughput).
+   * - Pairing proof of the coincidence unit
+     - ``make formal-coinc`` does not finish on the present unit at full
+       size, so it fails. Building the model took 452 s of processor time,
+       and the bounded check passed steps 0 to 8 of 25, before any pair can
+       leave, and was stopped in step 9 after 47 processor minutes in all. The
+       proof has therefore shown nothing yet. The task ``small`` of
+       ``dv/formal/coinc/coinc.sby`` passes the size parameters of a rebuilt
+       unit for a smaller model and has not been run, because the present unit
+       has no such parameters. ``dv/formal/coinc/README.rst`` gives what the
+       harness constrains and leaves out.
    * - Open mutant survivor M059
      - The row of ``dv/mutants/mutants.tsv`` that changes the reset value of
        the R-wave detector's period register survives. Every band sample
