@@ -169,130 +169,140 @@ Coincidence unit
 
 The unit is a pipeline of one-clock stages that takes two items a clock and
 gives two items a clock. Every single that is not dropped as WINDOW_FULL gets
-a sequence number, whose low five bits name its entry in the window buffer.
-Tokens travel with the sequence number of the next single, which fixes their
-place among the coincidences.
+a sequence number (``seq_t``, 8 bits), whose low bits name its slot in the
+ring of per-single slots. Tokens carry the sequence number of the next single,
+which fixes their place among the coincidences.
+
+.. table:: Parameters of pcp_coinc
+
+   ============== ======= ==============================================================
+   Parameter      Default Meaning
+   ============== ======= ==============================================================
+   SLOT_DEPTH     32      Per-single slots in the ring, a power of two from 4 to 64
+   LINE_SLOTS     80      Delay-line slots, at least DELAY_CREDITS + 2
+   DELAY_CREDITS  64      Open delayed windows of both tags together (DELAY_LINE_DEPTH)
+   BUFFER_DEPTH   32      Entries of the partner buffer, a power of two of at least 4
+   QUEUE_DEPTH    32      Records of the candidate queue, a power of two of at least 4
+   HOLD_DEPTH     64      Items of the epoch hold, a power of two of at least 4
+   ============== ======= ==============================================================
+
+Only DELAY_CREDITS and HOLD_DEPTH change the behaviour at the ports. The
+other sizes change when the input waits, and a size below the default can
+make the unit wait for good where the default would not (a ring or a partner
+buffer that cannot hold the singles inside one window). The interface fixes
+DELAY_CREDITS and HOLD_DEPTH at their defaults.
 
 .. table:: Stages of pcp_coinc
 
-   ================= ================ ===========================================================
-   Stage             Module           Work in one clock
-   ================= ================ ===========================================================
-   Input             pcp_coinc_match  Takes up to two items into the input queue
-   Prompt match      pcp_coinc_match  Compares the two oldest items with the open-window list and
-                                      with each other, drops a single with 8 or more earlier
-                                      partners, appends the kept singles and closes the windows
-                                      that the later single has passed
-   Delayed match     pcp_coinc_delay  Compares each live single with the LOOK = 10 delay-line
-                                      entries past the end pointer of each epoch tag, moves the
-                                      end pointers past the windows that have closed, pushes the
-                                      new openers, counts DELAY_FULL against one credit count of
-                                      64 shared by both tags
-   Delayed rank      pcp_coinc_rank   Only when windows of both tags cover one single: registers
-                                      them with their start order, ranks them a clock later, and
-                                      the single then closes every window past the eighth
-   Window scores     pcp_coinc_score  Energy sums and mask bits of the covered windows, then the
-                                      running multiplicity and best live single of each window
-                                      and the delayed multiplicity and best opener of each single
-   Prompt scores     pcp_coinc_window Partner reads and sums, then the multiplicity and best
-                                      partner of each single, updated by its later partners, and
-                                      the time at which its decision is final
-   Decision          pcp_coinc_emit   Decides up to two anchors once the proven time passes their
-                                      decision time, with the policy of each opener
-   Pick              pcp_coinc_emit   Looks at the masks of the next four anchors, with their set
-                                      bits counted as they load, and picks up to two pairs, tokens
-                                      or loss reports
-   Build             pcp_coinc_emit   Reads the crystals and times of the picked pairs
-   Epoch order       pcp_coinc_order  Routes items of the new epoch into the hold around a
+   ================ ================= =========================================================
+   Stage            Module            Work in one clock
+   ================ ================= =========================================================
+   Input            pcp_coinc_prompt  Takes up to two items into the input queue
+   Prompt match     pcp_coinc_prompt  Matches the two oldest items against the list of up to
+                                      8 open prompt windows and against each other, drops a
+                                      single with 8 or more earlier partners, updates the
+                                      multiplicity and best partner of every open window,
+                                      closes the windows that the later single has passed and
+                                      writes their final state into the ring
+   Delayed match    pcp_coinc_delay   Matches each live single against the open delayed
+                                      windows of both tags, closes the windows past the eighth
+                                      and those passed, counts DELAY_FULL against the credit
+                                      count and opens the window of the single
+   Partner buffer   pcp_coinc_enum    Holds each arrival with its partner masks and partner
+                                      identities, and each token, in order
+   Enumeration      pcp_coinc_enum    Expands up to two buffer entries into up to two items a
+                                      clock, then reads the partner data from the ring and the
+                                      delay-line slots in a stage of its own
+   Decision         pcp_coinc_decide  Decides up to two records at the head of the candidate
+                                      queue once the state of both singles is final
+   Epoch order      pcp_coinc_order   Routes items of the new epoch into the hold around a
                                       flagged time mark and counts the items that leave
-   ================= ================ ===========================================================
+   ================ ================= =========================================================
 
-The proven time is the latest time at or before which every single has left
-the delayed match and has written its scores. It is the merge horizon, or the
-time of the oldest single still in the input queue, the prompt match or the
-delayed match. An anchor is decided once the proven time has passed its time
-plus its own window, or plus the wider window of the two tags when a partner
-of the other tag is involved.
+Prompt match
+~~~~~~~~~~~~
 
-The hand-over queue between the two match stages keeps the time, tag and
-kind of its first two lanes in registers as well, selected by the take of the
-delayed match, so the delayed match starts its compares from registers.
+The open list keeps its entries in merge order. A window leaves the list once
+a later single lies more than its W after it, or, while no item waits before
+the delayed match, once the merge horizon does. It may leave from any position.
+Each entry carries the running multiplicity (saturated at 3) and the best
+passing partner of its single, with the energy sum. When the entry leaves,
+both are written into the single's slot with its final bit, so the decision
+never reads a state that can still change.
 
-A window is entered in the delay line when its opener leaves the delayed
-match, and is stored in its bank a clock later. A single that reaches it in
-that clock reads it from the store register. The rank stage holds the single
-for two clocks, which happens only around a commit that changes D.
+Delayed match
+~~~~~~~~~~~~~
 
-The decision writes the masks of its anchors into registers, and the pick
-window loads an anchor from those registers a clock later, with the number of
-set bits counted as it loads. The pick therefore starts from registered masks
-and counts, and the build stage reads the pair fields a clock after the pick.
+Each tag has a line of its openers in start order (``pcp_coinc_fifo2``, up to
+DELAY_CREDITS entries) and in front of it a list of LOOK = 10 windows, filled
+from the head of the line at up to two a clock. A live single is matched only
+when the head of each line starts after it, so the lists hold every window
+that contains it. Because the singles of one tag inside one W have at most
+8 earlier partners, at most 8 windows of a tag contain a live single, and a
+list of 10 never stops the match for good. The two lists are matched side by
+side. When more than 8 windows cover a single, the 8 that start earliest are
+kept, ranked by start and then by opener order.
 
-Entries of the window buffer and of the delay lines are freed in order once
-every pair that names them has been built, so no entry is reused while a
-queued decision or pick still reads it. The input waits when the window
-buffer, a delay line or the token queue has no room for the items in flight,
-and while the delayed match holds a single (more than LOOK started windows of
-one tag, or the rank stage).
+One credit count is shared by both tags. A credit returns when the window
+closes: passed by a live single or by the horizon, closed past the eighth, or
+closed by a full epoch hold. An opener takes a credit and a free delay-line
+slot, which holds its crystal, the low bits of its start time, its delayed
+multiplicity and best live partner, and a final bit set when the window
+closes. The delayed multiplicity and best opener of a live single are final
+once it leaves this stage, so they travel in its partner buffer entry.
+
+Enumeration and decision
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A partner buffer entry holds a prompt mask over the 8 list positions and the
+other lane, with the slot of each position, and the delayed windows in opener
+order with their delay-line slots. An arrival without partners is taken from
+the buffer without an item. A time mark takes the WINDOW_FULL and DELAY_FULL
+counts of the singles before it, and the enumeration adds a loss report after
+the mark for each cause whose count changed, HOLD_CLOSED included.
+
+A record carries its output item (crystals, TOF, key and opener tag), its pass
+bit and the identities of both singles. The head of the candidate queue is
+decided once the final bits of both singles are set. A record that fails the
+mask, and every record under ALL, is decided at once.
+
+A ring slot is freed once its window has closed and every anchor up to the
+last single that was matched while it was open has been decided. A delay-line
+slot is freed the same way, from the single that follows its close at the
+delayed match. No slot is reused while a queued record names it.
+
+The old epoch is complete when a single after the flagged mark plus the
+offset range has passed the delayed match (or the horizon has passed it while
+the unit is empty), no window of the old tag is open, and every single taken
+up to then has been decided.
 
 .. table:: Storage of pcp_coinc, all in flops
 
-   ========================= ================= ================== =============================
-   Array                     Module            Entries x bits     Arrays and size
-   ========================= ================= ================== =============================
-   Input queue               pcp_coinc_match   8 x 121            one of 968 bits
-   Open prompt windows       pcp_coinc_match   8 x 22             registers, 176 bits
-   Hand-over queue           pcp_coinc_match   4 x 243            one of 972 bits
-   Delay-line start times    pcp_coinc_delay   2 x 80 x 19        per tag, 10 banks of 8 rows,
-                                                                  1,520 bits per tag
-   Delay-line openers        pcp_coinc_delay   2 x 80 x 39        per tag, 10 banks of 8 rows,
-                                                                  3,120 bits per tag
-   Window scores             pcp_coinc_score   2 x 80 x 24        per tag, 1,920 bits per tag
-   Window last hits          pcp_coinc_score   2 x 80 x 8         per tag, 640 bits per tag
-   Delayed side of singles   pcp_coinc_score   32 x 82, 32 x 9    2,624 and 288 bits
-   Single data               pcp_coinc_window  32 x 80            2,560 bits
-   Prompt scores             pcp_coinc_window  32 x 24            768 bits
-   Partner numbers           pcp_coinc_window  32 x 9 x 8         2,304 bits
-   Decision times            pcp_coinc_window  32 x 48            1,536 bits
-   Decided masks             pcp_coinc_emit    32 x 17            544 bits
-   Token queue               pcp_coinc_emit    128 x 102          2 banks x 2 slices of
-                                                                  3,264 bits
-   Time-mark loss counts     pcp_coinc_emit    16 x 64            2 banks of 512 bits
-   Epoch hold                pcp_coinc_order   64 x 96            2 banks of 3,072 bits
-   Output queue              pcp_coinc_order   8 x 96             2 banks of 384 bits
-   ========================= ================= ================== =============================
+   ======================= ================= ================== ==================
+   Array                   Module            Entries x bits     Bits
+   ======================= ================= ================== ==================
+   Input queue             pcp_coinc_prompt  8 x 121            968
+   Open prompt windows     pcp_coinc_prompt  8 x 88             704
+   Hand-over queue         pcp_coinc_prompt  4 x 195            780
+   Ring, single data       pcp_coinc_ring    32 x 64            2,048
+   Ring, narrow state      pcp_coinc_ring    32 x 17            544
+   Delay lines             pcp_coinc_delay   2 x 64 x 63        2 x 4,032
+   Open delayed windows    pcp_coinc_delay   2 x 10 x 94        1,880
+   Delay-line slots        pcp_coinc_delay   80 x 46            3,680
+   Partner buffer          pcp_coinc_enum    32 x 225           7,200
+   Candidate queue         pcp_coinc_decide  32 x 123           3,936
+   Epoch hold              pcp_coinc_order   64 x 96            6,144
+   Output queue            pcp_coinc_order   8 x 96             768
+   ======================= ================= ================== ==================
 
 The two-lane queues (``pcp_coinc_fifo2``) put even and odd entries in two
-banks, so the two entries written or read in a clock never share a bank, and
-cut the entry into slices so that no array passes 4,096 bits. The epoch hold
-and the output queue keep a compact item: kind, tag and time, then either the
-crystals and TOF of a pair or the flag, sector, code and value of a token.
+banks and cut the entry into slices, so no array passes 4,096 bits and no read
+selects among more than 32 entries. The delay lines keep the full start time
+instead of an offset against the running time, because a window may wait up
+to 256 ns past its opener.
 
 The unit has no parameter of the build, so the 4-sector and the 16-sector
 builds contain the same coincidence unit.
-
-.. table:: Measured figures of pcp_coinc
-
-   ============================== ============================================ ==========================================
-   Figure                         Value                                        Measured by
-   ============================== ============================================ ==========================================
-   Cells, registers, area         451,922 cells, 54,668 registers,             ``tools/synth.sh`` on ``rtl/coinc_synth.f``
-                                  6,404,316 um2                                against ``syn/pcp_coinc.sdc``
-   Worst setup slack, slow corner -0.37 ns, 25 failing endpoints, worst path   as above
-                                  64 cells deep, from the hand-over head
-                                  registers to the delay-line tail pointer
-   Input rate, W = 8 ns, every    1.345 singles and 1.66 pairs per clock       ``make test-one T=coinc_rate``
-   pair passing
-   Input rate, W = 1 ns           1.638 singles per clock                      ``make test-one T=coinc_rate_input``
-   ============================== ============================================ ==========================================
-
-The unit does not yet meet the clock. Its worst paths lie in the delayed
-match, from the time of a lane through the compares with the ten delay-line
-entries, the count of passed windows and the take, to the tail and end
-pointers of the lines. A run of the same design before the passed-window
-counts were registered gave -0.01 ns on the same path, so the result moves
-by some tenths of a nanosecond between runs. No make target synthesizes the
-unit alone.
 
 Beat source and gate tagger
 ---------------------------
