@@ -1,7 +1,16 @@
 module pcp_coinc
   import pcp_pkg::*;
   import pcp_coinc_pkg::*;
-(
+#(
+    parameter int unsigned SLOT_DEPTH = 32,
+    parameter int unsigned LINE_SLOTS = 80,
+    parameter int unsigned DELAY_CREDITS = DELAY_LINE_DEPTH,
+    parameter int unsigned BUFFER_DEPTH = 32,
+    parameter int unsigned QUEUE_DEPTH = 32,
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned HOLD_DEPTH = pcp_pkg::HOLD_DEPTH
+    // verilator lint_on VARHIDDEN
+) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
     input  item_t                          i_items       [LANES],
@@ -18,253 +27,272 @@ module pcp_coinc
     output logic         [      4:0][31:0] o_counts
 );
 
+  localparam int MATCH_W = $bits(match_t);
+  localparam int HAND_CW = $clog2(HAND_DEPTH + 1);
+
   pairing_t settings_r[2];
-
-  match_t match_lanes[LANES];
-  lane_head_t match_heads[LANES];
-  logic [LANES-1:0] match_valid;
-  logic [1:0] take;
-  logic [1:0] window_full;
-  logic match_bound_valid;
-  time_t match_bound;
-
-  lane_t lanes[LANES];
-  logic [LANES-1:0] lane_valid;
-  line_pos_t base[2];
-  look_t look[2][LOOK];
-  crystal_t crystal[2][LINE_ROWS][LINE_BANKS];
-  logic [TOF_W-1:0] start_tof[2][LINE_ROWS][LINE_BANKS];
-  logic [1:0][LINE_ROWS-1:0][LINE_BANKS-1:0] hit;
-  seq_t last_hit[2][LINE_ROWS][LINE_BANKS];
-  logic [1:0] line_empty;
-  logic [1:0] close_all;
-  logic [LINE_COUNT_W-1:0] closed_count;
-  logic [3:0] delay_full;
-  logic [1:0] push;
-  line_pos_t push_slot[2];
-  logic [1:0] push_tag;
-  logic delay_bound_valid;
-  time_t delay_bound;
-
-  score_t line_score[2][LINE_ROWS][LINE_BANKS];
-  delayed_t delayed[BUF_DEPTH];
-  logic [LANES-1:0] mixed;
-
-  info_t info[BUF_DEPTH];
-  score_t score[BUF_DEPTH];
-  logic [BUF_DEPTH-1:0][PART_N-1:0] partners;
-  logic [BUF_DEPTH-1:0][PART_N-1:0] pass;
-  logic [BUF_DEPTH-1:0][PART_N-1:0][SEQ_W-1:0] partner_seq;
-  seq_t last_ref[BUF_DEPTH];
-  time_t decide[BUF_DEPTH];
-  logic [BUF_DEPTH-1:0] complete;
-  logic [BUF_DEPTH-1:0] valid;
-  logic [BUF_DEPTH-1:0] decided;
-  logic [BUF_DEPTH-1:0] free;
-
-  logic token_room;
-  seq_t head;
-  seq_t emit;
-  out_t emit_items[LANES];
-  logic [LANES-1:0] emit_valid;
-  logic order_ready;
-  logic emit_busy;
-
   time_t horizon_r;
-  time_t proven_r, proven_nxt;
-  logic proven_strict_r, proven_strict_nxt;
+
+  // prompt match
+  logic in_empty;
+  match_t match_lanes[LANES];
+  logic [LANES-1:0] match_valid;
+  seq_t alloc_seq;
+  logic [1:0] alloc;
+  time_t alloc_stamp[2];
+  crystal_t alloc_crystal[2];
+  logic [1:0] alloc_tag;
+  logic [PROMPT_N:0] close;
+  seq_t [PROMPT_N:0] close_seq;
+  score_t [PROMPT_N:0] close_score;
+  seq_t release_seq;
+  logic [1:0] open_tags;
+  logic [1:0] window_full;
+  logic slot_room;
+
+  // hand-over
+  logic [MATCH_W-1:0] hand_in[2];
+  logic [MATCH_W-1:0] hand_out[2];
+  logic [1:0] hand_pop;
+  logic [HAND_CW-1:0] hand_count;
+  match_t hand_lanes[LANES];
+
+  // ring
+  time_t slot_stamp[SLOT_DEPTH];
+  crystal_t slot_crystal[SLOT_DEPTH];
+  logic slot_tag[SLOT_DEPTH];
+  narrow_t slot_state[SLOT_DEPTH];
+
+  // delayed match
+  entry_t entries[LANES];
+  logic [LANES-1:0] entry_valid;
+  narrow_t line_state[LINE_SLOTS];
+  crystal_t line_crystal[LINE_SLOTS];
+  logic [TOF_W-1:0] line_start[LINE_SLOTS];
+  logic [LINE_SLOTS-1:0] line_tag;
+  logic [1:0] line_empty;
+  seq_t delay_next;
+  logic last_valid;
+  time_t last_time;
+  logic [3:0] delay_full;
+  logic [CREDIT_W-1:0] closed_count;
+
+  // enumeration and decision
+  logic buffer_room;
+  record_t records[LANES];
+  logic [LANES-1:0] record_valid;
+  logic queue_room;
+  logic queue_busy;
+  seq_t queue_head;
+  seq_t done;
+  out_t decided[LANES];
+  logic [LANES-1:0] decided_valid;
+
+  // epoch order
+  logic order_ready;
+  logic cur_tag;
+  logic holding;
+  time_t flag_end;
+  logic [1:0] close_all;
+  logic [31:0] hold_closed;
+  logic [31:0] prompts;
+  logic [31:0] delayeds;
+  logic old_clear_r;
+  seq_t old_seq_r;
+  logic old_done_r;
+
   logic [1:0] window_full_add_r;
   logic [3:0] delay_full_add_r;
   logic [31:0] window_full_r;
   logic [31:0] delay_full_r;
-  logic cur_tag;
-  logic holding;
-  time_t flag_end;
-  logic old_done, old_done_nxt;
-  logic [31:0] hold_closed;
-  logic [31:0] prompts;
-  logic [31:0] delayeds;
 
-  // pairing settings a clock after the configuration; a tag's bank changes only while
-  // no single of that tag is in the unit
+  // a tag's settings change only while no single of that tag is in the unit
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < 2; t++) begin
       settings_r[t].window <= i_tm_settings[t].window;
-      settings_r[t].widest   <= (i_tm_settings[0].window > i_tm_settings[1].window)
-          ? i_tm_settings[0].window : i_tm_settings[1].window;
       settings_r[t].delay <= i_tm_settings[t].delay;
       settings_r[t].policy <= i_tm_settings[t].policy;
       settings_r[t].fov_mask <= i_tm_settings[t].fov_mask;
     end
   end
 
-  pcp_coinc_match u_match (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_items      (i_items),
-      .i_valid      (i_valid),
-      .o_ready      (o_ready),
-      .i_settings   (settings_r),
-      .i_head       (head),
-      .i_token_room (token_room),
-      .i_take       (take),
-      .o_lanes      (match_lanes),
-      .o_heads      (match_heads),
-      .o_lane_valid (match_valid),
-      .o_window_full(window_full),
-      .o_bound_valid(match_bound_valid),
-      .o_bound      (match_bound)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) horizon_r <= '0;
+    else horizon_r <= i_horizon;
+  end
+
+  pcp_coinc_prompt u_prompt (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_items        (i_items),
+      .i_valid        (i_valid),
+      .o_ready        (o_ready),
+      .i_settings     (settings_r),
+      .i_horizon      (horizon_r),
+      .i_slot_room    (slot_room),
+      .i_hand_count   (3'(hand_count)),
+      .o_in_empty     (in_empty),
+      .o_lanes        (match_lanes),
+      .o_lane_valid   (match_valid),
+      .o_alloc_seq    (alloc_seq),
+      .o_alloc        (alloc),
+      .o_alloc_stamp  (alloc_stamp),
+      .o_alloc_crystal(alloc_crystal),
+      .o_alloc_tag    (alloc_tag),
+      .o_close        (close),
+      .o_close_seq    (close_seq),
+      .o_close_score  (close_score),
+      .o_release      (release_seq),
+      .o_open_tags    (open_tags),
+      .o_window_full  (window_full)
   );
 
-  pcp_coinc_delay u_delay (
+  pcp_coinc_ring #(
+      .SLOT_DEPTH(SLOT_DEPTH)
+  ) u_ring (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_alloc_seq    (alloc_seq),
+      .i_alloc        (alloc),
+      .i_alloc_stamp  (alloc_stamp),
+      .i_alloc_crystal(alloc_crystal),
+      .i_alloc_tag    (alloc_tag),
+      .i_close        (close),
+      .i_close_seq    (close_seq),
+      .i_close_score  (close_score),
+      .i_release      (release_seq),
+      .i_done         (done),
+      .o_room         (slot_room),
+      .o_stamp        (slot_stamp),
+      .o_crystal      (slot_crystal),
+      .o_tag          (slot_tag),
+      .o_state        (slot_state)
+  );
+
+  assign hand_in[0] = match_lanes[0];
+  assign hand_in[1] = match_lanes[1];
+
+  pcp_coinc_fifo2 #(
+      .WIDTH(MATCH_W),
+      .DEPTH(HAND_DEPTH)
+  ) u_hand (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (1'b0),
+      .i_push     (match_valid),
+      .i_data     (hand_in),
+      .i_pop_count(hand_pop),
+      .o_data     (hand_out),
+      .o_count    (hand_count)
+  );
+
+  assign hand_lanes[0] = match_t'(hand_out[0]);
+  assign hand_lanes[1] = match_t'(hand_out[1]);
+
+  pcp_coinc_delay #(
+      .LINE_SLOTS   (LINE_SLOTS),
+      .DELAY_CREDITS(DELAY_CREDITS)
+  ) u_delay (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_settings    (settings_r),
-      .i_lanes       (match_lanes),
-      .i_heads       (match_heads),
-      .i_lane_valid  (match_valid),
-      .o_take        (take),
-      .o_lanes       (lanes),
-      .o_lane_valid  (lane_valid),
-      .o_base        (base),
-      .o_look        (look),
-      .o_crystal     (crystal),
-      .o_start_tof   (start_tof),
-      .i_hit         (hit),
-      .i_last_hit    (last_hit),
-      .i_emit        (emit),
-      .o_line_empty  (line_empty),
+      .i_lanes       (hand_lanes),
+      .i_lane_count  (3'(hand_count)),
+      .o_pop         (hand_pop),
+      .i_room        (buffer_room),
+      .i_idle        (in_empty),
+      .i_horizon     (horizon_r),
+      .i_done        (done),
       .i_close_all   (close_all),
-      .o_closed_count(closed_count),
+      .o_entries     (entries),
+      .o_entry_valid (entry_valid),
+      .o_line_state  (line_state),
+      .o_line_crystal(line_crystal),
+      .o_line_start  (line_start),
+      .o_line_tag    (line_tag),
+      .o_line_empty  (line_empty),
+      .o_next        (delay_next),
+      .o_last_valid  (last_valid),
+      .o_last_time   (last_time),
       .o_delay_full  (delay_full),
-      .o_push        (push),
-      .o_push_slot   (push_slot),
-      .o_push_tag    (push_tag),
-      .o_bound_valid (delay_bound_valid),
-      .o_bound       (delay_bound)
+      .o_closed_count(closed_count)
   );
 
-  pcp_coinc_score u_score (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_settings  (settings_r),
-      .i_lanes     (lanes),
-      .i_lane_valid(lane_valid),
-      .i_base      (base),
-      .i_look      (look),
-      .i_push      (push),
-      .i_push_slot (push_slot),
-      .i_push_tag  (push_tag),
-      .o_score     (line_score),
-      .o_hit       (hit),
-      .o_last_hit  (last_hit),
-      .o_delayed   (delayed),
-      .o_mixed     (mixed)
-  );
-
-  pcp_coinc_window u_window (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_settings   (settings_r),
-      .i_lanes      (lanes),
-      .i_lane_valid (lane_valid),
-      .i_mixed      (mixed),
-      .i_decided    (decided),
-      .i_free       (free),
-      .o_info       (info),
-      .o_score      (score),
-      .o_partners   (partners),
-      .o_pass       (pass),
-      .o_partner_seq(partner_seq),
-      .o_last_ref   (last_ref),
-      .o_decide     (decide),
-      .o_complete   (complete),
-      .o_valid      (valid)
-  );
-
-  pcp_coinc_emit u_emit (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_settings          (settings_r),
-      .i_lanes             (lanes),
-      .i_lane_valid        (lane_valid),
-      .o_token_room        (token_room),
-      .i_proven_next       (proven_nxt),
-      .i_proven_next_strict(proven_strict_nxt),
-      .i_info              (info),
-      .i_score             (score),
-      .i_partners          (partners),
-      .i_pass              (pass),
-      .i_partner_seq       (partner_seq),
-      .i_last_ref          (last_ref),
-      .i_decide            (decide),
-      .i_complete          (complete),
-      .i_valid             (valid),
-      .i_delayed           (delayed),
-      .i_crystal           (crystal),
-      .i_start_tof         (start_tof),
-      .i_line_score        (line_score),
-      .o_decided           (decided),
-      .o_free              (free),
-      .o_head              (head),
-      .o_emit              (emit),
-      .i_hold_closed       (hold_closed),
-      .o_items             (emit_items),
-      .o_valid             (emit_valid),
-      .i_ready             (order_ready),
-      .o_busy              (emit_busy)
-  );
-
-  // Every single whose scores are not written by the next clock is after proven_r,
-  // or at it when strict is clear. The second score step writes at the end of
-  // this one, so its singles count as written.
-  always_comb begin
-    proven_nxt = horizon_r;
-    proven_strict_nxt = 1'b0;
-    if (match_bound_valid) begin
-      proven_nxt = match_bound;
-      proven_strict_nxt = 1'b1;
-    end
-    if (delay_bound_valid) begin
-      proven_nxt = delay_bound;
-      proven_strict_nxt = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      horizon_r <= '1;
-      proven_r <= '1;
-      proven_strict_r <= 1'b0;
-      old_done <= 1'b0;
-    end else begin
-      horizon_r <= i_horizon;
-      proven_r <= proven_nxt;
-      proven_strict_r <= proven_strict_nxt;
-      old_done <= old_done_nxt;
-    end
-  end
-
-  // The old epoch is complete when no old single or window is left and no single
-  // of the old tag can still arrive. That stays so until the flagged mark leaves,
-  // so it is registered.
-  always_comb begin
-    logic old_in_buffer;
-    old_in_buffer = 1'b0;
-    for (int j = 0; j < BUF_DEPTH; j++) begin
-      if (valid[j] && info[j].tag == cur_tag) old_in_buffer = 1'b1;
-    end
-    old_done_nxt = !old_in_buffer && line_empty[cur_tag] &&
-        bound_covers(proven_r, proven_strict_r, flag_end);
-  end
-
-  pcp_coinc_order u_order (
+  pcp_coinc_enum #(
+      .BUFFER_DEPTH(BUFFER_DEPTH),
+      .SLOT_DEPTH  (SLOT_DEPTH),
+      .LINE_SLOTS  (LINE_SLOTS)
+  ) u_enum (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_items       (emit_items),
-      .i_valid       (emit_valid),
+      .i_entries     (entries),
+      .i_entry_valid (entry_valid),
+      .i_next        (delay_next),
+      .o_room        (buffer_room),
+      .i_slot_stamp  (slot_stamp),
+      .i_slot_crystal(slot_crystal),
+      .i_slot_tag    (slot_tag),
+      .i_line_crystal(line_crystal),
+      .i_line_start  (line_start),
+      .i_line_tag    (line_tag),
+      .i_hold_closed (hold_closed),
+      .i_queue_room  (queue_room),
+      .i_queue_busy  (queue_busy),
+      .i_queue_head  (queue_head),
+      .o_records     (records),
+      .o_record_valid(record_valid),
+      .o_done        (done)
+  );
+
+  pcp_coinc_decide #(
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .SLOT_DEPTH (SLOT_DEPTH),
+      .LINE_SLOTS (LINE_SLOTS)
+  ) u_decide (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_settings    (settings_r),
+      .i_records     (records),
+      .i_record_valid(record_valid),
+      .o_room        (queue_room),
+      .o_busy        (queue_busy),
+      .o_head        (queue_head),
+      .i_slot_state  (slot_state),
+      .i_line_state  (line_state),
+      .o_items       (decided),
+      .o_valid       (decided_valid),
+      .i_ready       (order_ready)
+  );
+
+  // The old epoch is complete once no single of the old tag can still arrive, no
+  // window of the old tag is open, and every single taken by then is decided.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !holding) begin
+      old_clear_r <= 1'b0;
+      old_done_r  <= 1'b0;
+    end else begin
+      if (!old_clear_r && !open_tags[cur_tag] && line_empty[cur_tag] &&
+          ((last_valid && bound_covers(
+              last_time, 1'b1, flag_end
+          )) || (in_empty && hand_count == '0 && bound_covers(
+              horizon_r, 1'b0, flag_end
+          )))) begin
+        old_clear_r <= 1'b1;
+        old_seq_r   <= alloc_seq;
+      end
+      old_done_r <= old_clear_r && seq_at_or_before(old_seq_r, done);
+    end
+  end
+
+  pcp_coinc_order #(
+      .HOLD_DEPTH(HOLD_DEPTH)
+  ) u_order (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_items       (decided),
+      .i_valid       (decided_valid),
       .o_ready       (order_ready),
-      .i_old_done    (old_done),
+      .i_old_done    (old_done_r),
       .o_cur_tag     (cur_tag),
       .o_holding     (holding),
       .o_flag_end    (flag_end),
@@ -289,7 +317,9 @@ module pcp_coinc
     end else begin
       window_full_add_r <= window_full;
       delay_full_add_r <= delay_full;
-      window_full_r <= count_add(window_full_r, 4'(window_full_add_r));
+      window_full_r <= count_add(
+          window_full_r, 4'({1'b0, window_full_add_r[0]} + {1'b0, window_full_add_r[1]})
+      );
       delay_full_r <= count_add(delay_full_r, delay_full_add_r);
     end
   end
@@ -310,7 +340,7 @@ module pcp_coinc
   // the local tag follows the configuration's outside the hand-over
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !holding && !o_epoch_retire && !$past(
       o_epoch_retire
-  ) && !emit_busy && (o_valid == '0) |-> cur_tag == i_tm_cur_tag);
+  ) && (o_valid == '0) |-> cur_tag == i_tm_cur_tag);
 `endif
 
 endmodule

@@ -12,6 +12,7 @@ module pcp_coinc_fifo2
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
+    input  logic             i_flush,
     input  logic [      1:0] i_push,
     input  logic [WIDTH-1:0] i_data     [2],
     input  logic [      1:0] i_pop_count,
@@ -38,7 +39,7 @@ module pcp_coinc_fifo2
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       wr_r <= '0;
       rd_r <= '0;
       count_r <= '0;

@@ -1,30 +1,34 @@
 module pcp_coinc_order
   import pcp_pkg::*;
   import pcp_coinc_pkg::*;
-(
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  out_t                     i_items       [LANES],
-    input  logic  [       LANES-1:0] i_valid,
-    output logic                     o_ready,
-    input  logic                     i_old_done,
-    output logic                     o_cur_tag,
-    output logic                     o_holding,
-    output time_t                    o_flag_end,
-    output logic  [             1:0] o_close_all,
-    input  logic  [LINE_COUNT_W-1:0] i_closed_count,
-    output item_t                    o_items       [LANES],
-    output logic  [       LANES-1:0] o_valid,
-    input  logic                     i_ready,
-    output logic                     o_epoch_retire,
-    output logic  [            31:0] o_hold_closed,
-    output logic  [            31:0] o_prompts,
-    output logic  [            31:0] o_delayeds
+#(
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned HOLD_DEPTH = pcp_pkg::HOLD_DEPTH
+    // verilator lint_on VARHIDDEN
+) (
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  out_t                 i_items       [LANES],
+    input  logic  [   LANES-1:0] i_valid,
+    output logic                 o_ready,
+    input  logic                 i_old_done,
+    output logic                 o_cur_tag,
+    output logic                 o_holding,
+    output time_t                o_flag_end,
+    output logic  [         1:0] o_close_all,
+    input  logic  [CREDIT_W-1:0] i_closed_count,
+    output item_t                o_items       [LANES],
+    output logic  [   LANES-1:0] o_valid,
+    input  logic                 i_ready,
+    output logic                 o_epoch_retire,
+    output logic  [        31:0] o_hold_closed,
+    output logic  [        31:0] o_prompts,
+    output logic  [        31:0] o_delayeds
 );
 
   localparam int ITEM_W = $bits(out_t);
   localparam int OUT_CW = $clog2(OUT_DEPTH + 1);
-  localparam int HOLD_CW = HOLD_W + 1;
+  localparam int HOLD_CW = $clog2(HOLD_DEPTH) + 1;
 
   typedef enum logic [1:0] {
     ST_NORMAL,
@@ -145,6 +149,7 @@ module pcp_coinc_order
   ) u_hold (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_flush    (1'b0),
       .i_push     (hold_push),
       .i_data     (hold_in),
       .i_pop_count(hold_pop),
@@ -158,6 +163,7 @@ module pcp_coinc_order
   ) u_out (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_flush    (1'b0),
       .i_push     (out_push),
       .i_data     (out_in),
       .i_pop_count(out_pop),

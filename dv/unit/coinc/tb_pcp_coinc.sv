@@ -78,6 +78,9 @@ module tb_pcp_coinc;
   longint singles_taken;
   longint prompts_seen;
   longint delayeds_seen;
+  // clock of each output item and of the last single taken, for the output rate
+  longint got_cycle[$];
+  longint last_take_cycle;
 
   bit coarse_energy;
 
@@ -309,6 +312,7 @@ module tb_pcp_coinc;
       for (int i = 0; i < take; i++) begin
         if (in_items[i].kind == ITEM_SINGLE) singles_taken++;
       end
+      if (take != 0) last_take_cycle = drive_cycles;
       next = sent + take;
       sent <= next;
       drive_cycles++;
@@ -335,6 +339,7 @@ module tb_pcp_coinc;
       for (int i = 0; i < LANES; i++) begin
         if (out_valid[i] && out_ready) begin
           got.push_back(out_items[i]);
+          got_cycle.push_back(drive_cycles);
           if (out_items[i].kind == ITEM_PROMPT) prompts_seen++;
           if (out_items[i].kind == ITEM_DELAYED) delayeds_seen++;
         end
@@ -369,6 +374,8 @@ module tb_pcp_coinc;
     int quiet;
     sent = 0;
     got.delete();
+    got_cycle.delete();
+    last_take_cycle = 0;
     driving = 1;
     quiet   = 0;
     while (sent < stream.size() || quiet < 3000) begin
@@ -550,6 +557,19 @@ module tb_pcp_coinc;
                input_rate, real'(prompts_seen) / real'(drive_cycles),
                real'(delayeds_seen) / real'(drive_cycles));
       check(input_rate >= min_rate, $sformatf("input rate below %0.3f singles/clock", min_rate));
+      // the output side while the input has singles waiting
+      if ($value$plusargs("min_out=%f", min_rate)) begin
+        longint busy_items;
+        longint span;
+        real out_rate;
+        busy_items = 0;
+        foreach (got_cycle[i]) if (got_cycle[i] <= last_take_cycle) busy_items++;
+        span = last_take_cycle - (got_cycle.size() != 0 ? got_cycle[0] : 0) + 1;
+        out_rate = real'(busy_items) / real'(span);
+        $display("output %0.3f items a clock over %0d busy clocks", out_rate, span);
+        check(out_rate >= min_rate, $sformatf("output %0.3f items a clock, below %0.3f", out_rate,
+                                              min_rate));
+      end
     end
     finish(1);
   end

@@ -125,12 +125,14 @@ coinc_random_init_ARGS     := +scenario=random
 coinc_random_init_RANDINIT := pcp_coinc
 
 # 96 Mcps is 1.5 singles a clock; with every pair of an 8 ns window passing,
-# two pairs a clock out bound the input near 1.3 singles a clock.
+# the two items a clock out bound the input. The output is measured from the
+# first item out to the last single taken, and the input rate over the whole
+# run, drain included.
 TESTS += coinc_rate
 coinc_rate_FILES := $(UCO)/coinc.f
 coinc_rate_TOP   := tb_pcp_coinc
 coinc_rate_SEED  := 1
-coinc_rate_ARGS  := +scenario=rate +window=2000 +offer=100 +min_rate=1.25
+coinc_rate_ARGS  := +scenario=rate +window=2000 +offer=100 +min_rate=1.25 +min_out=1.9
 
 # With a 1 ns window the pairs stay far below two a clock, so the input side
 # sets the rate; the drain after the last single counts in the clocks.

@@ -1,0 +1,302 @@
+module pcp_coinc_enum
+  import pcp_pkg::*;
+  import pcp_coinc_pkg::*;
+#(
+    parameter int unsigned BUFFER_DEPTH = 32,
+    parameter int unsigned SLOT_DEPTH = 32,
+    parameter int unsigned LINE_SLOTS = 80,
+    localparam int unsigned SLOT_W = $clog2(SLOT_DEPTH),
+    localparam int unsigned BUF_CW = $clog2(BUFFER_DEPTH + 1)
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  entry_t                    i_entries     [     LANES],
+    input  logic     [     LANES-1:0] i_entry_valid,
+    input  seq_t                      i_next,
+    output logic                      o_room,
+    input  time_t                     i_slot_stamp  [SLOT_DEPTH],
+    input  crystal_t                  i_slot_crystal[SLOT_DEPTH],
+    input  logic                      i_slot_tag    [SLOT_DEPTH],
+    input  crystal_t                  i_line_crystal[LINE_SLOTS],
+    input  logic     [     TOF_W-1:0] i_line_start  [LINE_SLOTS],
+    input  logic     [LINE_SLOTS-1:0] i_line_tag,
+    input  logic     [          31:0] i_hold_closed,
+    input  logic                      i_queue_room,
+    input  logic                      i_queue_busy,
+    input  seq_t                      i_queue_head,
+    output record_t                   o_records     [     LANES],
+    output logic     [     LANES-1:0] o_record_valid,
+    output seq_t                      o_done
+);
+
+  localparam int ENTRY_W = $bits(entry_t);
+  // prompt positions, then delayed openers; a token uses bit 0 and a time mark
+  // bits 1 to 3 for its loss reports
+  localparam int ITEM_N = PROMPT_N + OPEN_MAX;
+  localparam int INDEX_W = $clog2(ITEM_N);
+
+  logic [1:0] buf_push;
+  logic [ENTRY_W-1:0] buf_in[2];
+  logic [1:0] buf_pop;
+  logic [ENTRY_W-1:0] buf_out[2];
+  logic [BUF_CW-1:0] buf_count;
+  entry_t head[2];
+
+  logic started_r, started_nxt;
+  logic [ITEM_N-1:0] rest_r, rest_nxt;
+  logic [31:0] reported_r, reported_nxt;
+
+  logic [1:0] sel_valid_r, sel_valid_nxt;
+  entry_t sel_entry_r[2], sel_entry_nxt[2];
+  logic [INDEX_W-1:0] sel_index_r[2], sel_index_nxt[2];
+  logic [31:0] sel_value_r, sel_value_nxt;
+
+  // partner buffer
+  always_comb begin
+    buf_in[0] = i_entry_valid[0] ? i_entries[0] : i_entries[1];
+    buf_in[1] = i_entries[1];
+    buf_push  = {i_entry_valid[0] && i_entry_valid[1], i_entry_valid[0] || i_entry_valid[1]};
+  end
+
+  pcp_coinc_fifo2 #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(BUFFER_DEPTH)
+  ) u_buffer (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (1'b0),
+      .i_push     (buf_push),
+      .i_data     (buf_in),
+      .i_pop_count(buf_pop),
+      .o_data     (buf_out),
+      .o_count    (buf_count)
+  );
+
+  assign head[0] = entry_t'(buf_out[0]);
+  assign head[1] = entry_t'(buf_out[1]);
+  assign o_room  = buf_count <= BUF_CW'(BUFFER_DEPTH - 2);
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [ITEM_N-1:0] items_of(entry_t entry, logic [31:0] hold_closed);
+    logic [ITEM_N-1:0] items;
+    arrival_t arrival;
+    token_t token;
+    arrival = arrival_t'(entry.body);
+    token   = token_t'(entry.body[$bits(token_t)-1:0]);
+    items   = '0;
+    if (entry.kind == ITEM_SINGLE) begin
+      items = {arrival.delayed, arrival.prompt};
+    end else begin
+      items[0] = 1'b1;
+      if (entry.kind == ITEM_TIME_MARK) begin
+        items[1] = token.window_full != '0;
+        items[2] = token.delay_full != '0;
+        items[3] = hold_closed != '0;
+      end
+    end
+    return items;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // first set bit
+  function automatic logic [INDEX_W:0] first_of(logic [ITEM_N-1:0] items);
+    logic [INDEX_W:0] index;
+    index = '0;
+    for (int i = ITEM_N - 1; i >= 0; i--) begin
+      if (items[i]) index = {1'b1, INDEX_W'(i)};
+    end
+    return index;
+  endfunction
+
+  // pick up to two items from the two oldest entries
+  always_comb begin
+    logic [ITEM_N-1:0] rest;
+    logic [ITEM_N-1:0] next_items;
+    logic [31:0] unreported;
+    logic [INDEX_W:0] first;
+    int picked;
+
+    unreported = i_hold_closed - reported_r;
+    started_nxt = started_r;
+    rest_nxt = rest_r;
+    reported_nxt = reported_r;
+    buf_pop = '0;
+    sel_valid_nxt = '0;
+    sel_entry_nxt[0] = head[0];
+    sel_entry_nxt[1] = head[0];
+    sel_index_nxt[0] = '0;
+    sel_index_nxt[1] = '0;
+    sel_value_nxt = sel_value_r;
+    picked = 0;
+    rest = '0;
+    next_items = '0;
+    first = '0;
+
+    if (i_queue_room && buf_count != '0) begin
+      rest = started_r ? rest_r : items_of(head[0], unreported);
+      for (int k = 0; k < 2; k++) begin
+        first = first_of(rest);
+        if (first[INDEX_W]) begin
+          sel_valid_nxt[picked] = 1'b1;
+          sel_entry_nxt[picked] = head[0];
+          sel_index_nxt[picked] = first[INDEX_W-1:0];
+          rest[first[INDEX_W-1:0]] = 1'b0;
+          picked = picked + 1;
+        end
+      end
+      if (rest == '0) begin
+        buf_pop = 2'd1;
+        started_nxt = 1'b0;
+        if (buf_count >= BUF_CW'(2)) begin
+          next_items = items_of(head[1], unreported);
+          for (int k = 0; k < 2; k++) begin
+            first = first_of(next_items);
+            if (picked < 2 && first[INDEX_W]) begin
+              sel_valid_nxt[picked] = 1'b1;
+              sel_entry_nxt[picked] = head[1];
+              sel_index_nxt[picked] = first[INDEX_W-1:0];
+              next_items[first[INDEX_W-1:0]] = 1'b0;
+              picked = picked + 1;
+            end
+          end
+          if (next_items == '0) begin
+            buf_pop = 2'd2;
+          end else begin
+            started_nxt = 1'b1;
+            rest_nxt = next_items;
+          end
+        end
+      end else begin
+        started_nxt = 1'b1;
+        rest_nxt = rest;
+      end
+    end
+
+    // a HOLD_CLOSED report takes the count up to now
+    for (int k = 0; k < 2; k++) begin
+      if (sel_valid_nxt[k] && sel_entry_nxt[k].kind == ITEM_TIME_MARK &&
+          sel_index_nxt[k] == INDEX_W'(3)) begin
+        sel_value_nxt = unreported;
+        reported_nxt  = i_hold_closed;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r   <= 1'b0;
+      reported_r  <= '0;
+      sel_valid_r <= '0;
+    end else begin
+      started_r   <= started_nxt;
+      reported_r  <= reported_nxt;
+      sel_valid_r <= sel_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rest_r <= rest_nxt;
+    sel_entry_r <= sel_entry_nxt;
+    sel_index_r <= sel_index_nxt;
+    sel_value_r <= sel_value_nxt;
+  end
+
+  // records with the partner data of the ring and the delay-line slots; the masks
+  // were spent by the pick
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      entry_t entry;
+      // verilator lint_off UNUSEDSIGNAL
+      arrival_t arrival;
+      // verilator lint_on UNUSEDSIGNAL
+      token_t token;
+      record_t record;
+      logic [INDEX_W-1:0] index;
+      seq_t opener;
+      logic [SLOT_W-1:0] slot;
+      line_id_t line;
+      logic [2:0] position;
+      logic [3:0] code;
+      logic [31:0] value;
+      opener = '0;
+      slot = '0;
+      line = '0;
+      position = '0;
+      code = '0;
+      value = '0;
+      entry = sel_entry_r[k];
+      index = sel_index_r[k];
+      arrival = arrival_t'(entry.body);
+      token = token_t'(entry.body[$bits(token_t)-1:0]);
+      record = '0;
+      record.anchor = entry.seq;
+      if (entry.kind == ITEM_SINGLE) begin
+        if (index < INDEX_W'(PROMPT_N)) begin
+          opener = arrival.prompt_seq[4'(index)];
+          slot = SLOT_W'(opener);
+          record.item = out_pair(
+            1'b0,
+            i_slot_tag[slot],
+            i_slot_stamp[slot][TOF_W-1:0],
+            i_slot_crystal[slot],
+            entry.stamp,
+            arrival.crystal
+          );
+          record.pass = arrival.prompt_pass[4'(index)];
+          record.opener = opener;
+        end else begin
+          position = 3'(index - INDEX_W'(PROMPT_N));
+          line = arrival.delayed_id[position];
+          record.item = out_pair(
+            1'b1,
+            i_line_tag[line],
+            i_line_start[line],
+            i_line_crystal[line],
+            entry.stamp,
+            arrival.crystal
+          );
+          record.pass = arrival.delayed_pass[position];
+          record.line = line;
+          record.live_mult = arrival.live_mult;
+          record.live_best_valid = arrival.live_best_valid;
+          record.live_best = arrival.live_best;
+        end
+      end else if (index == '0) begin
+        record.item = out_token(entry.kind, entry.tag, entry.stamp, token.flag, token.sector,
+                                token.code, token.value);
+      end else begin
+        code  = LOSS_HOLD_CLOSED;
+        value = sel_value_r;
+        if (index == INDEX_W'(1)) begin
+          code  = LOSS_WINDOW_FULL;
+          value = token.window_full;
+        end else if (index == INDEX_W'(2)) begin
+          code  = LOSS_DELAY_FULL;
+          value = token.delay_full;
+        end
+        record.item = out_token(ITEM_LOSS, 1'b0, entry.stamp, 1'b0, '0, code, value);
+      end
+      o_records[k] = record;
+    end
+    o_record_valid = sel_valid_r;
+  end
+
+  // every anchor before this one is decided
+  always_comb begin
+    if (i_queue_busy) o_done = i_queue_head;
+    else if (sel_valid_r[0]) o_done = sel_entry_r[0].seq;
+    else if (buf_count != '0) o_done = head[0].seq;
+    else o_done = i_next;
+  end
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (LINE_SLOTS <= (1 << LINE_ID_W))
+    else $fatal(1, "pcp_coinc_enum: LINE_SLOTS %0d", LINE_SLOTS);
+  end
+
+  // the second record of a clock is valid only with the first
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_valid_r[1] |-> sel_valid_r[0]);
+`endif
+
+endmodule
