@@ -377,7 +377,7 @@ module tb_pcp_coinc;
     got_cycle.delete();
     last_take_cycle = 0;
     driving = 1;
-    quiet   = 0;
+    quiet = 0;
     while (sent < stream.size() || quiet < 3000) begin
       @(posedge clk);
       if (sent >= stream.size()) quiet++;
@@ -567,8 +567,8 @@ module tb_pcp_coinc;
         span = last_take_cycle - (got_cycle.size() != 0 ? got_cycle[0] : 0) + 1;
         out_rate = real'(busy_items) / real'(span);
         $display("output %0.3f items a clock over %0d busy clocks", out_rate, span);
-        check(out_rate >= min_rate, $sformatf("output %0.3f items a clock, below %0.3f", out_rate,
-                                              min_rate));
+        check(out_rate >= min_rate, $sformatf(
+              "output %0.3f items a clock, below %0.3f", out_rate, min_rate));
       end
     end
     finish(1);
