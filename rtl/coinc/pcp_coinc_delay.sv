@@ -141,8 +141,25 @@ module pcp_coinc_delay
     token_t token;
     int position;
 
+    // the lists take up to two windows from their lines before the match, so a
+    // window pushed in the last clock is matched in this one
     work = list_r;
     work_valid = list_valid_r;
+    for (int t = 0; t < 2; t++) begin
+      line_pop[t] = '0;
+      position = int'(ones(16'(list_valid_r[t])));
+      if (!i_close_all[t]) begin
+        for (int k = 0; k < 2; k++) begin
+          if (position < LOOK && line_count[t] > LINE_CW'(k)) begin
+            work[t][position] = '0;
+            work[t][position].opener = line_head[t][k];
+            work_valid[t][position] = 1'b1;
+            position = position + 1;
+            line_pop[t] = line_pop[t] + 1'b1;
+          end
+        end
+      end
+    end
     closed = '0;
     for (int t = 0; t < 2; t++)
     for (int i = 0; i < LOOK; i++) closed_score[t][i] = list_r[t][i].score;
@@ -199,7 +216,10 @@ module pcp_coinc_delay
       // a live single waits until both lists hold every window started before it
       if (!stop && lane.single) begin
         for (int t = 0; t < 2; t++) begin
-          if (line_count[t] != '0 && !stamp_before(lane.entry.stamp, line_head[t][0].start))
+          // past two windows taken, the second one stands for those behind it
+          if (line_count[t] > LINE_CW'(line_pop[t]) && !stamp_before(
+                  lane.entry.stamp, line_head[t][line_pop[t]!='0].start
+              ))
             stop = 1'b1;
         end
         if (new_window && !stamp_before(lane.entry.stamp, new_start)) stop = 1'b1;
@@ -420,7 +440,7 @@ module pcp_coinc_delay
       end
     end
 
-    // refill each list from the head of its line
+    // the lists keep their order
     for (int t = 0; t < 2; t++) begin
       position = 0;
       list_valid_nxt[t] = '0;
@@ -430,18 +450,6 @@ module pcp_coinc_delay
           list_nxt[t][position] = work[t][i];
           list_valid_nxt[t][position] = 1'b1;
           position = position + 1;
-        end
-      end
-      line_pop[t] = '0;
-      if (!i_close_all[t]) begin
-        for (int k = 0; k < 2; k++) begin
-          if (position < LOOK && line_count[t] > LINE_CW'(k)) begin
-            list_nxt[t][position] = '0;
-            list_nxt[t][position].opener = line_head[t][k];
-            list_valid_nxt[t][position] = 1'b1;
-            position = position + 1;
-            line_pop[t] = line_pop[t] + 1'b1;
-          end
         end
       end
     end
@@ -503,7 +511,7 @@ module pcp_coinc_delay
             slot_release_r[s] <= next_nxt;
           end
           for (int i = 0; i < LOOK; i++) begin
-            if (closed[t][i] && list_r[t][i].opener.id == line_id_t'(s)) begin
+            if (closed[t][i] && work[t][i].opener.id == line_id_t'(s)) begin
               slot_state_r[s].final_bit <= 1'b1;
               slot_state_r[s].mult <= closed_score[t][i].mult;
               slot_state_r[s].best_valid <= closed_score[t][i].best_valid;

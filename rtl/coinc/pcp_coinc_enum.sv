@@ -222,8 +222,8 @@ module pcp_coinc_enum
       slot = '0;
       line = '0;
       position = '0;
-      code = '0;
-      value = '0;
+      code = LOSS_HOLD_CLOSED;
+      value = sel_value_r;
       entry = sel_entry_r[k];
       index = sel_index_r[k];
       arrival = arrival_t'(entry.body);
@@ -265,8 +265,6 @@ module pcp_coinc_enum
         record.item = out_token(entry.kind, entry.tag, entry.stamp, token.flag, token.sector,
                                 token.code, token.value);
       end else begin
-        code  = LOSS_HOLD_CLOSED;
-        value = sel_value_r;
         if (index == INDEX_W'(1)) begin
           code  = LOSS_WINDOW_FULL;
           value = token.window_full;
