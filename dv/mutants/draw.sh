@@ -25,7 +25,7 @@ header='# Mutant table: deliberate test bugs. Each row is one small change to on
 # to show that the named test catches it (dv/mutants/run.sh, make mutants).
 # Rows are only added (dv/mutants/draw.sh), never rewritten. A row that survives
 # needs a better test, or a reason in the waiver column (at most two waivers).
-# A survivor still open is marked 'known: reason' and listed in the known issues.
+# A survivor still open is marked "known: reason" and listed in the known issues.
 # Columns, tab-separated: id, file, line, old (whole line), new (whole line),
 # kind (control or data), tests that should catch it (run.sh sets their order), waiver (empty, or the reason).'
 if [[ ! -s $table ]]; then
