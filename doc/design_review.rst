@@ -200,9 +200,11 @@ test or run that covers it. A row whose test is not yet written says so.
        the single 64 places after a overwrites the multiplicity of a before
        the pair is decided.
      - high
-     - Per-single state sits in a ring of slots that is freed only when every
-       record naming the single is decided, and the input waits only on that
-       ring. An opener's delayed state lives in its delay-line slot.
+     - Per-single state sits in a ring of 32 slots (``pcp_coinc_ring``). A
+       slot is freed once its prompt window has closed and every anchor up to
+       the last single matched while it was open is decided, and the input
+       waits only on that ring. An opener's delayed state lives in its
+       delay-line slot, which is freed the same way.
      - coinc_cr01_slot_reuse
    * - CR-02
      - The candidate queue could stop the input for good. Eight singles in
@@ -210,28 +212,30 @@ test or run that covers it. A row whose test is not yet written says so.
        fill a 64-record queue before its head can be decided, so enumeration
        and match stop.
      - high
-     - A partner buffer for at least 2 x 8 + 1 arrivals lies between the
-       match and the enumeration, and multiplicity and best partner are
-       computed at the match.
-     - coinc_cr02_queue_deadlock, coinc_cr02_two_epoch_windows (fails, see
-       the known issues)
+     - A partner buffer of 32 entries lies between the delayed match and the
+       enumeration, and multiplicity and best partner are computed at the two
+       match stages, so the match runs ahead of a full candidate queue.
+     - coinc_cr02_queue_deadlock, coinc_cr02_two_epoch_windows
    * - CR-03
      - A decision could read state that was not yet final. When the merge
        delivers c' (inside the delayed window of opener a) and a far single x
        in one beat, x makes (a, c) decidable before c' reaches the delayed
        match, and DISCARD emits (a, c) with m(a) read as 1.
      - high
-     - The proven time is taken after the delayed match, and the state read
-       bypasses writes of the same clock.
+     - Each window writes its final state with a final bit when it closes,
+       at the prompt match or the delayed match, and a record is decided only
+       once the final bits of both its singles are set. A live single's
+       delayed state is final when it leaves the delayed match and travels
+       in its records.
      - coinc_cr03_final_state
    * - CR-04
      - At 96 Mcps nearly every single opens a delayed window, which gives the
        delay line and the queues 1.5 writes and 1.5 reads a clock. In
        single-port macros the unit would fall to one single a clock.
      - high
-     - The delay line and the queues stay in flops under 4,096 bits per
-       array, or pack two entries a word behind a write buffer and a
-       read-ahead.
+     - The delay lines and the queues stay in flops. Each two-lane queue puts
+       even and odd entries in two banks under 4,096 bits each, so two
+       entries are written and read a clock.
      - coinc_cr04_delay_rate, coinc_cr_rate_8ns
    * - CR-05
      - The delay-line limit differed from the specification. With D = 256 ns,
@@ -239,6 +243,52 @@ test or run that covers it. A row whose test is not yet written says so.
        line of 64 but fits in per-tag lines, and 50 old and 20 new openers
        around a commit differ the same way.
      - high
-     - One credit counter of 64 is shared by both tags, and each credit
-       returns when its delayed window closes.
+     - One credit count of 64 is shared by both tags, and each credit
+       returns when its delayed window closes (passed, closed past the
+       eighth, or closed by a full epoch hold).
      - coinc_cr05_shared_credits
+
+Faults of the review cases
+--------------------------
+
+Each fault below is a deliberate test bug: the fault that its finding
+describes, written as one changed line in ``dv/mutants/review_faults.tsv`` and
+applied by ``dv/mutants/review_faults.sh`` to a copy of ``rtl/`` under
+``build/review_faults/``, never to ``rtl/``. The test of the case then runs on
+the copy. Every test passes on the RTL itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 24 28
+
+   * - Id
+     - Fault
+     - Test
+     - Result on the faulty copy
+   * - CR-01
+     - A ring slot is freed once its window closes, before the records that
+       name it are decided.
+     - coinc_cr01_slot_reuse
+     - Fails: the input stops while records wait on reused slots.
+   * - CR-02
+     - The delayed match waits on room in the candidate queue, as if no
+       partner buffer lay between them.
+     - coinc_cr02_queue_deadlock
+     - Passes. The test runs under ALL, where every record is decided as soon
+       as it reaches the head, so a full queue always drains.
+   * - CR-03
+     - A DISCARD delayed record is decided without the final bit of its
+       opener.
+     - coinc_cr03_final_state
+     - Passes. A record reaches the head of the queue at least three clocks
+       after its anchor leaves the delayed match, and c' follows its anchor
+       there within a clock, so the opener's state is already complete.
+   * - CR-04
+     - The delayed match takes one single a clock, as one access a clock to
+       the delay line would allow.
+     - coinc_cr04_delay_rate
+     - Fails on the input rate.
+   * - CR-05
+     - Each tag counts its own 64 credits.
+     - coinc_cr05_shared_credits
+     - Fails: DELAY_FULL is 4 against 6, and the delayeds differ.
