@@ -382,6 +382,15 @@ module tb_pcp_coinc;
       @(posedge clk);
       if (sent >= stream.size()) quiet++;
       if (got.size() >= model.expected.size() && sent >= stream.size() && quiet > 400) break;
+      // a unit that stops taking its input fails here rather than at the time limit
+      if (sent < stream.size() && drive_cycles - last_take_cycle > 20000) begin
+        check(0, $sformatf(
+              "input stopped: nothing taken in 20000 clocks, %0d of %0d items sent",
+              sent,
+              stream.size()
+              ));
+        break;
+      end
     end
     repeat (200) @(posedge clk);
     driving = 0;
