@@ -16,11 +16,15 @@ Features not built
    * - Feature
      - State
    * - Coincidence pipeline of the plan
-     - The coincidence unit keeps its two-lane structure with every array
-       split under 4,096 bits. The partner buffer, the enumeration stage, the
-       candidate queue with per-record decisions and the ring of narrow
-       per-single slots are not built, and the 128-entry token queue is read
-       through a 64-to-1 select.
+     - The stages and arrays of the plan are built, with three differences.
+       A record is decided once the final bits of its two singles are set,
+       not by a proven time against its key plus the widest W, and the
+       decision reads the narrow state straight from the flops of the ring
+       and the delay-line slots rather than through a registered read. The
+       enumeration and the decision select among the 80 delay-line slots.
+       The arrays add up to 40,496 bits against the plan's 20,000 or so,
+       because the delay lines keep full start times and the partner buffer
+       keeps every prompt partner's sequence number.
    * - Line and branch coverage, formal proofs, place and route
      - Not run yet.
 
@@ -34,25 +38,27 @@ Failing tests and unmet targets
    * - Test or target
      - Reason
    * - Coincidence unit at 64 MHz
-     - Alone it misses the clock by 0.37 ns on 25 endpoints (the best state
-       reached was -0.012 ns), on the delayed match: the lane time, ten
-       delay-line compares, the passed-window count and the delay-line tail
-       pointer in one clock. Two reworks were made (a two-lane pipeline, then
-       split arrays with registered picks and hand-over registers), so the
-       miss is listed rather than worked further. The unit is also large,
-       451,922 cells and 6.40 mm\ :sup:`2` alone. Whole-design figures are
-       in ``syn/README.rst``.
+     - The rebuilt unit misses the clock by far. Alone (``make synth-units
+       SYNTH_UNITS=pcp_coinc BUILDS=small``) its first version gave 412,579
+       cells, 5.44 mm\ :sup:`2` and a worst slack of -13.52 ns on 30,842 of
+       41,615 endpoints, 182 cells deep, from the hand-over queue through the
+       delayed match to the partner buffer. The delayed match takes both lanes
+       in one clock, each with the compares against 20 open windows, the rank
+       of the kept windows, their order and the best opener, and the prompt
+       match does the same for the open prompt list. Both stages must be cut
+       into several clocks, with the list state fed back, before the unit
+       can meet the clock.
    * - Timing at 64 MHz
      - ``make synth`` takes the whole default build (1,295,289 cells,
        28.18 mm²) but misses the clock by 5.456 ns on 1,253 of 178,617
        endpoints. The worst path is a step of the clock fit's slope divider
        (see Clock fit at 64 MHz). Because that path misses by far, synthesis
-       stops working towards the clock on the whole design, and the
-       coincidence unit (-1.05 ns, 1,206 endpoints), the R-wave detector
-       (-1.15 ns), the R-wave filter (-0.94 ns) and the ECG front end
-       (-0.58 ns) miss as well, although the R-wave units and the front end
-       meet the clock alone (``make synth-units``, default build). Every
-       other unit meets the clock in the whole design.
+       stops working towards the clock on the whole design, and the R-wave
+       detector (-1.15 ns), the R-wave filter (-0.94 ns) and the ECG front
+       end (-0.58 ns) miss as well, although they meet the clock alone
+       (``make synth-units``, default build). These figures are from before
+       the coincidence unit was rebuilt, and ``make synth`` has not been run
+       on the rebuilt unit.
    * - Clock fit at 64 MHz
      - Alone (``make synth-units SYNTH_UNITS=pcp_ecg_clockfit
        BUILDS=default``) the clock fit misses the clock by 2.52 ns on 8
@@ -67,13 +73,21 @@ Failing tests and unmet targets
        logic meets the clock. A step over two clocks would not fit the slope
        stage's 128 clocks, and a divider with a redundant remainder has not
        been built.
-   * - Coincidence input rate
-     - At W = 8 ns with every pair passing, coinc_rate gives 1.345 singles
-       per clock in and 1.66 pairs per clock out, below the two items a clock
-       that the output allows. With uniform randoms, coinc_cr_rate_8ns gives
-       1.994 items per clock out. What limits the first case has not been
-       found. The throughput target at 96 Mcps with a 4 ns window is met
-       (top_throughput).
+   * - top_stress_8ns
+     - The coincidence unit counts one WINDOW_FULL, a single with 8 earlier
+       partners, in the stress stream, so the check that no loss counter
+       moves fails. The list-mode equals the model word for word, the loss
+       word included. The generator stops making singles while a link queue
+       is full, so the stream depends on the link backpressure, which the
+       rebuilt unit changed. Where the dense group of singles comes from has
+       not been analysed.
+   * - Open mutant survivor M060
+     - The row that stops the merge horizon from closing prompt windows
+       while the coincidence unit's input queue is empty survives. The
+       windows then close only when the next single arrives, and every test
+       stream ends with a single far after the others, so the output is the
+       same. A test that checks the output before that last single is sent
+       has not been written.
    * - Open mutant survivor M059
      - The row of ``dv/mutants/mutants.tsv`` that changes the reset value of
        the R-wave detector's period register survives. Every band sample
@@ -259,16 +273,9 @@ Weaknesses
        48-bit range after every sector went stale takes about 1.8 million
        clocks to catch up.
    * - Mutant equivalence proofs
-     - The proofs of M026, M047, M052 and M055 are of the netlists that yosys
-       builds with read_slang. In M047 and M055 a mutated loop reads past the
-       end of a vector, and the front end follows the language there: a branch
-       whose condition is unknown is not taken, so the netlist equals that of
-       the RTL. A synthesis tool that resolved that unknown otherwise would
-       build a different circuit from the mutated text. The simulator follows
-       the same rule, in four states and with the window stage in two states
-       (``--two-state=1``), where coinc_random_init still passes on M055. The
-       clock fit's slot RAM is a black box in the proof of M052, read alike
-       by both copies.
+     - The proofs of M026 and M052 are of the netlists that yosys builds
+       with read_slang. The clock fit's slot RAM is a black box in the proof
+       of M052, read alike by both copies.
    * - top_wrap and top_wrap_window
      - Marks are never skipped and the first is 250,000,000 LSBs after reset,
        so a single near the wrap leaves the merge only after the frontier has
@@ -283,13 +290,17 @@ Weaknesses
        follows, which the specification allows, would cut the walk to 1.13
        million clocks.
    * - Review tests of the coincidence unit
-     - No faulty variant of the unit was run against coinc_cr01_slot_reuse,
-       coinc_cr02_queue_deadlock, coinc_cr03_final_state and
-       coinc_cr05_shared_credits, so that they catch their faults is argued
-       from the stimulus only. In coinc_cr01_slot_reuse the unit took at most
-       48 singles after a pair under test before the pair left, so the
-       64-single overwrite was offered (100 to 400 singles follow each pair)
-       but not reached.
+     - ``dv/mutants/review_faults.sh`` applies the fault of each review case
+       to a copy of the RTL (see the design review). coinc_cr01_slot_reuse,
+       coinc_cr04_delay_rate and coinc_cr05_shared_credits fail on their
+       faults. coinc_cr02_queue_deadlock passes on a match that waits on the
+       candidate queue, because under ALL every record is decided at once,
+       and coinc_cr03_final_state passes on a decision that skips the
+       opener's final bit, because the pipeline brings c' to the delayed
+       match before (a, c) reaches the head of the queue. Neither test has a
+       variant yet that catches its fault on the rebuilt unit. In
+       coinc_cr01_slot_reuse the unit took up to 37 singles while a pair under
+       test was inside it, past the 32 slots of the ring.
    * - R-wave detector start
      - No beat is reported before the filters settle and the learning span
        ends, 640 samples and 150 band samples after the enable (0.62 s at

@@ -223,8 +223,8 @@ Prompt match
 ~~~~~~~~~~~~
 
 The open list keeps its entries in merge order. A window leaves the list once
-a later single lies more than its W after it, or, while no item waits before
-the delayed match, once the merge horizon does. It may leave from any position.
+a later single lies more than its W after it, or, while the input queue is
+empty, once the merge horizon does. It may leave from any position.
 Each entry carries the running multiplicity (saturated at 3) and the best
 passing partner of its single, with the energy sum. When the entry leaves,
 both are written into the single's slot with its final bit, so the decision
@@ -235,9 +235,10 @@ Delayed match
 
 Each tag has a line of its openers in start order (``pcp_coinc_fifo2``, up to
 DELAY_CREDITS entries) and in front of it a list of LOOK = 10 windows, filled
-from the head of the line at up to two a clock. A live single is matched only
-when the head of each line starts after it, so the lists hold every window
-that contains it. Because the singles of one tag inside one W have at most
+from the head of the line at up to two a clock before the match, so a window
+pushed in one clock is matched in the next. A live single waits while a window
+still in its line has started, so the lists hold every window that contains
+it. Because the singles of one tag inside one W have at most
 8 earlier partners, at most 8 windows of a tag contain a live single, and a
 list of 10 never stops the match for good. The two lists are matched side by
 side. When more than 8 windows cover a single, the 8 that start earliest are
@@ -255,9 +256,9 @@ Enumeration and decision
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A partner buffer entry holds a prompt mask over the 8 list positions and the
-other lane, with the slot of each position, and the delayed windows in opener
-order with their delay-line slots. An arrival without partners is taken from
-the buffer without an item. A time mark takes the WINDOW_FULL and DELAY_FULL
+other lane, with the sequence number of each position, and the delayed windows
+in opener order with their delay-line slots. An arrival without partners is
+not written into the buffer, so it costs no clock of the enumeration. A time mark takes the WINDOW_FULL and DELAY_FULL
 counts of the singles before it, and the enumeration adds a loss report after
 the mark for each cause whose count changed, HOLD_CLOSED included.
 
@@ -282,27 +283,54 @@ up to then has been decided.
    Array                   Module            Entries x bits     Bits
    ======================= ================= ================== ==================
    Input queue             pcp_coinc_prompt  8 x 121            968
-   Open prompt windows     pcp_coinc_prompt  8 x 88             704
-   Hand-over queue         pcp_coinc_prompt  4 x 195            780
+   Open prompt windows     pcp_coinc_prompt  8 x 97             776
+   Hand-over queue         pcp_coinc         4 x 221            884
    Ring, single data       pcp_coinc_ring    32 x 64            2,048
-   Ring, narrow state      pcp_coinc_ring    32 x 17            544
-   Delay lines             pcp_coinc_delay   2 x 64 x 63        2 x 4,032
-   Open delayed windows    pcp_coinc_delay   2 x 10 x 94        1,880
-   Delay-line slots        pcp_coinc_delay   80 x 46            3,680
-   Partner buffer          pcp_coinc_enum    32 x 225           7,200
-   Candidate queue         pcp_coinc_decide  32 x 123           3,936
+   Ring, narrow state      pcp_coinc_ring    32 x 20            640
+   Delay lines             pcp_coinc_delay   2 x 64 x 79        10,112
+   Open delayed windows    pcp_coinc_delay   2 x 10 x 103       2,060
+   Delay-line slots        pcp_coinc_delay   80 x 50            4,000
+   Partner buffer          pcp_coinc_enum    32 x 248           7,936
+   Candidate queue         pcp_coinc_decide  32 x 130           4,160
    Epoch hold              pcp_coinc_order   64 x 96            6,144
    Output queue            pcp_coinc_order   8 x 96             768
    ======================= ================= ================== ==================
 
-The two-lane queues (``pcp_coinc_fifo2``) put even and odd entries in two
-banks and cut the entry into slices, so no array passes 4,096 bits and no read
-selects among more than 32 entries. The delay lines keep the full start time
-instead of an offset against the running time, because a window may wait up
-to 256 ns past its opener.
+The arrays add up to 40,496 bits. The two-lane queues (``pcp_coinc_fifo2``)
+put even and odd entries in two banks and cut the entry into slices, so no
+array passes 4,096 bits and no queue read selects among more than 32 entries.
+The delay-line slots are kept as separate arrays of one field each, every one
+under 4,096 bits, but the enumeration and the decision read them among 80
+slots. The input, hand-over and output queues are not in the plan. They let
+each stage take its ready from a registered count.
+
+The delay lines keep the full start time and the sector and energy of every
+opener, and the partner buffer keeps the sequence numbers of all nine prompt
+positions, which is where the unit spends most of its bits beyond the plan.
 
 The unit has no parameter of the build, so the 4-sector and the 16-sector
 builds contain the same coincidence unit.
+
+.. table:: Measured figures of pcp_coinc
+
+   ============================== ============================================ ==========================================
+   Figure                         Value                                        Measured by
+   ============================== ============================================ ==========================================
+   Cells, area                    412,579 cells, 5,435,234 um2                 ``make synth-units`` (pcp_coinc, small)
+   Worst setup slack, slow corner -13.52 ns, 30,842 of 41,615 endpoints,       as above
+                                  182 cells deep, from the hand-over queue
+                                  through the delayed match to the partner
+                                  buffer
+   Output rate, W = 8 ns, every   1.999 items a clock over the busy clocks,    ``make test-one T=coinc_rate``
+   pair passing                   1.381 singles a clock in over the whole run
+   Output rate, uniform randoms   2.000 items a clock over the busy clocks     ``make test-one T=coinc_cr_rate_8ns``
+   at 96 Mcps, W = 8 ns
+   Input rate, W = 1 ns           1.632 singles a clock                        ``make test-one T=coinc_rate_input``
+   ============================== ============================================ ==========================================
+
+The synthesis figures are of the first version of the rebuilt unit, before
+the delayed-window lists were filled ahead of the match. The unit does not
+meet the clock, and its register count was not taken from that run.
 
 Beat source and gate tagger
 ---------------------------

@@ -2,9 +2,10 @@
 # fail. Each line has its reason. make synth lists the units it left out and
 # make synth-units prints KNOWN (or FIXED when one passes) for the others.
 
-# pcp_coinc alone misses the clock by 0.37 ns (25 endpoints) on the delayed
-# match: lane time, ten delay-line compares, the passed-window count and the
-# delay-line tail pointer in one clock. The path is listed in the known issues.
+# pcp_coinc alone misses the clock by 13.5 ns: its delayed match takes both
+# lanes against 20 open windows, ranks and orders the kept ones and finds the
+# best opener in one clock, and the prompt match does the same for its list.
+# The stages are not yet cut into several clocks; see the known issues.
 SYNTH_KNOWN_FAIL += pcp_coinc
 
 # pcp_ingress alone misses the clock on commit_limit_r, the commit time plus
