@@ -104,7 +104,7 @@ module pcp_coinc_delay
     assign line_head[t][1] = opener_t'(line_out[t][1]);
   end
 
-  // per-clock work: lanes in order, then closes, then the refill
+  // per-clock work: refill, lanes in order, then closes
   window_t work[2][LOOK];
   logic [1:0][LOOK-1:0] work_valid;
   logic [1:0][LOOK-1:0] closed;

@@ -30,8 +30,8 @@ module pcp_coinc_enum
 );
 
   localparam int ENTRY_W = $bits(entry_t);
-  // prompt positions, then delayed openers; a token uses bit 0 and a time mark
-  // bits 1 to 3 for its loss reports
+  // prompt positions, then delayed openers, while a token uses bit 0 and a time
+  // mark bits 1 to 3 for its loss reports
   localparam int ITEM_N = PROMPT_N + OPEN_MAX;
   localparam int INDEX_W = $clog2(ITEM_N);
 

@@ -176,7 +176,7 @@ module pcp_coinc_prompt
     for (int j = 0; j < CAND_N; j++) begin
       score = '0;
       if (j >= OPEN_MAX) begin
-        // earlier partners; the first of an equal sum wins
+        // earlier partners, the first of an equal sum winning
         for (int k = 0; k < CAND_N; k++) begin
           if (covered[j][k]) begin
             score.mult = mult_add(score.mult, 2'd1);
