@@ -39,10 +39,10 @@ Failing tests and unmet targets
      - Reason
    * - Coincidence unit at 64 MHz
      - The rebuilt unit misses the clock by far. Alone (``make synth-units
-       SYNTH_UNITS=pcp_coinc BUILDS=small``) its first version gave 412,579
-       cells, 5.44 mm\ :sup:`2` and a worst slack of -13.52 ns on 30,842 of
-       41,615 endpoints, 182 cells deep, from the hand-over queue through the
-       delayed match to the partner buffer. The delayed match takes both lanes
+       SYNTH_UNITS=pcp_coinc BUILDS=small``) it gives 401,195 cells, 5.37
+       mm\ :sup:`2` and a worst slack of -17.27 ns on 33,132 of 41,615
+       endpoints, 202 cells deep, from the valid bits of the open delayed
+       windows through the delayed match to the partner buffer. The delayed match takes both lanes
        in one clock, each with the compares against 20 open windows, the rank
        of the kept windows, their order and the best opener, and the prompt
        match does the same for the open prompt list. Both stages must be cut

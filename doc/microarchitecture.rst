@@ -316,11 +316,12 @@ builds contain the same coincidence unit.
    ============================== ============================================ ==========================================
    Figure                         Value                                        Measured by
    ============================== ============================================ ==========================================
-   Cells, area                    412,579 cells, 5,435,234 um2                 ``make synth-units`` (pcp_coinc, small)
-   Worst setup slack, slow corner -13.52 ns, 30,842 of 41,615 endpoints,       as above
-                                  182 cells deep, from the hand-over queue
-                                  through the delayed match to the partner
-                                  buffer
+   Cells, registers, area         401,195 cells, 41,177 registers,             ``make synth-units`` (pcp_coinc, small)
+                                  5,370,045 um2
+   Worst setup slack, slow corner -17.27 ns, 33,132 of 41,615 endpoints,       as above
+                                  202 cells deep, from the valid bits of the
+                                  open delayed windows through the delayed
+                                  match to the partner buffer
    Output rate, W = 8 ns, every   1.999 items a clock over the busy clocks,    ``make test-one T=coinc_rate``
    pair passing                   1.381 singles a clock in over the whole run
    Output rate, uniform randoms   2.000 items a clock over the busy clocks     ``make test-one T=coinc_cr_rate_8ns``
@@ -328,9 +329,7 @@ builds contain the same coincidence unit.
    Input rate, W = 1 ns           1.632 singles a clock                        ``make test-one T=coinc_rate_input``
    ============================== ============================================ ==========================================
 
-The synthesis figures are of the first version of the rebuilt unit, before
-the delayed-window lists were filled ahead of the match. The unit does not
-meet the clock, and its register count was not taken from that run.
+The unit does not meet the clock (see the known issues).
 
 Beat source and gate tagger
 ---------------------------
