@@ -179,8 +179,8 @@ which fixes their place among the coincidences.
    Parameter      Default Meaning
    ============== ======= ==============================================================
    SLOT_DEPTH     32      Per-single slots in the ring, a power of two from 4 to 64
-   LINE_SLOTS     80      Delay-line slots, at least DELAY_CREDITS + 2
-   DELAY_CREDITS  64      Open delayed windows of both tags together (DELAY_LINE_DEPTH)
+   LINE_SLOTS     80      Delay-line slots, DELAY_CREDITS + 2 to 128
+   DELAY_CREDITS  64      Open delayed windows of both tags together, 3 to 126
    BUFFER_DEPTH   32      Entries of the partner buffer, a power of two of at least 4
    QUEUE_DEPTH    32      Records of the candidate queue, a power of two of at least 4
    HOLD_DEPTH     64      Items of the epoch hold, a power of two of at least 4
@@ -188,8 +188,9 @@ which fixes their place among the coincidences.
 
 Only DELAY_CREDITS and HOLD_DEPTH change the behaviour at the ports. The
 other sizes change when the input waits, and a size below the default can
-make the unit wait for good where the default would not (a ring or a partner
-buffer that cannot hold the singles inside one window). The interface fixes
+make the unit wait for good where the default would not. A ring of 8 slots
+or fewer does so as soon as 7 prompt windows are open, because the input
+then waits for a slot that only a later single can free. The interface fixes
 DELAY_CREDITS and HOLD_DEPTH at their defaults.
 
 .. table:: Stages of pcp_coinc
