@@ -189,9 +189,9 @@ which fixes their place among the coincidences.
 Only DELAY_CREDITS and HOLD_DEPTH change the behaviour at the ports. The
 other sizes change when the input waits, and a size below the default can
 make the unit wait for good where the default would not. A ring of 8 slots
-or fewer does so as soon as 7 prompt windows are open, because the input
-then waits for a slot that only a later single can free. The interface fixes
-DELAY_CREDITS and HOLD_DEPTH at their defaults.
+or fewer does so once 7 prompt windows are open while an item waits at the
+input, because the input then waits for a slot that only a later single can
+free. The interface fixes DELAY_CREDITS and HOLD_DEPTH at their defaults.
 
 .. table:: Stages of pcp_coinc
 
