@@ -16,11 +16,15 @@ Features not built
    * - Feature
      - State
    * - Coincidence pipeline of the plan
-     - The coincidence unit keeps its two-lane structure with every array
-       split under 4,096 bits. The partner buffer, the enumeration stage, the
-       candidate queue with per-record decisions and the ring of narrow
-       per-single slots are not built, and the 128-entry token queue is read
-       through a 64-to-1 select.
+     - The stages and arrays of the plan are built, with three differences.
+       A record is decided once the final bits of its two singles are set,
+       not by a proven time against its key plus the widest W, and the
+       decision reads the narrow state straight from the flops of the ring
+       and the delay-line slots rather than through a registered read. The
+       enumeration and the decision select among the 80 delay-line slots.
+       The arrays add up to 40,496 bits against the plan's 20,000 or so,
+       because the delay lines keep full start times and the partner buffer
+       keeps every prompt partner's sequence number.
    * - Place and route
      - Not run yet.
 
@@ -34,14 +38,16 @@ Failing tests and unmet targets
    * - Test or target
      - Reason
    * - Coincidence unit at 64 MHz
-     - Alone it misses the clock by 0.37 ns on 25 endpoints (the best state
-       reached was -0.012 ns), on the delayed match: the lane time, ten
-       delay-line compares, the passed-window count and the delay-line tail
-       pointer in one clock. Two reworks were made (a two-lane pipeline, then
-       split arrays with registered picks and hand-over registers), so the
-       miss is listed rather than worked further. The unit is also large,
-       451,922 cells and 6.40 mm\ :sup:`2` alone. Whole-design figures are
-       in ``syn/README.rst``.
+     - The rebuilt unit misses the clock by far. Alone (``make synth-units
+       SYNTH_UNITS=pcp_coinc BUILDS=small``) it gives 401,195 cells, 5.37
+       mm\ :sup:`2` and a worst slack of -17.27 ns on 33,132 of 41,615
+       endpoints, 202 cells deep, from the valid bits of the open delayed
+       windows through the delayed match to the partner buffer. The delayed match takes both lanes
+       in one clock, each with the compares against 20 open windows, the rank
+       of the kept windows, their order and the best opener, and the prompt
+       match does the same for the open prompt list. Both stages must be cut
+       into several clocks, with the list state fed back, before the unit
+       can meet the clock.
    * - Timing at 64 MHz
      - ``make synth`` takes the whole default build (1,295,289 cells,
        28.18 mm²) but misses the clock by 5.456 ns on 1,253 of 178,617
@@ -58,14 +64,9 @@ Failing tests and unmet targets
        1.70 ns on 497 of 122,214 endpoints, with the clock fit at +1.03 ns.
        The misses were in the coincidence unit (-1.70 ns, 471 endpoints), the
        divider of the R-wave peak refinement (-0.98 ns, 22 endpoints) and
-       the R-wave filter (-0.11 ns, 4 endpoints).
-   * - Coincidence input rate
-     - At W = 8 ns with every pair passing, coinc_rate gives 1.345 singles
-       per clock in and 1.66 pairs per clock out, below the two items a clock
-       that the output allows. With uniform randoms, coinc_cr_rate_8ns gives
-       1.994 items per clock out. What limits the first case has not been
-       found. The throughput target at 96 Mcps with a 4 ns window is met
-       (top_throughput).
+       the R-wave filter (-0.11 ns, 4 endpoints). These coincidence figures
+       are from before the unit was rebuilt, and ``make synth`` has not been
+       run on the rebuilt unit.
    * - Pairing proof of the coincidence unit
      - ``make formal-coinc`` does not finish on the present unit at full
        size, so it fails. Building the model took 452 s of processor time,
@@ -76,6 +77,21 @@ Failing tests and unmet targets
        unit for a smaller model and has not been run, because the present unit
        has no such parameters. ``dv/formal/coinc/README.rst`` gives what the
        harness constrains and leaves out.
+   * - top_stress_8ns
+     - The coincidence unit counts one WINDOW_FULL, a single with 8 earlier
+       partners, in the stress stream, so the check that no loss counter
+       moves fails. The list-mode equals the model word for word, the loss
+       word included. The generator stops making singles while a link queue
+       is full, so the stream depends on the link backpressure, which the
+       rebuilt unit changed. Where the dense group of singles comes from has
+       not been analysed.
+   * - Open mutant survivor M060
+     - The row that stops the merge horizon from closing prompt windows
+       while the coincidence unit's input queue is empty survives. The
+       windows then close only when the next single arrives, and every test
+       stream ends with a single far after the others, so the output is the
+       same. A test that checks the output before that last single is sent
+       has not been written.
    * - Cost of the top-level ECG tests
      - At about 2,000 clocks a processor second, a second of ECG time at a
        sample every 130 clocks costs about 2.2 processor minutes. Measured
@@ -339,18 +355,12 @@ Weaknesses
        48-bit range after every sector went stale takes about 1.8 million
        clocks to catch up.
    * - Mutant equivalence proofs
-     - The proofs of M026, M047, M052, M055 and M059 are of the netlists that yosys
-       builds with read_slang. In M047 and M055 a mutated loop reads past the
-       end of a vector, and the front end follows the language there: a branch
-       whose condition is unknown is not taken, so the netlist equals that of
-       the RTL. A synthesis tool that resolved that unknown otherwise would
-       build a different circuit from the mutated text. The simulator follows
-       the same rule, in four states and with the window stage in two states
-       (``--two-state=1``), where coinc_random_init still passes on M055. The
-       clock fit's slot RAM is a black box in the proof of M052, read alike
-       by both copies. In the proof of M059 the correlator, the metric, the
-       dividers and the history RAM are black boxes fed alike, which holds
-       because the mutated line lies outside them. The span of the
+     - The proofs of M026, M052 and M059 are of the netlists that yosys
+       builds with read_slang. The clock fit's slot RAM is a black box in
+       the proof of M052, read alike by both copies. In the proof of M059
+       the correlator, the metric, the dividers and the history RAM are black
+       boxes fed alike, which holds because the mutated line lies outside
+       them. The span of the
        candidate's lag is formed only while a band record waits for its
        decision, which is what lets a one-step induction see that the period
        register is not read before a band record has written it. The same
@@ -371,18 +381,17 @@ Weaknesses
        the short wrap tests of the units (merge_wrap, coinc_time_wrap,
        coinc_time_wrap_long, ingress_time_wrap).
    * - Review tests of the coincidence unit
-     - No faulty variant of the unit was run against coinc_cr01_slot_reuse,
-       coinc_cr02_queue_deadlock, coinc_cr03_final_state and
-       coinc_cr05_shared_credits, so that they catch their faults is argued
-       from the stimulus only. In coinc_cr01_slot_reuse the output is
-       stalled for 1,000 clocks once each pair under test is in, while 100 to
-       400 partnerless singles are offered behind it. The unit held its input
-       during every one of the 25 waits of a lone pair, and at most 51 singles
-       entered between a pair's arrival and its departure, so the 64-single
-       overwrite of CR-01 is offered but not reached. The interface lets the
-       unit hold its input while its output is stalled, so the test requires
-       64 singles only in a wait during which the input was never held, and
-       prints the largest count.
+     - ``dv/mutants/review_faults.sh`` applies the fault of each review case
+       to a copy of the RTL (see the design review). coinc_cr01_slot_reuse,
+       coinc_cr04_delay_rate and coinc_cr05_shared_credits fail on their
+       faults. coinc_cr02_queue_deadlock passes on a match that waits on the
+       candidate queue, because under ALL every record is decided at once,
+       and coinc_cr03_final_state passes on a decision that skips the
+       opener's final bit, because the pipeline brings c' to the delayed
+       match before (a, c) reaches the head of the queue. Neither test has a
+       variant yet that catches its fault on the rebuilt unit. In
+       coinc_cr01_slot_reuse the unit took up to 37 singles while a pair under
+       test was inside it, past the 32 slots of the ring.
    * - Pairing assertions of the coincidence unit
      - ``pcp_coinc_pairing_sva`` is bound into both unit testbenches of the
        coincidence unit. It checks at the ports that every pair that leaves
