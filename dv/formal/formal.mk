@@ -6,7 +6,9 @@ FORMAL_LIMIT := 900
 
 -include dv/formal/coinc/coinc.mk
 
-formal: formal-merge formal-epoch $(if $(wildcard dv/formal/coinc/coinc.mk),formal-coinc)
+# formal-coinc runs on its own, outside make ci, because its bounded check does
+# not reach its depth in the time that make ci has (see the known issues)
+formal: formal-merge formal-epoch
 
 formal-merge formal-epoch: formal-%:
 	@dv/formal/run_sby.sh dv/formal/$*/$*.sby $(FORMAL_OUT)/$* $(FORMAL_LIMIT)

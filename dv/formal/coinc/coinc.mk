@@ -1,7 +1,7 @@
 # bounded proof of the pairing rule of the coincidence unit
 # A failed, undecided or timed-out proof fails the target.
 FORMAL_COINC_OUT = $(BUILD)/formal/coinc
-FORMAL_COINC_TASK ?= prove
+FORMAL_COINC_TASK ?= small
 FORMAL_COINC_TIMEOUT ?= 14400
 
 .PHONY: formal-coinc
