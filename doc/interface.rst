@@ -816,10 +816,13 @@ acquisition and R-wave detection), whose R time estimates the true R peak on
 scanner time. Each R-wave reaches the beat classifier at most DETECT_LATENCY
 after its time, and GATE_DELAY must be larger than DETECT_LATENCY.
 
-Both sources pass the same refractory rule. An R-wave whose time is less than
-``REFRACTORY * 2^16`` after the last R-wave that the classifier took, or that
-reaches the classifier fewer than RR_SETTLE = 512 clocks after it, is ignored
-and counted as REFRACTORY. Both rules use the active REFRACTORY and are
+Both sources pass the same refractory rule. An R-wave is ignored and counted
+as REFRACTORY when its time is less than ``REFRACTORY * 2^16`` after the last
+R-wave that the classifier took, or is not after it at all, or when it reaches
+the classifier fewer than RR_SETTLE = 512 clocks after it. An R-wave timed at
+or before the last one taken is therefore inside the refractory period (after
+a switch of BEAT_SOURCE, the detector's R-wave of the heartbeat whose trigger
+R-wave was taken can be timed a few milliseconds before it). Both rules use the active REFRACTORY and are
 measured from the last R-wave taken, not from one ignored. The active source
 is read when an R-wave arrives, and an R-wave of the other source is ignored
 without a count.

@@ -41,6 +41,7 @@ module pcp_beat_arrival
 
   // refractory state
   half_t gap_high;
+  logic gap_before;
   logic too_close_time;
   logic too_close_clock;
   logic take;
@@ -84,8 +85,13 @@ module pcp_beat_arrival
   // clock's; an r-wave right behind a taken one fails the clock rule anyway.
   assign gap_high = arrive_time_r[TIME_W-1:HALF_W] - last_taken_r[TIME_W-1:HALF_W] -
       half_t'(arrive_borrow_r);
-  assign too_close_time = last_taken_valid_r && (gap_high[HALF_W-1:HALF_W-GAP_TOP_W] == '0) &&
-      ({gap_high[HALF_W-GAP_TOP_W-1:0], arrive_low_r} < arrive_refractory_r);
+  // A gap with its top bit set is an r-wave timed before the last one taken,
+  // and the time rule ignores it. An equal time fails the compare, because
+  // REFRACTORY is at least 1.
+  assign gap_before = gap_high[HALF_W-1];
+  assign too_close_time = last_taken_valid_r && (gap_before ||
+      ((gap_high[HALF_W-2:HALF_W-GAP_TOP_W] == '0) &&
+      ({gap_high[HALF_W-GAP_TOP_W-1:0], arrive_low_r} < arrive_refractory_r)));
   assign too_close_clock = (settle_r < SETTLE_W'(RR_SETTLE));
   assign take = arrive_valid_r && !too_close_time && !too_close_clock;
 

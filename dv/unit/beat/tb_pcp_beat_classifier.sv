@@ -1,7 +1,7 @@
 module tb_pcp_beat_classifier #(
     // 0 verdicts and misses, 1 r-wave class commits, 2 gate delay shortened,
     // 3 adaptive band, 4 lead-off, 5 source switching, 6 refractory rules,
-    // 7 full record queue
+    // 7 full record queue, 8 r-waves at or before the last one taken
     parameter int unsigned SCENARIO = 0,
     parameter int unsigned N_BEATS = 40,
     // local time per clock is the register's largest step shifted left by this,
@@ -215,7 +215,10 @@ module tb_pcp_beat_classifier #(
     bit apply;
     // the other source is ignored without a count
     if (src != m_active.beat_source) return;
-    if (m_taken_valid && ((edge_n - m_taken_edge) < SETTLE || (t - m_taken_time) < span(
+    // an r-wave that is not after the last one taken is ignored too
+    if (m_taken_valid && ((edge_n - m_taken_edge) < SETTLE || !time_before(
+            m_taken_time, t
+        ) || (t - m_taken_time) < span(
             m_active.refractory
         ))) begin
       m_refractory++;
@@ -458,6 +461,14 @@ module tb_pcp_beat_classifier #(
     trigger_time  <= m_taken_time + offset;
     @(posedge clk);
     trigger_valid <= 1'b0;
+  endtask
+
+  task automatic pulse_ecg_after_taken(int unsigned clocks, time_t offset);
+    repeat (clocks) @(posedge clk);
+    ecg_valid <= 1'b1;
+    ecg_time  <= m_taken_time + offset;
+    @(posedge clk);
+    ecg_valid <= 1'b0;
   endtask
 
   task automatic pulse_ecg(int unsigned clocks, time_t detect = 0);
@@ -795,6 +806,32 @@ module tb_pcp_beat_classifier #(
         wait_clocks(3500);
         settle();
       end
+      8: begin
+        // every r-wave comes past RR_SETTLE, so only the time rule decides
+        beats(4);
+        pulse_trigger_after_taken(600, '0);
+        pulse_trigger_after_taken(600, -time_t'(1));
+        pulse_trigger_after_taken(600, -span(1300));
+        pulse_trigger_after_taken(600, time_t'(1) << (TIME_W - 1));
+        rwave_after(600, 10);
+
+        // a commit that switches to the detector applies at a trigger r-wave,
+        // and the detector's r-wave of the same heartbeat is timed before it
+        s = base_settings;
+        s.beat_source = 1'b1;
+        s.detect_latency = 1500;
+        commit(s);
+        rwave_after(1000, 10);
+        pulse_ecg_after_taken(530, -span(20));
+        rwave_after(1000, 10);
+        pulse_ecg_after_taken(700, -span(2));
+        rwave_after(900, 10);
+        rwave_after(3000, 10);
+        pulse_ecg_after_taken(600, -span(3000));
+        rwave_after(1000, 10);
+        wait_clocks(4500);
+        settle();
+      end
       default: begin
         // a full record queue holds a commit back to a boundary with room
         beats(4);
@@ -887,6 +924,9 @@ module tb_pcp_beat_classifier #(
       4: check(n_leadoff >= 8 && n_adaptive >= 20, "too few lead-off closes");
       5: check(n_commits >= 6, "too few source switches");
       6: check(n_ignored >= 10, "too few refractory r-waves");
+      8:
+      check(n_ignored == 7, $sformatf(
+            "%0d r-waves ignored, 7 sent at or before the last taken", n_ignored));
       7:
       check(n_commits >= 3 && n_deferred >= 3, $sformatf(
             "%0d commits, %0d held back for room", n_commits, n_deferred));

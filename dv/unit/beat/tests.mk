@@ -101,6 +101,15 @@ beat_commit_room_SEED := 1
 beat_commit_room_ARGS := -G SCENARIO=7
 beat_commit_room_RANDINIT :=
 
+# r-waves timed at or before the last one taken, also right after a commit
+# switches the source
+TESTS += beat_refractory_earlier
+beat_refractory_earlier_FILES := $(UB)/classifier.f
+beat_refractory_earlier_TOP := tb_pcp_beat_classifier
+beat_refractory_earlier_SEED := 1
+beat_refractory_earlier_ARGS := -G SCENARIO=8
+beat_refractory_earlier_RANDINIT :=
+
 # gate tagger
 TESTS += beat_gate_codes
 beat_gate_codes_FILES := $(UB)/tagger.f
