@@ -239,6 +239,13 @@ live sector's horizon or held by a drained single of a stale sector, so that
 the rejoining sector can never send a single before one already merged. Backpressure never makes a sector stale, because silence is
 measured on TVALID.
 
+A sector's stale declaration or rejoin waits while a stale or recovery marker
+of that sector (see Merge) has not yet left the merge. A held declaration is
+made in the first clock after the marker has left. A held rejoin keeps TREADY
+low, and the waiting beat rejoins the sector once the marker has left. Every
+stale declaration and every rejoin therefore places its own marker, however
+long the merge output is backpressured.
+
 Merge
 -----
 

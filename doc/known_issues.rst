@@ -144,26 +144,12 @@ Failing tests and unmet targets
        passes.
    * - merge_marker_flood
      - The merge keeps one pending stale and one pending recovery marker per
-       sector. A sector that flaps between stale and live faster than the
-       token walk loses markers. The test declares sectors stale at random,
-       faster than STALE_TIMEOUT allows.
-   * - merge_marker_stall
-     - The limit of 64 clocks on STALE_TIMEOUT does not keep the merge out of
-       the case above when its output is stalled. With
-       STALE_TIMEOUT at 64 clocks, every sector silent for exactly the timeout
-       and stale for one to three clocks, and the sink stalled for 100 to
-       1,500 clocks at a time, a sector is declared stale up to 17 times in
-       one stall. The merge still holds only one pending marker of each kind
-       per sector, so its own assertion ``a_marker_overrun`` fires from the
-       first stall (seed 19, about clock 135) and the first marker out of
-       order is a STALE word of sector 0 with frontier ``0xe80c6fe`` where
-       the one with ``0x162477a`` was due. The specification places a marker
-       for every declaration and every rejoin, and a sink stall of that
-       length happens in pcp_top whenever the ring is full and the host is
-       slow, so the merge must keep markers while its output is stalled.
-       A copy of the test with stalls of only 10 to 40 clocks, run once on
-       the same seed, still fired the assertion 14 times, because all 16
-       sectors flapping at that rate give about one marker every two clocks.
+       sector, and a sector waits with its next stale declaration or rejoin
+       while one of its markers is pending (``o_marker_busy``). This test
+       drives the merge's stale and rejoin inputs without that wait and
+       declares sectors stale at random, faster than STALE_TIMEOUT allows,
+       so a sector that flaps faster than the token walk loses markers and
+       ``a_marker_overrun`` fires. The ingress cannot produce this stimulus.
 
 Weaknesses
 ----------

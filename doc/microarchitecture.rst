@@ -55,6 +55,17 @@ back its frontier (``i_frontier``), which the ingress uses when it rejoins.
 ``o_rejoin`` pulses for one clock at a rejoin, with ``o_horizon`` holding the
 rejoin time in that clock.
 
+The merge keeps one pending stale and one pending recovery marker per sector
+(``stale_pend_r``, ``recover_pend_r``). To keep a sector to one marker at a
+time, it returns ``o_marker_busy`` for each sector, high from the clock in
+which ``i_stale`` rises or ``i_rejoin`` pulses until the marker has been loaded
+into the output lanes. While it is high the ingress makes no stale declaration,
+and a stale sector holds TREADY low instead of rejoining. The busy bit includes
+the event's own first clock because the pending bit is set a clock later. A
+stalled merge output therefore backpressures a rejoining sector for as long as
+the stall lasts, and a silent sector whose recovery marker is still pending
+keeps holding back the frontier until that marker leaves.
+
 The epoch tag of a beat is decided in its first clock in stage 1. The stage 2
 values of that clock, the tag and its settings among them, are kept in a
 register that feeds stage 2 when the beat moves later, so a stall cannot
@@ -98,6 +109,7 @@ clock after the time mark.
    o_horizon             out   time_t
    o_stale               out   logic
    o_rejoin              out   logic
+   i_marker_busy         in    logic                           Holds a stale declaration or rejoin
    i_frontier            in    time_t
    i_report              in    logic
    o_loss_report         out   logic [3:0][31:0]               INVALID, RANGE, LATE, STALE_LATE
@@ -141,6 +153,7 @@ Merge
    i_horizon             in    time_t [N_SECTORS]
    i_stale               in    logic [N_SECTORS]
    i_rejoin              in    logic [N_SECTORS]
+   o_marker_busy         out   logic [N_SECTORS]               A marker of the sector is pending
    o_frontier            out   time_t                          To the ingress units
    i_local_time          in    time_t
    i_tm_pending          in    logic

@@ -1,16 +1,11 @@
 # Tests known to fail. They still run; make test prints KNOWN (or FIXED when one
 # passes) and does not fail on them. One line per test, each with its reason.
 
-# the merge keeps one pending stale and one pending recovery marker per sector,
-# so a sector that flaps faster than the token walk loses markers; this test
-# declares sectors stale faster than STALE_TIMEOUT allows
+# the merge keeps one pending stale and one pending recovery marker per sector;
+# this test drives stale and rejoin without waiting for the busy marker, faster
+# than STALE_TIMEOUT allows, so a sector that flaps faster than the token walk
+# loses markers
 KNOWN_FAIL += merge_marker_flood
-
-# at STALE_TIMEOUT 64 and with the sink stalled for 100 to 1,500 clocks, a sector is
-# declared stale many times in one stall and the merge, which holds one pending marker
-# of each kind per sector, drops markers; the specification writes one for each
-KNOWN_FAIL += merge_marker_stall
-
 
 # the ectopic beats of this test are wide with a deep, late S wave; the hum sums that
 # the peak refinement works on move their refined peak by 1.0 to 1.1 ms, so two of

@@ -27,6 +27,7 @@ module pcp_ingress
     output time_t                                                           o_horizon,
     output logic                                                            o_stale,
     output logic                                                            o_rejoin,
+    input  logic                                                            i_marker_busy,
     input  time_t                                                           i_frontier,
     input  logic                                                            i_report,
     output logic         [       INGRESS_LOSS_CAUSES-1:0][LOSS_COUNT_W-1:0] o_loss_report,
@@ -128,7 +129,10 @@ module pcp_ingress
     end
   end
 
-  assign o_tready = run_r && i_rst_n && !i_table_hold && (!s1_valid_r || s1_move);
+  // a stale sector takes no beat while its last marker is still in the merge,
+  // because the beat would rejoin it
+  assign o_tready = run_r && i_rst_n && !i_table_hold && (!s1_valid_r || s1_move) &&
+      !(stale_r && i_marker_busy);
   assign accept = i_tvalid && o_tready;
 
   assign o_table_read = accept && (i_tdata.kind == BEAT_SINGLE);
@@ -428,8 +432,8 @@ module pcp_ingress
   assign stale_timeout_reached = elapsed_r >= {(stale_timeout == '0), stale_timeout};
 
   // stale waits for an empty pipeline, so no beat is in flight at a rejoin
-  assign go_stale = !stale_r && !i_tvalid && stale_timeout_reached && pipe_empty;
-  assign rejoin = stale_r && i_tvalid;
+  assign go_stale = !stale_r && !i_tvalid && stale_timeout_reached && pipe_empty && !i_marker_busy;
+  assign rejoin = stale_r && i_tvalid && !i_marker_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

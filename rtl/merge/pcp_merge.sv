@@ -12,6 +12,7 @@ module pcp_merge
     input  time_t   [N_SECTORS-1:0]                                            i_horizon,
     input  logic    [N_SECTORS-1:0]                                            i_stale,
     input  logic    [N_SECTORS-1:0]                                            i_rejoin,
+    output logic    [N_SECTORS-1:0]                                            o_marker_busy,
     output time_t                                                              o_frontier,
     input  time_t                                                              i_local_time,
     input  logic                                                               i_tm_pending,
@@ -233,10 +234,19 @@ module pcp_merge
   end
 
   assign loss_sector = loss_pick[LOSS_INDEX_W-1:2];
-  assign loss_cause = loss_pick[1:0];
+  assign loss_cause  = loss_pick[1:0];
 
   // stale and recovery markers, stale first
-  assign stale_rise = stale_pad & ~stale_prev_r & ~rejoin_pad;
+  assign stale_rise  = stale_pad & ~stale_prev_r & ~rejoin_pad;
+
+  // A sector holds its next stale declaration or rejoin while this is set, so
+  // it never has more than one marker in the merge. The event in its first
+  // clock counts too, because the pending bit is set a clock later.
+  always_comb begin
+    for (int s = 0; s < N_SECTORS; s++) begin
+      o_marker_busy[s] = stale_pend_r[s] || recover_pend_r[s] || stale_rise[s] || rejoin_pad[s];
+    end
+  end
 
   // a sector's markers leave in the order they happened
   assign recover_ahead = recover_pend_r & (~stale_pend_r | recover_first_r);

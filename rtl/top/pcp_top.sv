@@ -101,6 +101,7 @@ module pcp_top
   time_t [N_SECTORS-1:0] horizons;
   logic [N_SECTORS-1:0] stale;
   logic [N_SECTORS-1:0] rejoin;
+  logic [N_SECTORS-1:0] marker_busy;
   time_t frontier;
   logic report;
   logic [N_SECTORS-1:0][INGRESS_LOSS_CAUSES-1:0][LOSS_COUNT_W-1:0] loss_reports;
@@ -391,6 +392,7 @@ module pcp_top
         .o_horizon       (horizons[sector]),
         .o_stale         (stale[sector]),
         .o_rejoin        (rejoin[sector]),
+        .i_marker_busy   (marker_busy[sector]),
         .i_frontier      (frontier),
         .i_report        (report),
         .o_loss_report   (loss_reports[sector]),
@@ -409,6 +411,7 @@ module pcp_top
       .i_horizon       (horizons),
       .i_stale         (stale),
       .i_rejoin        (rejoin),
+      .o_marker_busy   (marker_busy),
       .o_frontier      (frontier),
       .i_local_time    (local_time),
       .i_tm_pending    (tm_pending),

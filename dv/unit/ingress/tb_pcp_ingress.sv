@@ -46,6 +46,7 @@ module tb_pcp_ingress #(
   time_t                                        horizon;
   logic                                         stale;
   logic                                         rejoin;
+  logic                                         marker_busy = 1'b0;
   time_t                                        frontier = '0;
   logic                                         report = 1'b0;
   logic         [INGRESS_LOSS_CAUSES-1:0][31:0] loss_report;
@@ -84,6 +85,7 @@ module tb_pcp_ingress #(
       .o_horizon       (horizon),
       .o_stale         (stale),
       .o_rejoin        (rejoin),
+      .i_marker_busy   (marker_busy),
       .i_frontier      (frontier),
       .i_report        (report),
       .o_loss_report   (loss_report),
@@ -307,7 +309,10 @@ module tb_pcp_ingress #(
   time_t       rejoin_frontier;
   time_t       horizon_prev;
   bit          stale_prev;
+  bit          busy_prev;
   longint      silence;
+  longint      n_held_stale;
+  longint      n_held_rejoin;
   longint      n_stale_rises;
   longint      n_rejoins;
   longint      n_late_commits;
@@ -384,6 +389,7 @@ module tb_pcp_ingress #(
       edge_n = -1;
       silence = 0;
       stale_prev = 0;
+      busy_prev = 0;
       horizon_prev = '1;
       report_prev = 0;
       pending_prev = 0;
@@ -397,7 +403,7 @@ module tb_pcp_ingress #(
       // link handshake rules
       if (edge_n == 0) check(!tready, "TREADY high in the first cycle after reset");
       if (edge_n >= 1 && !tready)
-        check(table_hold || (single_valid && !single_ready), $sformatf(
+        check(table_hold || (single_valid && !single_ready) || (stale && marker_busy), $sformatf(
               "TREADY low without cause at edge %0d", edge_n));
 
       // offered single against the horizon
@@ -437,6 +443,7 @@ module tb_pcp_ingress #(
       // stale timing
       if (stale && !stale_prev) begin
         n_stale_rises++;
+        check(!busy_prev, "stale declared while the marker was busy");
         check(silence >= settings[cur_tag].stale_timeout, $sformatf(
               "stale after %0d silent clocks", silence));
         if (check_stale_exact)
@@ -448,10 +455,13 @@ module tb_pcp_ingress #(
       end
       if (!stale && stale_prev) check(0, "stale dropped without a rejoin");
       stale_prev = stale;
-      silence = tvalid ? 0 : silence + 1;
+      if (!stale && marker_busy && silence >= settings[cur_tag].stale_timeout) n_held_stale++;
+      silence   = tvalid ? 0 : silence + 1;
+      busy_prev = marker_busy;
 
-      // rejoin on the first offer of a stale sector
-      if (stale && tvalid) begin
+      // rejoin on the first offer of a stale sector, held while the marker is busy
+      if (stale && tvalid && marker_busy) n_held_rejoin++;
+      if (stale && tvalid && !marker_busy) begin
         m_h = frontier;
         m_tag_h = frontier;
         m_term_edge.delete();

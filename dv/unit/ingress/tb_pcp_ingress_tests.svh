@@ -589,6 +589,55 @@ task automatic test_stale_rejoin();
   finish(5000);
 endtask
 
+// the merge's marker of this sector is busy across the timeout and across the first beat
+// after a stale declaration, so both wait for it
+task automatic test_marker_busy();
+  tm_settings_t s;
+  start();
+  s = default_settings();
+  s.stale_timeout = 32'd40;
+  set_both(s);
+  check_stale_exact = 0;
+  clocks(300);
+  gen_valid_bp   = 6000;
+  gen_beyond_pct = 2;
+  for (int round = 0; round < 8; round++) begin
+    time_t f;
+    ready_pct = 60;
+    random_traffic(600);
+    wait_random_done();
+    ready_pct = 100;
+
+    marker_busy <= 1'b1;
+    clocks(40 + $urandom_range(20, 200));
+    check(!stale, "stale declared while the marker was busy");
+    marker_busy <= 1'b0;
+    while (!stale) @(posedge clk);
+
+    marker_busy <= 1'b1;
+    frontier_follow = 0;
+    f = local_time - rand_time(DB);
+    frontier <= f;
+    @(posedge clk);
+    for (int i = 0; i < 10; i++)
+    send(make_single(f - 48'd4000 + rand_time(48'd8000), $urandom_range(0, N_CRYSTALS - 1), 800),
+         $urandom_range(0, 2));
+    send(make_single(f + 1, 3, 800));
+    clocks($urandom_range(5, 120));
+    check(stale, "rejoined while the marker was busy");
+    marker_busy <= 1'b0;
+    wait_sent();
+    frontier_follow = 1;
+  end
+  drain();
+  final_checks(2000);
+  $display("held for a busy marker: %0d stale clocks, %0d rejoin clocks", n_held_stale,
+           n_held_rejoin);
+  check(n_held_stale >= 8 && n_held_rejoin >= 8, "too few held declarations or rejoins");
+  check(n_rejoins >= 8, $sformatf("%0d rejoins", n_rejoins));
+  finish(5000);
+endtask
+
 task automatic test_stale_long_silence();
   tm_settings_t s;
   longint singles_before;
@@ -761,6 +810,7 @@ task automatic run_test(string name);
     "ingress_late_commit": test_late_commit();
     "ingress_stale_rejoin": test_stale_rejoin();
     "ingress_stale_long_silence": test_stale_long_silence();
+    "ingress_marker_busy": test_marker_busy();
     "ingress_sorter_rate": test_sorter_rate();
     "ingress_tag_stall": test_tag_stall();
     default: begin

@@ -86,6 +86,13 @@ ingress_stale_rejoin_SEED     := 12
 ingress_stale_rejoin_ARGS     := +test=ingress_stale_rejoin
 ingress_stale_rejoin_RANDINIT := 
 
+TESTS += ingress_marker_busy
+ingress_marker_busy_FILES    := $(UI)/ingress.f
+ingress_marker_busy_TOP      := tb_pcp_ingress
+ingress_marker_busy_SEED     := 12
+ingress_marker_busy_ARGS     := +test=ingress_marker_busy
+ingress_marker_busy_RANDINIT := 
+
 TESTS += ingress_stale_long_silence
 ingress_stale_long_silence_FILES    := $(UI)/ingress.f
 ingress_stale_long_silence_TOP      := tb_pcp_ingress

@@ -58,6 +58,7 @@ module tb_pcp_merge #(
   time_t [N_SECTORS-1:0] horizon;
   logic [N_SECTORS-1:0] stale;
   logic [N_SECTORS-1:0] rejoin;
+  logic [N_SECTORS-1:0] marker_busy;
   time_t frontier;
   time_t local_time;
   logic tm_pending;
@@ -80,6 +81,7 @@ module tb_pcp_merge #(
       .i_horizon       (horizon),
       .i_stale         (stale),
       .i_rejoin        (rejoin),
+      .o_marker_busy   (marker_busy),
       .o_frontier      (frontier),
       .i_local_time    (local_time),
       .i_tm_pending    (tm_pending),
@@ -168,6 +170,18 @@ module tb_pcp_merge #(
   int unsigned most_in_stall;
   longint unsigned stall_stretches;
   longint unsigned stalled_clocks;
+
+  // the sectors hold a stale declaration or a rejoin while their marker is busy, as the
+  // ingress does; off where a test drives events past that rule
+  bit obey_busy;
+  longint unsigned n_held_stale;
+  longint unsigned n_held_rejoin;
+  longint unsigned held_clocks[N_SECTORS];
+  longint unsigned longest_hold;
+
+  function automatic bit held(int k);
+    return obey_busy && marker_busy[k];
+  endfunction
 
   function automatic time_t rand_time(longint unsigned span);
     return time_t'({$urandom, $urandom}) % time_t'(span);
@@ -478,7 +492,11 @@ module tb_pcp_merge #(
               ) < horizon_percent) begin
             hz[k] = hz[k] + time_t'($urandom_range(32'(horizon_step), 1));
           end
-          if (generating && stale_per_mille != 0 && $urandom_range(999) < stale_per_mille) begin
+          if (generating && stale_per_mille != 0 && $urandom_range(
+                  999
+              ) < stale_per_mille && !held(
+                  k
+              )) begin
             is_stale[k] = 1'b1;
             n_stale_events++;
           end
@@ -486,7 +504,9 @@ module tb_pcp_merge #(
                 1
             )) && (generating || draining) && $urandom_range(
                 999
-            ) < rejoin_per_mille) begin
+            ) < rejoin_per_mille && !held(
+                k
+            )) begin
           // rejoin: the frontier in this clock becomes the horizon
           is_stale[k] = 1'b0;
           rejoin_now[k] = 1'b1;
@@ -527,7 +547,11 @@ module tb_pcp_merge #(
   function automatic void flap_sector(int k);
     if (is_stale[k]) begin
       if (stale_left[k] > 0) stale_left[k]--;
-      if (stale_left[k] == 0 && (sorter[k].size() == 0 || $urandom_range(1))) begin
+      if (stale_left[k] == 0 && held(k)) begin
+        n_held_rejoin++;
+        note_hold(k);
+      end else if (stale_left[k] == 0 && (sorter[k].size() == 0 || $urandom_range(1))) begin
+        held_clocks[k] = 0;
         is_stale[k] = 1'b0;
         rejoin_now[k] = 1'b1;
         hz[k] = frontier;
@@ -545,8 +569,12 @@ module tb_pcp_merge #(
         hz[k] = hz[k] + time_t'($urandom_range(32'(horizon_step), 1));
     end else begin
       quiet[k]++;
-      if (quiet[k] >= stale_timeout) begin
-        is_stale[k]   = 1'b1;
+      if (quiet[k] >= stale_timeout && held(k)) begin
+        n_held_stale++;
+        note_hold(k);
+      end else if (quiet[k] >= stale_timeout) begin
+        held_clocks[k] = 0;
+        is_stale[k] = 1'b1;
         stale_left[k] = ($urandom_range(99) < 70) ? 1 : $urandom_range(3, 2);
         n_stale_events++;
         if (stall_left != 0) begin
@@ -555,6 +583,11 @@ module tb_pcp_merge #(
         end
       end
     end
+  endfunction
+
+  function automatic void note_hold(int k);
+    held_clocks[k]++;
+    if (held_clocks[k] > longest_hold) longest_hold = held_clocks[k];
   endfunction
 
   // the sink stalls for 100 to 1,500 clocks at a time, then takes items for a while
@@ -712,6 +745,11 @@ module tb_pcp_merge #(
     min_singles = 2000;
     flap_mode = 1'b0;
     stale_timeout = 64;
+    obey_busy = 1'b1;
+    n_held_stale = 0;
+    n_held_rejoin = 0;
+    longest_hold = 0;
+    foreach (held_clocks[k]) held_clocks[k] = 0;
 
     case (test_name)
       "merge_random": begin
@@ -742,7 +780,9 @@ module tb_pcp_merge #(
         min_singles = 500;
       end
       "merge_marker_flood": begin
-        // sectors flap between stale and live faster than markers can leave
+        // sectors flap between stale and live faster than markers can leave, and
+        // ignore the busy marker
+        obey_busy = 1'b0;
         horizon_step = 1_000_000;
         spread = 40_000_000;
         stale_per_mille = 15;
@@ -955,6 +995,8 @@ module tb_pcp_merge #(
     for (int k = 0; k < N_SECTORS; k++) begin
       check(expect_out[k].size() == 0, $sformatf(
             "sector %0d: %0d singles never came out", k, expect_out[k].size()));
+      check(expect_marker[k].size() == 0, $sformatf(
+            "sector %0d: %0d markers never came out", k, expect_marker[k].size()));
     end
     check(n_in == n_out, $sformatf("conservation: %0d in, %0d out", n_in, n_out));
     check(n_out >= min_singles, $sformatf("only %0d singles", n_out));
@@ -968,9 +1010,16 @@ module tb_pcp_merge #(
       $display(
           "sink stalled %0d times for %0d clocks in all, up to %0d stale declarations of one sector in one stall",
           stall_stretches, stalled_clocks, most_in_stall);
+      $display("held for a busy marker: %0d stale clocks, %0d rejoin clocks, longest hold %0d",
+               n_held_stale, n_held_rejoin, longest_hold);
       check(
-          most_in_stall >= 4 && n_markers >= 1000, $sformatf(
-          "%0d markers, at most %0d declarations of a sector in one stall", n_markers, most_in_stall
+          n_markers >= 1000 && n_held_stale >= 1000 && n_held_rejoin >= 1000 && longest_hold >= 100,
+          $sformatf(
+          "%0d markers, %0d and %0d clocks held, longest hold %0d",
+          n_markers,
+          n_held_stale,
+          n_held_rejoin,
+          longest_hold
           ));
     end
     if (test_name == "merge_wrap") check(n_wraps != 0, "time never wrapped");
