@@ -48,7 +48,8 @@ test or run that covers it. A row whose test is not yet written says so.
        missed-beat or lead-off close and, with no beat open, the next time
        mark.
      - beat_rclass_commit, beat_leadoff, top_rclass_commit, top_reconfig_load,
-       top_reconfig_load_2 to top_reconfig_load_4, top_ecg_reconfig_lead
+       top_reconfig_load_2 to top_reconfig_load_4, top_ecg_reconfig,
+       top_ecg_reconfig_lead
    * - DR-04
      - A 3-beat flush at ring offset 0 shifted every later burst by 48
        bytes, so bursts crossed 4 KB and the ring end.

@@ -127,21 +127,6 @@ Failing tests and unmet targets
        signal keeps. A span of 350 band samples found that beat, but let P
        waves through after long RR intervals on seeds 114 and 115 of the
        detection bench.
-   * - top_ecg_reconfig
-     - The design takes an R-wave that is timed before the last R-wave it
-       took. On seed 1 the trigger R-wave of beat 13
-       (``t_R = 84266398437``) applies a switch to the ECG detector, and the
-       detector's R-wave of the same heartbeat, timed 4.9 ms earlier
-       (``t_R = 84186446392``), reaches the classifier about 130 ms later.
-       Its time is less than REFRACTORY after the last R-wave taken, so it
-       must be ignored and counted as REFRACTORY. The design instead closes
-       beat 13 as missed, as if the negative interval were longer than
-       MISSED_LIMIT, and starts beat 14 with it. The first list-mode word that
-       differs is word 3394, where the model places the RWAVE word of the
-       next heartbeat. Over the run the design writes 29 beats and 3 misses
-       against the model's 26 and 1. top_ecg_reconfig_lead, with each
-       trigger pulse 5 ms ahead of its peak, stays clear of this case and
-       passes.
    * - merge_marker_flood
      - The merge keeps one pending stale and one pending recovery marker per
        sector, and a sector waits with its next stale declaration or rejoin

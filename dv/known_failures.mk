@@ -22,8 +22,3 @@ KNOWN_FAIL += rwave_gain_step
 # clocks at the largest TIME_STEP, and the run is about 11 million clocks (about 90
 # processor minutes), so it reaches the 1,200 s wall-clock limit before it ends
 KNOWN_FAIL += top_ecg_leadoff_long
-
-# after a switch to the ECG detector at a trigger R-wave, the detector's R-wave of the
-# same heartbeat is timed 4.9 ms before it; the design closes the open beat as missed
-# and takes that R-wave, where the specification ignores it as REFRACTORY
-KNOWN_FAIL += top_ecg_reconfig
