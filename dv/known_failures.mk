@@ -1,16 +1,11 @@
 # Tests known to fail. They still run; make test prints KNOWN (or FIXED when one
 # passes) and does not fail on them. One line per test, each with its reason.
 
-# the merge keeps one pending stale and one pending recovery marker per sector,
-# so a sector that flaps faster than the token walk loses markers; this test
-# declares sectors stale faster than STALE_TIMEOUT allows
+# the merge keeps one pending stale and one pending recovery marker per sector;
+# this test drives stale and rejoin without waiting for the busy marker, faster
+# than STALE_TIMEOUT allows, so a sector that flaps faster than the token walk
+# loses markers
 KNOWN_FAIL += merge_marker_flood
-
-# at STALE_TIMEOUT 64 and with the sink stalled for 100 to 1,500 clocks, a sector is
-# declared stale many times in one stall and the merge, which holds one pending marker
-# of each kind per sector, drops markers; the specification writes one for each
-KNOWN_FAIL += merge_marker_stall
-
 
 # Cover points of dv/top/tb_top_cover.sv that no run of make ci hits. make coverage
 # lists them as KNOWN and does not fail on them. Each is listed in doc/known_issues.rst.
@@ -24,11 +19,6 @@ COVER_KNOWN_MISS += c_wrap_open_prompt c_wrap_open_delayed
 # tb_top has no ECG; the lead-off verdict is reached by beat_leadoff and by
 # top_ecg_leadoff_long of make long
 COVER_KNOWN_MISS += c_verdict_lead_off
-
-# after a switch to the ECG detector at a trigger R-wave, the detector's R-wave of the
-# same heartbeat is timed 4.9 ms before it; the design closes the open beat as missed
-# and takes that R-wave, where the specification ignores it as REFRACTORY
-KNOWN_FAIL += top_ecg_reconfig
 
 # the coincidence unit counts one WINDOW_FULL (a single with 8 earlier
 # partners) in the stress stream, and the check that no loss counter moves
