@@ -75,8 +75,8 @@ module tb_top_cover (
   // singles in the window of each single after the prompt match
   function automatic logic multiplicity_seen(int count);
     for (int l = 0; l < LANES; l++) begin
-      int partners = $countones(tb_top.dut.u_coinc.lanes[l].match.partners);
-      if (tb_top.dut.u_coinc.lane_valid[l] && partners + 1 == count) return 1'b1;
+      int partners = $countones(tb_top.dut.u_coinc.match_lanes[l].partners);
+      if (tb_top.dut.u_coinc.match_valid[l] && partners + 1 == count) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -98,7 +98,7 @@ module tb_top_cover (
   logic cur_tag_r;
   logic commit_both_write;
 
-  assign prompt_open  = |tb_top.dut.u_coinc.valid;
+  assign prompt_open  = |tb_top.dut.u_coinc.u_prompt.list_valid_r;
   assign delayed_open = ~&tb_top.dut.u_coinc.line_empty;
 
   always_comb begin
