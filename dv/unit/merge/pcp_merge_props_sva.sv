@@ -1,5 +1,5 @@
-// Verilator builds of the top-level testbench leave this checker out, because
-// its build was not tried with it.
+// left out of the top-level testbench when Verilator builds it, because that
+// build was not tried with the checker
 `ifndef VERILATOR
 module pcp_merge_props_sva
   import pcp_pkg::*;
