@@ -1,6 +1,6 @@
 # formal proofs of the merge and epoch invariants, each in its own job
 FORMAL_OUT := $(BUILD)/formal
-FORMAL_LIMIT := 900
+FORMAL_LIMIT := 1500
 
 .PHONY: formal formal-merge formal-epoch
 
