@@ -24,6 +24,7 @@ module tb_sector_links #(
   bit table_access = 0;
   int sorter_depth = 32;
   int early_backpressure;
+  int marker_wait_clocks;
   longint first_early_edge;
 
   // what was seen
@@ -62,6 +63,7 @@ module tb_sector_links #(
     offered_clocks = 0;
     first_accept_edge = -1;
     early_backpressure = 0;
+    marker_wait_clocks = 0;
     first_early_edge = -1;
   endfunction
 
@@ -113,8 +115,12 @@ module tb_sector_links #(
           end
         end
 
-        // TREADY may be low for a full sorter, so never before SORTER_DEPTH singles came in
-        if (edge_n >= 1 && i_tready[s] !== 1'b1 && !table_access && accepted_singles[s] < sorter_depth)
+        // TREADY may be low for a full sorter, so never before SORTER_DEPTH singles came in,
+        // and for a rejoin that waits on the sector's pending marker
+        if (edge_n >= 1 && i_tready[s] !== 1'b1 && tb_top.dut.marker_busy[s] === 1'b1)
+          marker_wait_clocks++;
+        if (edge_n >= 1 && i_tready[s] !== 1'b1 && !table_access && accepted_singles[s] < sorter_depth &&
+            tb_top.dut.marker_busy[s] !== 1'b1)
         begin
           early_backpressure++;
           if (first_early_edge < 0) begin

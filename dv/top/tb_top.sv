@@ -1062,6 +1062,8 @@ module tb_top #(
       host_enable = 1;
     end
     check(memory.violations == 0, "AXI rules kept");
+    $display("TREADY low on %0d clocks while a rejoin waited on its sector's pending marker",
+             links.marker_wait_clocks);
     check(links.early_backpressure == 0, $sformatf(
           "TREADY low on %0d clocks before SORTER_DEPTH singles had come in (first at edge %0d)",
           links.early_backpressure,
