@@ -68,15 +68,18 @@ Failing tests and unmet targets
        are from before the unit was rebuilt, and ``make synth`` has not been
        run on the rebuilt unit.
    * - Pairing proof of the coincidence unit
-     - ``make formal-coinc`` does not finish on the present unit at full
-       size, so it fails. Building the model took 452 s of processor time,
-       and the bounded check passed steps 0 to 8 of 25, before any pair can
-       leave, and was stopped in step 9 after 47 processor minutes in all. The
-       proof has therefore shown nothing yet. The task ``small`` of
-       ``dv/formal/coinc/coinc.sby`` passes the size parameters of a rebuilt
-       unit for a smaller model and has not been run, because the present unit
-       has no such parameters. ``dv/formal/coinc/README.rst`` gives what the
-       harness constrains and leaves out.
+     - ``make formal-coinc`` is a bounded check of 25 clocks and does not
+       reach that depth in a usable time, so it fails and is left out of
+       ``make formal`` and ``make ci``. On the unit before the rebuild, at
+       full size, building the model took 452 s of processor time and the
+       check passed steps 0 to 8, before any pair can leave, and was stopped
+       in step 9 after 47 processor minutes. On the rebuilt unit its default
+       task ``small`` (SLOT_DEPTH 8, LINE_SLOTS 10, DELAY_CREDITS 8,
+       BUFFER_DEPTH 8, QUEUE_DEPTH 8, HOLD_DEPTH 4) passed steps 0 to 8 and
+       was stopped in step 9 after 24 minutes, run by hand on a loaded
+       machine. No pair can leave that early, so the check has shown nothing
+       yet. The first invariant is checked only in simulation, by
+       ``pcp_coinc_pairing_sva`` in the unit tests.
    * - top_stress_8ns
      - The coincidence unit counts one WINDOW_FULL, a single with 8 earlier
        partners, in the stress stream, so the check that no loss counter
@@ -173,23 +176,16 @@ Weaknesses
        top_missed_close_mark makes a close arrive about 2,600 clocks late.
    * - Time of ``make ci``
      - The aim is under 30 minutes on 8 cores and under 90 on 2, about 150
-       processor minutes in all, with no job over 25 minutes. ``make ci``
-       has not been run in full since the long runs moved to ``make long``
-       and coverage joined it, because the machine was shared. The last full
-       run took 253 processor minutes (35 min 46 s on an idle 8-core
-       machine). Since then these left it: the top-level ECG runs other than
-       top_ecg_beats_1 (about 75 processor minutes), top_wrap and
-       top_wrap_window (20.7), the 16-sector Verilator build with
-       top_throughput under Verilator (20.6), top_reconfig_load_2 (3.8) and
-       top_commit_tm_full (more than 3.4), which leaves about 129. The unit
-       builds and runs of ``make coverage`` add 16.3 (10.1 for nine builds
-       and 6.2 for 43 runs), measured one by one from their ``.cpu`` files,
-       and the three top-level runs under Verilator took 3.3 in place of
-       5.6, so the sum is about 143. The cost of the coverage counters in
-       the top-level Verilator build was not measured, because the machine's
-       out-of-memory killer stopped that build and its C++ was finished by
-       hand, and the time of ``make formal`` is not counted here. ``make
-       ci`` prints the processor time of each step at its end.
+       processor minutes in all, with no job over 25 minutes. ``make ci`` on a
+       clean clone, on 8 cores shared with other work, took 30 min 47 s
+       and printed 155.8 processor minutes: test 115.2, mutants 16.6, formal
+       9.9, coverage 6.9 (its unit builds and runs), lint 6.7 and elab 0.5.
+       The top-level Verilator build failed to compile in that run and its
+       time is not in the sum. Built alone it takes about 14 processor
+       minutes and its three runs about 3, so the whole is about 173
+       processor minutes, over the budget, and a 2-core machine would take
+       about 90 minutes or more. The largest parts of ``make test`` are the
+       16-sector top-level runs and the eight detection seeds.
    * - Time of ``make test-verilator``
      - The testbench is built without C++ optimization. Without coverage
        counters the 4-sector build took 14.4 processor minutes and the runs
