@@ -160,7 +160,10 @@ Weaknesses
        top_random_2 one missed close reached the tagger after its mark (see
        Missed closes after a time mark). top_random_5 needs a 6-sector build
        and was not run. The other top-level tests have not been run under
-       Verilator.
+       Verilator. On the merged design the top-level Verilator build
+       stopped on a comment that Verilator read as a directive. The comment
+       is reworded and the build passed Verilator's lint, but the three runs
+       were not repeated before this landing.
    * - Missed closes after a time mark
      - A missed or lead-off close that reaches the gate tagger after the
        tagger has taken a later time mark is inserted after that mark, as
