@@ -127,14 +127,14 @@ units. The tools that run each step, and their versions, are listed in
 | Sorter, 1 us disorder | no forced release up to 16 Mcps in one sector, first at 20 Mcps | `make test` (ingress_sorter_rate) |
 | Mutants (deliberate one-line RTL faults) | 31 killed, 3 proved equivalent, 2 waived and 1 open survivor (M060) listed as a known issue, of 37 rows | `make mutants` |
 | Formal, 4 sectors | merge order, conservation and payload, and epoch split, tag and flag: bounded checks of 11 clocks pass (merge 393 s, epoch 195 s of processor time); the progress bound is checked in simulation only | `make formal` |
-| Line and branch coverage of rtl/ | 97.1 % of lines and 93.4 % of branches overall; below 90 % were the coincidence unit's branches (88.9 %) and the merge (90.5 % of lines, 85.7 % of branches). Measured before the coincidence rebuild and the marker fix, and not yet on the merged design | `make coverage` |
+| Line and branch coverage of rtl/ | 96.8 % of lines and 94.0 % of branches overall; every unit at 90 % or more except the coincidence unit's branches (88.1 %) and the merge's branches (85.7 %), listed | `make coverage` |
 | Cover points of the test plan | 41 of 45 hit on the merged design; c_hold_closed, c_wrap_open_prompt, c_wrap_open_delayed and c_verdict_lead_off are not hit in CI (listed) | `make coverage` |
-| Top-level tests under Verilator | top_smoke, top_random and top_registers passed on the 4-sector build before the last merges; on the merged design the build failed on a comment that Verilator read as a directive, which is now reworded, and the runs were not repeated | `make test-verilator` |
+| Top-level tests under Verilator | top_smoke, top_random and top_registers pass on the 4-sector build with coverage counters | `make test-verilator` |
 | Clock fit alone at 64 MHz, slow corner | +1.22 ns, 24,135 cells | `make synth-units` (pcp_ecg_clockfit) |
 | Coincidence unit alone at 64 MHz, slow corner | 401,195 cells, 5.37 mm², clock missed by 17.27 ns on 33,132 of 41,615 endpoints | `make synth-units` (pcp_coinc) |
 | Synthesis at 64 MHz, slow corner, small build (4 sectors, 512 crystals), before the coincidence rebuild | 883,596 cells, 14.84 mm², clock missed by 1.70 ns on 497 of 122,214 endpoints, worst in the coincidence unit | `make synth` |
 | Synthesis at 64 MHz, default build | last run before the clock-fit and coincidence changes (1,295,289 cells, 28.18 mm², -5.456 ns); not run since | `make synth` |
-| CI run (`make ci`, clean clone, 8 cores shared with other work) | 30 min 47 s wall and 155.8 processor minutes printed (test 115.2, mutants 16.6, formal 9.9, coverage 6.9, lint 6.7, elab 0.5) without the top-level Verilator build, which failed in that run and takes about 17 more; the aim is 30 minutes and about 150 processor minutes | `make ci` |
+| CI run (`make ci`, clean clone, 8 cores shared with other work) | 30 min 47 s wall and 155.8 processor minutes printed (test 115.2, mutants 16.6, formal 9.9, coverage 6.9, lint 6.7, elab 0.5) without the top-level Verilator build, which failed in that run on a comment since reworded; the build and its three runs took about 17 more when run again; the aim is 30 minutes and about 150 processor minutes | `make ci` |
 
 ## Known issues
 
