@@ -80,14 +80,6 @@ Failing tests and unmet targets
        machine. No pair can leave that early, so the check has shown nothing
        yet. The first invariant is checked only in simulation, by
        ``pcp_coinc_pairing_sva`` in the unit tests.
-   * - top_stress_8ns
-     - The coincidence unit counts one WINDOW_FULL, a single with 8 earlier
-       partners, in the stress stream, so the check that no loss counter
-       moves fails. The list-mode equals the model word for word, the loss
-       word included. The generator stops making singles while a link queue
-       is full, so the stream depends on the link backpressure, which the
-       rebuilt unit changed. Where the dense group of singles comes from has
-       not been analysed.
    * - Open mutant survivor M060
      - The row that stops the merge horizon from closing prompt windows
        while the coincidence unit's input queue is empty survives. The
@@ -295,13 +287,15 @@ Weaknesses
        both sources and the detector counts its R-waves whichever source is
        active.
    * - top_stress_8ns
-     - Its no-loss check assumes that no window ever holds 8 singles. At that
-       density another random stream can produce a WINDOW_FULL drop, which
-       the design and the model agree on, so the test is fragile to a change
-       of its random stream.
-       A process added to ``tb_top`` ahead of the existing ones changes their
-       random streams and made it fail once, so later test processes are
-       declared after all earlier ones.
+     - The generator leaves out every pair, random or scatter single that
+       would put more than OPEN_MAX = 8 singles in one span of 8 ns, because
+       the specification drops the ninth as WINDOW_FULL and the test checks
+       that no loss counter moves. At 120 Mcps that is about one event in a
+       run of 16,600 singles. The test therefore shows no WINDOW_FULL drop
+       under overload, and top_directed reaches WINDOW_FULL at the top level
+       instead. A process added to ``tb_top`` ahead of the existing ones
+       changes their random streams, so later test processes are declared
+       after all earlier ones.
    * - ECG missing-sample deadlines
      - The deadline of an index comes from the latest fit line, which reaches
        the front end 3 to 20 clocks after the clock fit reports it, and up to

@@ -19,10 +19,3 @@ COVER_KNOWN_MISS += c_wrap_open_prompt c_wrap_open_delayed
 # tb_top has no ECG; the lead-off verdict is reached by beat_leadoff and by
 # top_ecg_leadoff_long of make long
 COVER_KNOWN_MISS += c_verdict_lead_off
-
-# the coincidence unit counts one WINDOW_FULL (a single with 8 earlier
-# partners) in the stress stream, and the check that no loss counter moves
-# fails; the list-mode equals the model word for word, loss word included.
-# Which singles the generator makes depends on the link backpressure, which
-# the rebuilt coincidence unit changed
-KNOWN_FAIL += top_stress_8ns

@@ -79,6 +79,10 @@ package tb_top_pkg;
     longint cap;
     longint singles_made;
     longint pairs_made;
+    int window_limit;
+    longint window_span;
+    longint recent[$];
+    longint events_held;
 
     function new(int sectors);
       n_sectors = sectors;
@@ -104,6 +108,9 @@ package tb_top_pkg;
       stop_time = NEVER;
       singles_made = 0;
       pairs_made = 0;
+      window_limit = 0;
+      window_span = 0;
+      events_held = 0;
       follow_margin = 2 * DISORDER_BOUND;
       cap = NEVER;
     endfunction
@@ -169,6 +176,7 @@ package tb_top_pkg;
         if (next_triple < next) next = next_triple;
         if (next_echo < next) next = next_echo;
         if (next > limit || queues_full()) break;
+        forget_before(next - tof_max - window_span - 1);
         if (next == next_pair) begin
           int a;
           int b;
@@ -176,19 +184,23 @@ package tb_top_pkg;
           a   = int'(uniform(0, n_sectors - 1));
           b   = opposite(a);
           tof = uniform(-tof_max, tof_max);
-          push_single(a, int'(uniform(0, crystal_limit - 1)), int'(uniform(photo_low, photo_high)),
-                      next);
-          push_single(b, int'(uniform(0, crystal_limit - 1)), int'(uniform(photo_low, photo_high)),
-                      next + tof);
-          pairs_made++;
+          if (room_for('{next, next + tof})) begin
+            push_single(a, int'(uniform(0, crystal_limit - 1)), int'(uniform(photo_low, photo_high
+                        )), next);
+            push_single(b, int'(uniform(0, crystal_limit - 1)), int'(uniform(photo_low, photo_high
+                        )), next + tof);
+            pairs_made++;
+          end
           next_pair += next_gap(pair_gap);
         end else if (next == next_random) begin
-          push_single(int'(uniform(0, n_sectors - 1)), int'(uniform(0, crystal_limit - 1)),
-                      int'(uniform(random_low, random_high)), next);
+          if (room_for('{next}))
+            push_single(int'(uniform(0, n_sectors - 1)), int'(uniform(0, crystal_limit - 1)),
+                        int'(uniform(random_low, random_high)), next);
           next_random += next_gap(random_gap);
         end else if (next == next_scatter) begin
-          push_single(int'(uniform(0, n_sectors - 1)), int'(uniform(0, crystal_limit - 1)),
-                      int'(uniform(scatter_low, scatter_high)), next);
+          if (room_for('{next}))
+            push_single(int'(uniform(0, n_sectors - 1)), int'(uniform(0, crystal_limit - 1)),
+                        int'(uniform(scatter_low, scatter_high)), next);
           next_scatter += next_gap(scatter_gap);
         end else if (next == next_triple) begin
           int first;
@@ -211,6 +223,29 @@ package tb_top_pkg;
       end
       if (next < limit) limit = next;
       if (limit > generated) generated = limit;
+    endfunction
+
+    // With window_limit set, a pair, random or scatter event is left out when it would put
+    // more than window_limit generated singles in one closed span of window_span. Triples and
+    // echoes are not limited, and the stamps are those before calibration.
+    function bit room_for(longint stamps[]);
+      longint span[$];
+      if (window_limit <= 0) return 1;
+      span = recent;
+      foreach (stamps[k]) span.push_back(stamps[k]);
+      span.sort();
+      for (int i = window_limit; i < span.size(); i++)
+      if (span[i] - span[i-window_limit] <= window_span) begin
+        events_held++;
+        return 0;
+      end
+      foreach (stamps[k]) recent.push_back(stamps[k]);
+      recent.sort();
+      return 1;
+    endfunction
+
+    function void forget_before(longint oldest);
+      while (recent.size() > 0 && recent[0] < oldest) void'(recent.pop_front());
     endfunction
 
     // a watermark below every single the link may still send

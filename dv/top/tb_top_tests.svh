@@ -284,6 +284,9 @@ endtask
 
 // W = 8 ns and every sector pair passing at a rate the output cannot carry
 task automatic test_stress(int traffic_clocks);
+  longint stamp_from;
+  longint made_from;
+  real stamp_rate;
   bring_up(32'h0010_0000);
   host_pace = 16;
   reg_write(REG_WINDOW, WINDOW_MAX);
@@ -297,12 +300,28 @@ task automatic test_stress(int traffic_clocks);
   traffic.scatter_gap = gap_for(20.0e6);
   traffic.disorder = DISORDER_BOUND;
   traffic.queue_limit = 16;
+
+  // At 120 Mcps, uniform gaps alone put 9 singles within 8 ns in about one run of two, and
+  // the specification drops the ninth as WINDOW_FULL, so the generator keeps every 8 ns to
+  // OPEN_MAX singles.
+  traffic.window_limit = OPEN_MAX;
+  traffic.window_span = WINDOW_MAX;
+
   traffic.start(local_now());
+  stamp_from = traffic.generated;
+  made_from  = traffic.singles_made;
   measure_window(longint'(traffic_clocks));
+  stamp_rate = real'(traffic.singles_made - made_from) * 250.0e9 /
+      real'(traffic.generated - stamp_from) / 1.0e6;
   check(links.backpressure_clocks > 0, "overload shows as link backpressure");
   drain(flush_timeout * 4);
   finish_and_check();
   report_rates(longint'(traffic_clocks));
+  $display(
+      "stamp rate %0.1f Mcps, %0d events left out that would put more than %0d singles in %0d LSBs",
+      stamp_rate, traffic.events_held, OPEN_MAX, WINDOW_MAX);
+  check(stamp_rate > 96.0, $sformatf(
+        "the stamps run at %0.1f Mcps, above the 96 Mcps load", stamp_rate));
   check_no_loss();
 endtask
 
