@@ -46,13 +46,13 @@ include dv/formal/formal.mk
 # Every run of every step is a job of one make, so that the steps share the
 # cores instead of each taking its own. The Verilator builds and the longest
 # tests start first, since the run ends with the last of them. The mutant runner
-# keeps its own pool of CI_MUTANT_JOBS and takes that many slots. A Verilator
+# keeps its own pool of CI_MUTANT_JOBS (at most 2) and takes that many slots. A Verilator
 # build holds one slot but compiles its C++ on VL_JOBS, which oversubscribes
 # the cores for a few minutes at the start and shortens the longest chain, the
 # build and then its tests. Each step's log is printed in order at the end,
 # then the processor time of each step, so test's count is still the closing
 # line.
-CI_MUTANT_JOBS := $(if $(filter 1 2 3,$(NPROC)),1,$(shell echo $$(( $(NPROC) / 4 ))))
+CI_MUTANT_JOBS := $(if $(filter 1 2 3,$(NPROC)),1,2)
 CI_POOL := $(shell echo $$(( $(NPROC) - $(CI_MUTANT_JOBS) + 1 )))
 CI_JOBS = $(vl_binaries) $(cov_binaries) $(addprefix run-test-,$(filter $(SLOW_FIRST),$(TEST_ORDER))) \
           ci-mutants ci-formal $(addprefix run-vl-,$(VERILATOR_TESTS)) $(addprefix run-cov-,$(COVER_TESTS)) \

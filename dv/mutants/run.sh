@@ -7,7 +7,7 @@ cd "$root" || exit 2
 table=${1:-dv/mutants/mutants.tsv}
 history=dv/mutants/history.tsv
 out=$root/build/mutants
-jobs=${MUTANT_JOBS:-$(nproc 2>/dev/null || echo 2)}
+jobs=${MUTANT_JOBS:-2}
 max_waivers=2
 
 rows=()
