@@ -217,10 +217,8 @@ Weaknesses
        testbench is not built with coverage. The uncovered arms are listed
        in ``build/coverage/misses.txt``.
    * - Cover points not hit in ``make ci``
-     - Four points of ``dv/top/tb_top_cover.sv`` are hit by no top-level run
-       of ``make ci`` and are listed in ``COVER_KNOWN_MISS``. c_hold_closed
-       is never hit because no top-level test closes a hold, and
-       coinc_epoch_hold reaches HOLD_CLOSED in the unit testbench.
+     - Three points of ``dv/top/tb_top_cover.sv`` are hit by no top-level run
+       of ``make ci`` and are listed in ``COVER_KNOWN_MISS``.
        c_wrap_open_prompt and c_wrap_open_delayed need the walk to the
        48-bit wrap, which only top_wrap_window of ``make long`` makes at the
        top level, and coinc_time_wrap and coinc_time_wrap_long run the
@@ -231,6 +229,11 @@ Weaknesses
    * - Timing-dependent losses
      - HOLD_CLOSED, late R-waves and dropped beat records are not predicted by
        the model. The tests check that their counters equal their loss words.
+       top_hold_closed also checks that HOLD_CLOSED counts exactly the 6
+       old-epoch delayed windows that it leaves open when the hold fills,
+       with no single inside them, so that no pair is lost. A hold that
+       closes windows holding live singles is run only in the unit
+       (coinc_epoch_hold).
    * - Stale, recovery and loss words
      - Their positions depend on clock timing, so the top-level scoreboard
        checks them by rule rather than word by word. A STALE word must follow

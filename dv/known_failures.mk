@@ -10,9 +10,6 @@ KNOWN_FAIL += merge_marker_flood
 # Cover points of dv/top/tb_top_cover.sv that no run of make ci hits. make coverage
 # lists them as KNOWN and does not fail on them. Each is listed in doc/known_issues.rst.
 
-# the top-level tests never close a hold; coinc_epoch_hold reaches HOLD_CLOSED in the unit
-COVER_KNOWN_MISS += c_hold_closed
-
 # only top_wrap_window of make long walks the top level to the 48-bit wrap
 COVER_KNOWN_MISS += c_wrap_open_prompt c_wrap_open_delayed
 

@@ -210,6 +210,7 @@ module tb_top #(
   bit counters_done;
   int drop_mode;
   int dma_gaps;
+  int hold_closed_expected;
   int flush_timeout = 64;
   bit beat_counters = $test$plusargs("beat_counters");
   logic [31:0] ring_watermark = 0;
@@ -866,7 +867,8 @@ module tb_top #(
     check(value == loss_sum[LOSS_DELAY_FULL][0], "DELAY_FULL equals its LOSS words");
     read_counter(REG_COINC_COUNT_BASE + 4 * COINC_COUNT_HOLD_CLOSED, value);
     check(value == loss_sum[LOSS_HOLD_CLOSED][0], "HOLD_CLOSED equals its LOSS words");
-    check(value == 0, $sformatf("HOLD_CLOSED %0d", value));
+    check(value == hold_closed_expected, $sformatf(
+          "HOLD_CLOSED %0d, %0d expected", value, hold_closed_expected));
     read_counter(REG_COINC_COUNT_BASE + 4 * COINC_COUNT_PROMPTS, value);
     check(value == model.prompts, $sformatf(
           "coincidence PROMPTS %0d, model %0d", value, model.prompts));
@@ -1127,6 +1129,7 @@ module tb_top #(
     counters_done = 0;
     drop_mode = DROP_NONE;
     dma_gaps = 0;
+    hold_closed_expected = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_smoke";
     if ($value$plusargs("gate_count=%d", gate_count_arg))
       $display("gate count %0d", gate_count_arg);

@@ -2355,3 +2355,65 @@ initial begin : run_missed_close_mark
     test_done = 1;
   end
 end
+
+// Old-epoch delayed windows are still open when the new epoch's prompts fill the hold.
+// The old singles are spaced wider than W and no single falls in their delayed windows,
+// so closing them loses no pair and the list-mode still equals the model.
+task automatic test_hold_closed();
+  longint mark;
+  longint cluster;
+  int old_singles;
+  bring_up(32'h0004_0000);
+  set_time_step(32'hF424_0000);
+  traffic_off();
+  traffic.disorder = 0;
+  start_links();
+
+  // old epoch with the longest delay
+  reg_write(REG_WINDOW, WINDOW_MAX);
+  reg_write(REG_DELAY, DELAY_MAX);
+  write_fov(1, 0, 0);
+  commit(2'b01);
+  wait_commit_idle(2'b01, 4000);
+
+  // the new epoch, applied at the flagged mark
+  reg_write(REG_DELAY, DELAY_MIN);
+  commit(2'b01);
+  mark = model.first_mark_after(apb.last_edge);
+
+  // Local time is slowed to 256 LSBs a clock just before the mark. At the fast step the
+  // horizon passes the old windows within a clock of the new singles, before the
+  // enumerators have made 64 new-epoch pairs, and the hold never fills.
+  while (local_now() < mark - 400_000) clocks(1);
+  set_time_step(32'h0100_0000);
+  check(local_now() < mark - 20_000 - traffic.latency, "local time slowed before the old singles");
+
+  old_singles = 6;
+  for (int k = 0; k < old_singles; k++)
+    traffic.push_single(k % N_SECTORS, 10 + k, 1500, mark - 20_000 + 2500 * k);
+
+  // four groups of 8 singles within 1400 LSBs, 28 prompts each, all before the old
+  // windows open at mark + 44000
+  for (int group = 0; group < 4; group++) begin
+    cluster = mark + 1000 + 4000 * group;
+    for (int k = 0; k < 8; k++) begin
+      traffic.push_single((group + k) % N_SECTORS, 100 + 8 * group + k, 1500, cluster + 200 * k);
+    end
+  end
+
+  wait_commit_idle(2'b01, 4000);
+  clocks(3000);
+  set_time_step(32'hF424_0000);
+  drain(flush_timeout * 4);
+  hold_closed_expected = old_singles;
+  finish_and_check();
+endtask
+
+initial begin : run_hold_closed
+  wait (test_started);
+  if (test_name == "top_hold_closed") begin
+    test_found = 1;
+    test_hold_closed();
+    test_done = 1;
+  end
+end

@@ -286,3 +286,9 @@ top_missed_close_mark_FILES := $(TOP_DV)/tb_top.f
 top_missed_close_mark_TOP := tb_top
 top_missed_close_mark_SEED := 1
 top_missed_close_mark_ARGS := +test=top_missed_close_mark $(TOP_SMALL) +max_cycles=200000
+
+TESTS += top_hold_closed
+top_hold_closed_FILES := $(TOP_DV)/tb_top.f
+top_hold_closed_TOP := tb_top
+top_hold_closed_SEED := 1
+top_hold_closed_ARGS := +test=top_hold_closed $(TOP_SMALL) +max_cycles=200000
