@@ -1,14 +1,15 @@
 #!/usr/bin/env bash
-# Usage: run_sby.sh SBY_FILE WORKDIR SECONDS
-# Runs one proof and prints each property's status. Only a proof whose every
-# task ends in PASS passes, so a failure, a time-out, an error or an unknown
-# result fails the target.
+# Usage: run_sby.sh SBY_FILE WORKDIR SECONDS [TASK]
+# Runs one proof, or one task of a file that has several, and prints each
+# property's status. Only a proof whose every task ends in PASS passes, so a
+# failure, a time-out, an error or an unknown result fails the target.
 set -u -o pipefail
 
 sby_file=$1
 workdir=$2
 limit=$3
-name=$(basename "$sby_file" .sby)
+task=${4:-}
+name=$(basename "$sby_file" .sby)${task:+-$task}
 
 for tool in sby yosys yosys-abc; do
   command -v "$tool" > /dev/null || { echo "$name: $tool is not installed" >&2; exit 1; }
@@ -21,14 +22,18 @@ log=$workdir.log
 start=$(date +%s)
 # the file list in a .sby file is relative to its own folder
 (cd "$(dirname "$sby_file")" &&
-  TMPDIR=/tmp timeout --kill-after=10 "$limit" sby -f -d "$workdir" "$(basename "$sby_file")") \
+  TMPDIR=/tmp timeout --kill-after=10 "$limit" sby -f -d "$workdir" "$(basename "$sby_file")" $task) \
   > "$log" 2>&1
 rc=$?
 elapsed=$(( $(date +%s) - start ))
 
 status=$(cat "$workdir/status" 2>/dev/null | awk '{print $1}')
-depth=$(sed -n 's/^depth[[:space:]]*//p' "$sby_file" | head -1)
-mode=$(sed -n 's/^mode[[:space:]]*//p' "$sby_file" | head -1)
+# an option line may be limited to one task by a "task:" prefix
+option() {
+  sed -n -E "s/^(${task}:[[:space:]]*)?$1[[:space:]]+([^[:space:]]+).*/\2/p" "$sby_file" | head -1
+}
+depth=$(option depth)
+mode=$(option mode)
 
 cpu=$(sed -n 's/.*summary: Elapsed process time .*(\([0-9]*\))$/\1/p' "$log" | head -1)
 echo "$name: mode $mode, depth ${depth:-none}, ${elapsed} s wall, ${cpu:-?} s processor, result ${status:-none}"
