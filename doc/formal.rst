@@ -3,14 +3,16 @@ Formal proofs
 
 Two of the three correctness invariants of the requirements are checked on
 the merge with SymbiYosys: the merge output is time-ordered and conserves
-singles, and every event carries exactly one epoch. Both checks run on a
+singles, and every event carries exactly one epoch and the merge advances
+within a bound after a watermark or a stale timeout. Every check runs on a
 4-sector build. Each harness drives the merge's sector inputs from a model of
 four ingress units and states its properties as immediate assertions over
-small tracking logic. The same properties, and the progress bound, run as
-concurrent assertions in the simulator's tests. ``make formal`` runs both
-checks (and the coincidence proof, when its make include is present). Each
-target fails when a check fails, times out, errors or ends undecided, and
-prints each property's result and the depth.
+small tracking logic. The same properties run as concurrent assertions in the
+simulator's tests. ``make formal`` runs the order and epoch checks (and the
+coincidence proof, when its make include is present), and ``make
+formal-progress`` runs the progress check. Each target fails when a check
+fails, times out, errors or ends undecided, and prints each property's
+result and the depth.
 
 Results
 -------
@@ -38,16 +40,18 @@ Results
      - holds to depth 11
      - ``make formal-epoch``
    * - Progress within 16 clocks
-     - none
-     - none
-     - none
-     - not proved
-     - none
+     - ``dv/formal/merge`` (``progress.sby``)
+     - 4
+     - 17 clocks from a constrained free state
+     - undecided, fails
+     - ``make formal-progress``
 
-Both checks are bounded model checks (ABC's ``bmc3``), not full proofs: a
-fault that needs more clocks after reset than the depth to show is not
-excluded. A single can first leave the merge seven clocks after reset, so
-the depth covers about 4 clocks of output.
+The order and epoch checks are bounded model checks (ABC's ``bmc3``) from
+reset, not full proofs: a fault that needs more clocks after reset than the
+depth to show is not excluded. Their assertions sit in clocked blocks, which
+Yosys checks one clock after the state they read, so a depth of 11 checks the
+states up to nine clocks after reset. A single can first leave the merge
+seven clocks after reset, so the checks cover about three clocks of output.
 
 .. list-table::
    :header-rows: 1
@@ -65,14 +69,56 @@ the depth covers about 4 clocks of output.
 
 These times were measured by ``make formal FORMAL_LIMIT=1500`` on the shared
 8-core machine under a load average of about 60, so the merge check ran past
-the 5-minute aim and its default limit of 900 s leaves little margin there.
-The last clock took about four minutes of the merge check and one of the
-epoch check, so the depth was set to what fits the budget.
+the 5-minute aim. The last clock took about four minutes of the merge check
+and one of the epoch check, so the depth was set to what fits the budget.
+
+Progress check
+--------------
 
 The progress bound of the interface specification (PROGRESS_BOUND = 16
-clocks after a watermark or a stale timeout) is not proved. A trace that
-breaks it needs the tree filled and then 16 more clocks, deeper than these
-harnesses reach in their time budget, so it is checked only in simulation.
+clocks after a watermark or a stale timeout) is checked by
+``pcp_merge_progress_formal.sv``. A clock counts as stalled when the earliest
+single held in the tree is releasable against every live sector's horizon and
+every offered single, the output stage is empty and no sector has rejoined
+within REJOIN_GUARD (9) clocks. ``a_progress`` fails at the 16th stalled
+clock in a row. A run of 16 stalled clocks from reset lies too deep for a
+bounded check, so the ``progress`` task starts instead from any state of the
+merge and the environment that meets a set of invariants (sorted queues, no
+node entry after its children's heads, the frontier before every held single
+and the others listed in ``dv/formal/merge/README.rst``), which it assumes at
+every clock. Every other register starts free. A depth of 17 clocks then
+covers every run of 16 stalled clocks, provided the invariants hold in every
+reachable state. The ``invariant`` task asserts them from reset, but only to
+a depth of 5 clocks, so they are not proved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Task
+     - Time
+     - Result
+   * - ``progress``
+     - stopped after 26 minutes of wall time
+     - undecided in step 16, the first step at which ``a_progress`` can fail
+   * - ``invariant``, depth 5
+     - 196 s of processor time, 265 s of wall time
+     - holds to depth 5, which reaches four clocks after reset
+
+Both tasks ran with ABC's ``bmc3``, started by hand on the shared machine
+under a load average of 20 to 35. Step 16 decides whether any 16-clock stall
+exists, and it did not finish within the 25-minute limit of a job, so ``make
+formal-progress`` fails and is left out of ``make formal`` and ``make ci``.
+The bound is checked in simulation by ``p_progress`` (below).
+
+An earlier version of the harness, without the stale rule of the
+environment, found a 16-clock stall in which every sector was stale, the
+held single lay after the rejoin time and local time stood still, so the
+single waited for ``L - DISORDER_BOUND`` to pass it. The ingress cannot
+produce it, because it declares a sector stale only after STALE_TIMEOUT
+clocks (64 or more) without a beat, long after the merge has taken that
+sector's horizon into its rejoin time. The harness now assumes that a sector
+goes stale only when the rejoin time is at or after its horizon.
 
 Properties
 ----------
@@ -110,6 +156,10 @@ Properties
      - epoch
      - A mark carries the flag exactly when a commit is pending with its
        time, and one mark at most carries it.
+   * - ``a_progress``
+     - progress
+     - No 16 clocks in a row pass with the earliest held single releasable,
+       the output stage empty and no rejoin within 9 clocks.
 
 Harness limits
 --------------
@@ -176,3 +226,26 @@ benches:
 The checks are made at each clock edge from the state before it and
 registered, so an assertion reports one clock after its event. The
 Verilator builds of the top-level testbench leave the checker out.
+
+Deliberate faults
+-----------------
+
+To show that the progress checks can fail, a deliberate test bug was applied
+once to a copy of ``rtl/merge`` and run against it. It is not part of the
+product or of any target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 30 35
+
+   * - Deliberate test bug
+     - Run
+     - Result
+   * - The output stage takes a single only in one clock of every 32
+       (a 5-bit counter gates ``head0_before_mark``).
+     - merge_random (seed 1) with ``RTL_DIR`` at the copy
+     - fails, ``p_progress`` fires 193 times and the longest releasable wait
+       is 31 clocks (6 clocks on the unchanged RTL, which passes)
+   * - The same bug.
+     - ``progress`` task, ABC ``bmc3``
+     - fails, ``a_progress`` at step 16 after 849 s of processor time

@@ -80,6 +80,15 @@ Failing tests and unmet targets
        machine. No pair can leave that early, so the check has shown nothing
        yet. The first invariant is checked only in simulation, by
        ``pcp_coinc_pairing_sva`` in the unit tests.
+   * - Progress proof of the merge
+     - ``make formal-progress`` does not decide the progress bound
+       (PROGRESS_BOUND = 16 clocks). Its bounded check of 17 clocks from a
+       constrained free state was stopped undecided in step 16 after 26
+       minutes, so the target fails and is left out of ``make formal`` and
+       ``make ci``. The invariants that constrain its start state are checked
+       from reset to a depth of 5 clocks only, and its environment assumes
+       that a sector goes stale only once the rejoin time has reached its
+       horizon. The bound is checked in simulation by ``p_progress``.
    * - top_stress_8ns
      - The coincidence unit counts one WINDOW_FULL, a single with 8 earlier
        partners, in the stress stream, so the check that no loss counter
@@ -130,13 +139,11 @@ Weaknesses
        checks of 11 clocks each on a 4-sector build with every
        time in a 33-LSB window around the first time mark, so they are not
        full proofs and leave out the 48-bit wrap, later marks and the
-       16-sector build. The epoch tag decision of the ingress, the horizon
+       16-sector build. Their clocked assertions check the states up to nine
+       clocks after reset. The epoch tag decision of the ingress, the horizon
        rule past ``T + 2048`` and calibration offsets are not proved. The
-       progress bound (PROGRESS_BOUND = 16 clocks) is not proved, because a
-       breaking trace is deeper than the checks reach in their time budget,
-       and is checked only in simulation. The coincidence pairing invariant
-       is not part of these two checks. doc/formal.rst lists the
-       assumptions.
+       coincidence pairing invariant is not part of these two checks.
+       doc/formal.rst lists the assumptions.
    * - Merge after reset or a rejoin
      - The frontier can pass singles still in the tree when every sector goes
        stale within about five clocks of a single offered right after reset
