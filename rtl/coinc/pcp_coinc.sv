@@ -58,7 +58,7 @@ module pcp_coinc
   match_t hand_lanes[LANES];
 
   // ring
-  time_t slot_stamp[SLOT_DEPTH];
+  logic [TOF_W-1:0] slot_start[SLOT_DEPTH];
   crystal_t slot_crystal[SLOT_DEPTH];
   logic slot_tag[SLOT_DEPTH];
   narrow_t slot_state[SLOT_DEPTH];
@@ -163,7 +163,7 @@ module pcp_coinc
       .i_release      (release_seq),
       .i_done         (done),
       .o_room         (slot_room),
-      .o_stamp        (slot_stamp),
+      .o_start        (slot_start),
       .o_crystal      (slot_crystal),
       .o_tag          (slot_tag),
       .o_state        (slot_state)
@@ -229,7 +229,7 @@ module pcp_coinc
       .i_entry_valid (entry_valid),
       .i_next        (delay_next),
       .o_room        (buffer_room),
-      .i_slot_stamp  (slot_stamp),
+      .i_slot_start  (slot_start),
       .i_slot_crystal(slot_crystal),
       .i_slot_tag    (slot_tag),
       .i_line_crystal(line_crystal),
@@ -257,6 +257,10 @@ module pcp_coinc
       .o_room        (queue_room),
       .o_busy        (queue_busy),
       .o_head        (queue_head),
+      .i_last_valid  (last_valid),
+      .i_last_time   (last_time),
+      .i_idle        (in_empty && hand_count == '0),
+      .i_horizon     (horizon_r),
       .i_slot_state  (slot_state),
       .i_line_state  (line_state),
       .o_items       (decided),

@@ -6,7 +6,8 @@ module pcp_coinc_decide
     parameter int unsigned SLOT_DEPTH = 32,
     parameter int unsigned LINE_SLOTS = 80,
     localparam int unsigned SLOT_W = $clog2(SLOT_DEPTH),
-    localparam int unsigned QUEUE_CW = $clog2(QUEUE_DEPTH + 1)
+    localparam int unsigned QUEUE_CW = $clog2(QUEUE_DEPTH + 1),
+    localparam int unsigned BANKS = (LINE_SLOTS + BANK_SLOTS - 1) / BANK_SLOTS
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
@@ -16,6 +17,10 @@ module pcp_coinc_decide
     output logic                 o_room,
     output logic                 o_busy,
     output seq_t                 o_head,
+    input  logic                 i_last_valid,
+    input  time_t                i_last_time,
+    input  logic                 i_idle,
+    input  time_t                i_horizon,
     input  narrow_t              i_slot_state  [SLOT_DEPTH],
     input  narrow_t              i_line_state  [LINE_SLOTS],
     output out_t                 o_items       [     LANES],
@@ -31,6 +36,23 @@ module pcp_coinc_decide
   logic [RECORD_W-1:0] queue_out[2];
   logic [QUEUE_CW-1:0] queue_count;
   record_t head[2];
+
+  logic idle_r;
+  time_t horizon_r;
+  logic [WINDOW_W-1:0] widest_r;
+
+  // decided records with the state of their singles
+  logic [1:0] read_valid_r, read_valid_nxt;
+  record_t read_record_r[2], read_record_nxt[2];
+  narrow_t read_opener_r[2], read_opener_nxt[2];
+  narrow_t read_later_r[2], read_later_nxt[2];
+  narrow_t read_bank_r[2][BANKS], read_bank_nxt[2][BANKS];
+
+  // verdicts
+  logic [1:0] out_valid_r, out_valid_nxt;
+  logic [1:0] out_emit_r, out_emit_nxt;
+  out_t out_item_r[2], out_item_nxt[2];
+  seq_t out_anchor_r[2], out_anchor_nxt[2];
 
   always_comb begin
     queue_in[0] = i_records[0];
@@ -54,74 +76,157 @@ module pcp_coinc_decide
 
   assign head[0] = record_t'(queue_out[0]);
   assign head[1] = record_t'(queue_out[1]);
-  // room for two records and the two in the enumeration
-  assign o_room  = queue_count <= QUEUE_CW'(QUEUE_DEPTH - 4);
-  assign o_busy  = queue_count != '0;
-  assign o_head  = head[0].anchor;
+  // room for two records and the four in the enumeration
+  assign o_room  = queue_count <= QUEUE_CW'(QUEUE_DEPTH - 6);
 
-  // a record is decided once the narrow state of both singles is final
-  function automatic logic [1:0] decide(record_t record, pairing_t settings[2],
-                                        narrow_t slot_state[SLOT_DEPTH],
-                                        narrow_t line_state[LINE_SLOTS]);
-    logic ready;
-    logic emit;
-    policy_e policy;
-    narrow_t opener;
-    narrow_t later;
-    policy = settings[record.item.tag].policy;
-    ready  = 1'b1;
-    emit   = 1'b1;
-    if (record.item.kind == ITEM_PROMPT) begin
-      opener = slot_state[SLOT_W'(record.opener)];
-      later  = slot_state[SLOT_W'(record.anchor)];
-      if (!record.pass) emit = 1'b0;
-      else if (policy == POLICY_DISCARD) begin
-        ready = opener.final_bit && later.final_bit;
-        emit  = opener.mult == MULT_W'(1) && later.mult == MULT_W'(1);
-      end else if (policy == POLICY_BEST) begin
-        ready = opener.final_bit && later.final_bit;
-        emit  = opener.best_valid && opener.best == record.anchor && later.best_valid
-            && later.best == record.opener;
-      end
-    end else if (record.item.kind == ITEM_DELAYED) begin
-      opener = line_state[record.line];
-      if (!record.pass) emit = 1'b0;
-      else if (policy == POLICY_DISCARD) begin
-        ready = opener.final_bit;
-        emit  = opener.mult == MULT_W'(1) && record.live_mult == MULT_W'(1);
-      end else if (policy == POLICY_BEST) begin
-        ready = opener.final_bit;
-        emit  = opener.best_valid && opener.best == record.anchor && record.live_best_valid
-            && record.live_best == record.line;
-      end
-    end
-    return {ready, emit};
+  // oldest record not yet out
+  always_comb begin
+    o_busy = (out_valid_r != '0) || (read_valid_r != '0) || (queue_count != '0);
+    if (out_valid_r[0]) o_head = out_anchor_r[0];
+    else if (read_valid_r[0]) o_head = read_record_r[0].anchor;
+    else o_head = head[0].anchor;
+  end
+
+  // The horizon proves a time only a clock after the match stages have closed
+  // their windows by it, so it is taken a clock late together with the idle bit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) idle_r <= 1'b0;
+    else idle_r <= i_idle;
+  end
+
+  always_ff @(posedge i_clk) begin
+    horizon_r <= i_horizon;
+    widest_r  <= above(16'(i_settings[1].window), 16'(i_settings[0].window))
+        ? i_settings[1].window : i_settings[0].window;
+  end
+
+  function automatic logic needs_state(record_t record, pairing_t settings[2]);
+    return is_pair(record.item.kind) && record.pass &&
+        settings[record.item.tag].policy != POLICY_ALL;
   endfunction
 
+  // A record is decided once the time proven after the delayed match lies past
+  // its key plus the widest W. The state of its singles is then final, and every
+  // write that made it so is already in the slots, so the read needs no bypass.
   always_comb begin
-    logic [1:0] verdict[2];
+    logic [1:0] proven;
     logic [1:0] take;
-    logic [1:0] emit;
-    verdict[0] = decide(head[0], i_settings, i_slot_state, i_line_state);
-    verdict[1] = decide(head[1], i_settings, i_slot_state, i_line_state);
-    take[0] = i_ready && queue_count != '0 && verdict[0][1];
-    take[1] = take[0] && queue_count >= QUEUE_CW'(2) && verdict[1][1];
-    emit = {take[1] && verdict[1][0], take[0] && verdict[0][0]};
+    for (int k = 0; k < 2; k++) begin
+      proven[k] = (i_last_valid && past_window(head[k].item.stamp, i_last_time, widest_r)) ||
+          (idle_r && past_window(head[k].item.stamp, horizon_r, widest_r));
+    end
+    take[0] = i_ready && queue_count != '0 && (proven[0] || !needs_state(head[0], i_settings));
+    take[1] = take[0] && queue_count >= QUEUE_CW'(2) &&
+        (proven[1] || !needs_state(head[1], i_settings));
     queue_pop = {1'b0, take[0]} + {1'b0, take[1]};
-    o_items[0] = emit[0] ? head[0].item : head[1].item;
-    o_items[1] = head[1].item;
-    o_valid = {emit[0] && emit[1], emit[0] || emit[1]};
+    read_valid_nxt = i_ready ? take : read_valid_r;
+  end
+
+  // state read: the ring in one step, the delay-line slots by bank
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      read_record_nxt[k] = i_ready ? head[k] : read_record_r[k];
+      read_opener_nxt[k] = i_ready ? i_slot_state[SLOT_W'(head[k].opener)] : read_opener_r[k];
+      read_later_nxt[k] = i_ready ? i_slot_state[SLOT_W'(head[k].anchor)] : read_later_r[k];
+      for (int b = 0; b < BANKS; b++) begin
+        int s;
+        s = b * BANK_SLOTS + int'(head[k].line[$clog2(BANK_SLOTS)-1:0]);
+        read_bank_nxt[k][b] = read_bank_r[k][b];
+        if (i_ready) read_bank_nxt[k][b] = (s < int'(LINE_SLOTS)) ? i_line_state[s] : '0;
+      end
+    end
+  end
+
+  // verdicts, with the opener of a delayed record taken from its bank
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      record_t record;
+      narrow_t opener;
+      narrow_t later;
+      policy_e policy;
+      logic emit;
+      record = read_record_r[k];
+      policy = i_settings[record.item.tag].policy;
+      later = read_later_r[k];
+      opener = read_opener_r[k];
+      if (record.item.kind == ITEM_DELAYED) begin
+        opener = read_bank_r[k][record.line[LINE_ID_W-1:$clog2(BANK_SLOTS)]];
+      end
+      emit = 1'b1;
+      if (record.item.kind == ITEM_PROMPT) begin
+        if (!record.pass) emit = 1'b0;
+        else if (policy == POLICY_DISCARD) begin
+          emit = opener.mult == MULT_W'(1) && later.mult == MULT_W'(1);
+        end else if (policy == POLICY_BEST) begin
+          emit = opener.best_valid && opener.best == record.anchor && later.best_valid
+              && later.best == record.opener;
+        end
+      end else if (record.item.kind == ITEM_DELAYED) begin
+        if (!record.pass) emit = 1'b0;
+        else if (policy == POLICY_DISCARD) begin
+          emit = opener.mult == MULT_W'(1) && record.live_mult == MULT_W'(1);
+        end else if (policy == POLICY_BEST) begin
+          emit = opener.best_valid && opener.best == record.anchor && record.live_best_valid
+              && record.live_best == record.line;
+        end
+      end
+      out_item_nxt[k] = i_ready ? record.item : out_item_r[k];
+      out_anchor_nxt[k] = i_ready ? record.anchor : out_anchor_r[k];
+      out_emit_nxt[k] = i_ready ? emit : out_emit_r[k];
+    end
+    out_valid_nxt = i_ready ? read_valid_r : out_valid_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r <= '0;
+      out_valid_r  <= '0;
+    end else begin
+      read_valid_r <= read_valid_nxt;
+      out_valid_r  <= out_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_record_r <= read_record_nxt;
+    read_opener_r <= read_opener_nxt;
+    read_later_r <= read_later_nxt;
+    read_bank_r <= read_bank_nxt;
+    out_item_r <= out_item_nxt;
+    out_anchor_r <= out_anchor_nxt;
+    out_emit_r <= out_emit_nxt;
+  end
+
+  // the stages move only while the epoch order takes items
+  always_comb begin
+    logic [1:0] emit;
+    emit = out_valid_r & out_emit_r;
+    o_items[0] = emit[0] ? out_item_r[0] : out_item_r[1];
+    o_items[1] = out_item_r[1];
+    o_valid = i_ready ? {emit[0] && emit[1], emit[0] || emit[1]} : 2'b00;
   end
 
 `ifndef SYNTHESIS
   initial begin
-    assert (QUEUE_DEPTH == (1 << $clog2(QUEUE_DEPTH)) && QUEUE_DEPTH >= 4)
+    assert (QUEUE_DEPTH == (1 << $clog2(QUEUE_DEPTH)) && QUEUE_DEPTH >= 8)
     else $fatal(1, "pcp_coinc_decide: QUEUE_DEPTH %0d", QUEUE_DEPTH);
   end
 
   // records reach the queue only while it has room
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_record_valid[0] |-> queue_count <= QUEUE_CW'(QUEUE_DEPTH - 2));
+
+  // a record that needs state finds both singles final
+  for (genvar k = 0; k < 2; k++) begin : g_final
+    narrow_t opener;
+    assign opener = (read_record_r[k].item.kind == ITEM_DELAYED)
+        ? read_bank_r[k][read_record_r[k].line[LINE_ID_W-1:$clog2(BANK_SLOTS)]]
+        : read_opener_r[k];
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        read_valid_r[k] && needs_state(read_record_r[k], i_settings) |->
+        opener.final_bit && (read_record_r[k].item.kind == ITEM_DELAYED ||
+        read_later_r[k].final_bit));
+  end
 `endif
 
 endmodule

@@ -6,7 +6,8 @@ module pcp_coinc_enum
     parameter int unsigned SLOT_DEPTH = 32,
     parameter int unsigned LINE_SLOTS = 80,
     localparam int unsigned SLOT_W = $clog2(SLOT_DEPTH),
-    localparam int unsigned BUF_CW = $clog2(BUFFER_DEPTH + 1)
+    localparam int unsigned BUF_CW = $clog2(BUFFER_DEPTH + 1),
+    localparam int unsigned BANKS = (LINE_SLOTS + BANK_SLOTS - 1) / BANK_SLOTS
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -14,7 +15,7 @@ module pcp_coinc_enum
     input  logic     [     LANES-1:0] i_entry_valid,
     input  seq_t                      i_next,
     output logic                      o_room,
-    input  time_t                     i_slot_stamp  [SLOT_DEPTH],
+    input  logic     [     TOF_W-1:0] i_slot_start  [SLOT_DEPTH],
     input  crystal_t                  i_slot_crystal[SLOT_DEPTH],
     input  logic                      i_slot_tag    [SLOT_DEPTH],
     input  crystal_t                  i_line_crystal[LINE_SLOTS],
@@ -29,37 +30,72 @@ module pcp_coinc_enum
     output seq_t                      o_done
 );
 
-  localparam int ENTRY_W = $bits(entry_t);
+  localparam int BUFFERED_W = $bits(buffered_t);
   // prompt positions, then delayed openers, while a token uses bit 0 and a time
   // mark bits 1 to 3 for its loss reports
   localparam int ITEM_N = PROMPT_N + OPEN_MAX;
   localparam int INDEX_W = $clog2(ITEM_N);
 
   logic [1:0] buf_push;
-  logic [ENTRY_W-1:0] buf_in[2];
+  logic [BUFFERED_W-1:0] buf_in[2];
   logic [1:0] buf_pop;
-  logic [ENTRY_W-1:0] buf_out[2];
+  logic [BUFFERED_W-1:0] buf_out[2];
   logic [BUF_CW-1:0] buf_count;
-  entry_t head[2];
+  buffered_t head[2];
 
   logic started_r, started_nxt;
   logic [ITEM_N-1:0] rest_r, rest_nxt;
   logic [31:0] reported_r, reported_nxt;
 
+  // picked items
   logic [1:0] sel_valid_r, sel_valid_nxt;
-  entry_t sel_entry_r[2], sel_entry_nxt[2];
+  buffered_t sel_entry_r[2], sel_entry_nxt[2];
   logic [INDEX_W-1:0] sel_index_r[2], sel_index_nxt[2];
   logic [31:0] sel_value_r, sel_value_nxt;
 
-  // partner buffer
+  // records after the ring read and the bank read of the delay-line slots
+  logic [1:0] read_valid_r;
+  record_t read_record_r[2], read_record_nxt[2];
+  crystal_t read_crystal_r[2], read_crystal_nxt[2];
+  line_data_t read_bank_r[2][BANKS], read_bank_nxt[2][BANKS];
+
+  // partner buffer, prompt partners kept as distances back
+  function automatic buffered_t compact(entry_t entry);
+    buffered_t word;
+    arrival_t  arrival;
+    partners_t partners;
+    arrival = arrival_t'(entry.body);
+    word.kind = entry.kind;
+    word.tag = entry.tag;
+    word.stamp = entry.stamp;
+    word.seq = entry.seq;
+    word.body = BUFFER_BODY_W'(entry.body[$bits(token_t)-1:0]);
+    if (entry.kind == ITEM_SINGLE) begin
+      partners.crystal = arrival.crystal;
+      partners.prompt = arrival.prompt;
+      partners.prompt_pass = arrival.prompt_pass;
+      for (int j = 0; j < PROMPT_N; j++) begin
+        partners.prompt_back[j] = BACK_W'(entry.seq - arrival.prompt_seq[j]);
+      end
+      partners.delayed = arrival.delayed;
+      partners.delayed_pass = arrival.delayed_pass;
+      partners.delayed_id = arrival.delayed_id;
+      partners.live_mult = arrival.live_mult;
+      partners.live_best_valid = arrival.live_best_valid;
+      partners.live_best = arrival.live_best;
+      word.body = BUFFER_BODY_W'(partners);
+    end
+    return word;
+  endfunction
+
   always_comb begin
-    buf_in[0] = i_entry_valid[0] ? i_entries[0] : i_entries[1];
-    buf_in[1] = i_entries[1];
+    buf_in[0] = compact(i_entry_valid[0] ? i_entries[0] : i_entries[1]);
+    buf_in[1] = compact(i_entries[1]);
     buf_push  = {i_entry_valid[0] && i_entry_valid[1], i_entry_valid[0] || i_entry_valid[1]};
   end
 
   pcp_coinc_fifo2 #(
-      .WIDTH(ENTRY_W),
+      .WIDTH(BUFFERED_W),
       .DEPTH(BUFFER_DEPTH)
   ) u_buffer (
       .i_clk      (i_clk),
@@ -72,20 +108,20 @@ module pcp_coinc_enum
       .o_count    (buf_count)
   );
 
-  assign head[0] = entry_t'(buf_out[0]);
-  assign head[1] = entry_t'(buf_out[1]);
+  assign head[0] = buffered_t'(buf_out[0]);
+  assign head[1] = buffered_t'(buf_out[1]);
   assign o_room  = buf_count <= BUF_CW'(BUFFER_DEPTH - 2);
 
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [ITEM_N-1:0] items_of(entry_t entry, logic [31:0] hold_closed);
+  function automatic logic [ITEM_N-1:0] items_of(buffered_t entry, logic [31:0] hold_closed);
     logic [ITEM_N-1:0] items;
-    arrival_t arrival;
+    partners_t partners;
     token_t token;
-    arrival = arrival_t'(entry.body);
-    token   = token_t'(entry.body[$bits(token_t)-1:0]);
-    items   = '0;
+    partners = partners_t'(entry.body);
+    token = token_t'(entry.body[$bits(token_t)-1:0]);
+    items = '0;
     if (entry.kind == ITEM_SINGLE) begin
-      items = {arrival.delayed, arrival.prompt};
+      items = {partners.delayed, partners.prompt};
     end else begin
       items[0] = 1'b1;
       if (entry.kind == ITEM_TIME_MARK) begin
@@ -182,32 +218,12 @@ module pcp_coinc_enum
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      started_r   <= 1'b0;
-      reported_r  <= '0;
-      sel_valid_r <= '0;
-    end else begin
-      started_r   <= started_nxt;
-      reported_r  <= reported_nxt;
-      sel_valid_r <= sel_valid_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    rest_r <= rest_nxt;
-    sel_entry_r <= sel_entry_nxt;
-    sel_index_r <= sel_index_nxt;
-    sel_value_r <= sel_value_nxt;
-  end
-
-  // records with the partner data of the ring and the delay-line slots; the masks
-  // were spent by the pick
+  // ring read and bank read
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      entry_t entry;
+      buffered_t entry;
       // verilator lint_off UNUSEDSIGNAL
-      arrival_t arrival;
+      partners_t partners;
       // verilator lint_on UNUSEDSIGNAL
       token_t token;
       record_t record;
@@ -226,40 +242,29 @@ module pcp_coinc_enum
       value = sel_value_r;
       entry = sel_entry_r[k];
       index = sel_index_r[k];
-      arrival = arrival_t'(entry.body);
+      partners = partners_t'(entry.body);
       token = token_t'(entry.body[$bits(token_t)-1:0]);
       record = '0;
       record.anchor = entry.seq;
+      read_crystal_nxt[k] = partners.crystal;
       if (entry.kind == ITEM_SINGLE) begin
         if (index < INDEX_W'(PROMPT_N)) begin
-          opener = arrival.prompt_seq[4'(index)];
+          opener = entry.seq - seq_t'(partners.prompt_back[4'(index)]);
           slot = SLOT_W'(opener);
-          record.item = out_pair(
-            1'b0,
-            i_slot_tag[slot],
-            i_slot_stamp[slot][TOF_W-1:0],
-            i_slot_crystal[slot],
-            entry.stamp,
-            arrival.crystal
-          );
-          record.pass = arrival.prompt_pass[4'(index)];
+          record.item = out_pair(1'b0, i_slot_tag[slot], i_slot_start[slot], i_slot_crystal[slot],
+                                 entry.stamp, partners.crystal);
+          record.pass = partners.prompt_pass[4'(index)];
           record.opener = opener;
         end else begin
           position = 3'(index - INDEX_W'(PROMPT_N));
-          line = arrival.delayed_id[position];
-          record.item = out_pair(
-            1'b1,
-            i_line_tag[line],
-            i_line_start[line],
-            i_line_crystal[line],
-            entry.stamp,
-            arrival.crystal
-          );
-          record.pass = arrival.delayed_pass[position];
+          line = partners.delayed_id[position];
+          record.item.kind = ITEM_DELAYED;
+          record.item.stamp = entry.stamp;
+          record.pass = partners.delayed_pass[position];
           record.line = line;
-          record.live_mult = arrival.live_mult;
-          record.live_best_valid = arrival.live_best_valid;
-          record.live_best = arrival.live_best;
+          record.live_mult = partners.live_mult;
+          record.live_best_valid = partners.live_best_valid;
+          record.live_best = partners.live_best;
         end
       end else if (index == '0) begin
         record.item = out_token(entry.kind, entry.tag, entry.stamp, token.flag, token.sector,
@@ -274,14 +279,65 @@ module pcp_coinc_enum
         end
         record.item = out_token(ITEM_LOSS, 1'b0, entry.stamp, 1'b0, '0, code, value);
       end
+      read_record_nxt[k] = record;
+
+      for (int b = 0; b < BANKS; b++) begin
+        int s;
+        s = b * BANK_SLOTS + int'(line[$clog2(BANK_SLOTS)-1:0]);
+        read_bank_nxt[k][b] = '0;
+        if (s < int'(LINE_SLOTS)) begin
+          read_bank_nxt[k][b].tag = i_line_tag[s];
+          read_bank_nxt[k][b].start = i_line_start[s];
+          read_bank_nxt[k][b].crystal = i_line_crystal[s];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= 1'b0;
+      reported_r <= '0;
+      sel_valid_r <= '0;
+      read_valid_r <= '0;
+    end else begin
+      started_r <= started_nxt;
+      reported_r <= reported_nxt;
+      sel_valid_r <= sel_valid_nxt;
+      read_valid_r <= sel_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rest_r <= rest_nxt;
+    sel_entry_r <= sel_entry_nxt;
+    sel_index_r <= sel_index_nxt;
+    sel_value_r <= sel_value_nxt;
+    read_record_r <= read_record_nxt;
+    read_crystal_r <= read_crystal_nxt;
+    read_bank_r <= read_bank_nxt;
+  end
+
+  // delayed records take their opener from its bank
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      line_data_t opener;
+      record_t record;
+      record = read_record_r[k];
+      opener = read_bank_r[k][record.line[LINE_ID_W-1:$clog2(BANK_SLOTS)]];
+      if (record.item.kind == ITEM_DELAYED) begin
+        record.item = out_pair(1'b1, opener.tag, opener.start, opener.crystal, record.item.stamp,
+                               read_crystal_r[k]);
+      end
       o_records[k] = record;
     end
-    o_record_valid = sel_valid_r;
+    o_record_valid = read_valid_r;
   end
 
   // every anchor before this one is decided
   always_comb begin
     if (i_queue_busy) o_done = i_queue_head;
+    else if (read_valid_r[0]) o_done = read_record_r[0].anchor;
     else if (sel_valid_r[0]) o_done = sel_entry_r[0].seq;
     else if (buf_count != '0) o_done = head[0].seq;
     else o_done = i_next;
@@ -289,12 +345,23 @@ module pcp_coinc_enum
 
 `ifndef SYNTHESIS
   initial begin
-    assert (LINE_SLOTS <= (1 << LINE_ID_W))
-    else $fatal(1, "pcp_coinc_enum: LINE_SLOTS %0d", LINE_SLOTS);
+    assert (LINE_SLOTS <= (1 << LINE_ID_W) && SLOT_DEPTH <= (1 << BACK_W))
+    else $fatal(1, "pcp_coinc_enum: LINE_SLOTS %0d, SLOT_DEPTH %0d", LINE_SLOTS, SLOT_DEPTH);
   end
 
   // the second record of a clock is valid only with the first
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_valid_r[1] |-> sel_valid_r[0]);
+
+  // a prompt partner lies within the ring behind its arrival
+  for (genvar l = 0; l < LANES; l++) begin : g_back
+    arrival_t arrival;
+    assign arrival = arrival_t'(i_entries[l].body);
+    for (genvar j = 0; j < PROMPT_N; j++) begin : g_position
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_entry_valid[l] && i_entries[l].kind == ITEM_SINGLE && arrival.prompt[j] |->
+          seq_t'(i_entries[l].seq - arrival.prompt_seq[j]) < seq_t'(SLOT_DEPTH));
+    end
+  end
 `endif
 
 endmodule

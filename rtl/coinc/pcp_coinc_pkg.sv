@@ -15,12 +15,16 @@ package pcp_coinc_pkg;
   localparam int MULT_W = 2;
   localparam int SUM_W = ENERGY_W + 1;
   localparam int LINE_ID_W = 7;
+  // distance back from an arrival to a prompt partner, up to the largest ring
+  localparam int BACK_W = 6;
   localparam int CREDIT_W = 8;
   // open prompt windows and the other lane
   localparam int PROMPT_N = OPEN_MAX + 1;
   // open delayed windows of one tag in front of its line
   localparam int LOOK = OPEN_MAX + 2;
   localparam int BODY_W = 2 * CRYSTAL_W + TOF_W;
+  // the widest select of one stage; the delay-line slots are read in banks of this size
+  localparam int BANK_SLOTS = 32;
 
   // a single tagged with the old epoch can be corrected up to this far past T
   localparam time_t OLD_TAG_SPAN = time_t'(OFFSET_SPAN);
@@ -28,6 +32,7 @@ package pcp_coinc_pkg;
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [SUM_W-1:0] sum_t;
   typedef logic [LINE_ID_W-1:0] line_id_t;
+  typedef logic [BACK_W-1:0] back_t;
 
   // pairing settings of one epoch tag
   typedef struct packed {
@@ -139,6 +144,40 @@ package pcp_coinc_pkg;
     seq_t                    seq;
     logic [ENTRY_BODY_W-1:0] body;
   } entry_t;
+
+  // an arrival as the partner buffer keeps it, each prompt partner named by its
+  // distance back in sequence numbers
+  typedef struct packed {
+    crystal_t                crystal;
+    logic [PROMPT_N-1:0]     prompt;
+    logic [PROMPT_N-1:0]     prompt_pass;
+    back_t [PROMPT_N-1:0]    prompt_back;
+    logic [OPEN_MAX-1:0]     delayed;
+    logic [OPEN_MAX-1:0]     delayed_pass;
+    line_id_t [OPEN_MAX-1:0] delayed_id;
+    logic [MULT_W-1:0]       live_mult;
+    logic                    live_best_valid;
+    line_id_t                live_best;
+  } partners_t;
+
+  localparam int BUFFER_BODY_W = ($bits(partners_t) > $bits(token_t)) ? $bits(partners_t)
+      : $bits(token_t);
+
+  // partner buffer word; seq as in match_t
+  typedef struct packed {
+    item_kind_e               kind;
+    logic                     tag;
+    time_t                    stamp;
+    seq_t                     seq;
+    logic [BUFFER_BODY_W-1:0] body;
+  } buffered_t;
+
+  // what the enumeration reads of a delay-line slot
+  typedef struct packed {
+    logic             tag;
+    logic [TOF_W-1:0] start;
+    crystal_t         crystal;
+  } line_data_t;
 
   // an output item; the body holds the crystals and TOF of a pair, or the
   // flag, sector, code and value of a token

@@ -18,13 +18,13 @@ module pcp_coinc_ring
     input  seq_t                  i_release,
     input  seq_t                  i_done,
     output logic                  o_room,
-    output time_t                 o_stamp        [SLOT_DEPTH],
+    output logic     [  TOF_W-1:0] o_start        [SLOT_DEPTH],
     output crystal_t              o_crystal      [SLOT_DEPTH],
     output logic                  o_tag          [SLOT_DEPTH],
     output narrow_t               o_state        [SLOT_DEPTH]
 );
 
-  time_t stamp_r[SLOT_DEPTH];
+  logic [TOF_W-1:0] start_r[SLOT_DEPTH];
   crystal_t crystal_r[SLOT_DEPTH];
   logic tag_r[SLOT_DEPTH];
   narrow_t state_r[SLOT_DEPTH];
@@ -32,11 +32,12 @@ module pcp_coinc_ring
   seq_t tail_r, tail_nxt;
   seq_t used;
 
-  // slot data, written when the single takes its slot
+  // slot data, written when the single takes its slot; a pair needs only the low
+  // bits of the time for its TOF
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < 2; i++) begin
       if (i_alloc[i]) begin
-        stamp_r[SLOT_W'(i_alloc_seq+seq_t'(i))] <= i_alloc_stamp[i];
+        start_r[SLOT_W'(i_alloc_seq+seq_t'(i))] <= i_alloc_stamp[i][TOF_W-1:0];
         crystal_r[SLOT_W'(i_alloc_seq+seq_t'(i))] <= i_alloc_crystal[i];
         tag_r[SLOT_W'(i_alloc_seq+seq_t'(i))] <= i_alloc_tag[i];
       end
@@ -90,7 +91,7 @@ module pcp_coinc_ring
   assign used = i_alloc_seq - tail_r;
   assign o_room = used <= seq_t'(SLOT_DEPTH - 2);
 
-  assign o_stamp = stamp_r;
+  assign o_start = start_r;
   assign o_crystal = crystal_r;
   assign o_tag = tag_r;
   assign o_state = state_r;
