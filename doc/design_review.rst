@@ -226,9 +226,12 @@ test or run that covers it. A row whose test is not yet written says so.
        in one beat, x makes (a, c) decidable before c' reaches the delayed
        match, and DISCARD emits (a, c) with m(a) read as 1.
      - high
-     - Each window writes its final state with a final bit when it closes,
-       at the prompt match or the delayed match, and a record is decided only
-       once the final bits of both its singles are set. A live single's
+     - A record is decided once the time of the last single that has left
+       the delayed match lies more than the wider W of the two tags after its
+       key (while the unit is empty, the horizon of the clock before counts
+       too). A window writes its final state when it closes, no later than
+       the clock edge at which the single that closes it moves that time, so
+       the state read in the clock of the decision is final. A live single's
        delayed state is final when it leaves the delayed match and travels
        in its records.
      - coinc_cr03_final_state

@@ -207,7 +207,7 @@ which fixes their place among the coincidences.
    LINE_SLOTS     80      Delay-line slots, DELAY_CREDITS + 2 to 128
    DELAY_CREDITS  64      Open delayed windows of both tags together, 3 to 126
    BUFFER_DEPTH   32      Entries of the partner buffer, a power of two of at least 4
-   QUEUE_DEPTH    32      Records of the candidate queue, a power of two of at least 4
+   QUEUE_DEPTH    32      Records of the candidate queue, a power of two of at least 8
    HOLD_DEPTH     64      Items of the epoch hold, a power of two of at least 4
    ============== ======= ==============================================================
 
@@ -236,11 +236,14 @@ free. The interface fixes DELAY_CREDITS and HOLD_DEPTH at their defaults.
                                       count and opens the window of the single
    Partner buffer   pcp_coinc_enum    Holds each arrival with its partner masks and partner
                                       identities, and each token, in order
-   Enumeration      pcp_coinc_enum    Expands up to two buffer entries into up to two items a
-                                      clock, then reads the partner data from the ring and the
-                                      delay-line slots in a stage of its own
-   Decision         pcp_coinc_decide  Decides up to two records at the head of the candidate
-                                      queue once the state of both singles is final
+   Enumeration      pcp_coinc_enum    Expands the two oldest buffer entries into up to two
+                                      records a clock, reads the partner data from the ring
+                                      and from each bank of delay-line slots in the next
+                                      clock, and picks the bank in the clock after
+   Decision         pcp_coinc_decide  Takes up to two records from the head of the candidate
+                                      queue once the proven time passes their key plus the
+                                      widest W, reads the narrow state of their singles, and
+                                      gives the verdicts in the next clock
    Epoch order      pcp_coinc_order   Routes items of the new epoch into the hold around a
                                       flagged time mark and counts the items that leave
    ================ ================= =========================================================
@@ -282,21 +285,50 @@ Enumeration and decision
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A partner buffer entry holds a prompt mask over the 8 list positions and the
-other lane, with the sequence number of each position, and the delayed windows
-in opener order with their delay-line slots. An arrival without partners is
-not written into the buffer, so it costs no clock of the enumeration. A time mark takes the WINDOW_FULL and DELAY_FULL
-counts of the singles before it, and the enumeration adds a loss report after
-the mark for each cause whose count changed, HOLD_CLOSED included.
+other lane, with the pass bits and each prompt partner named by its distance
+back in sequence numbers, and the delayed windows in opener order with their
+delay-line slots. The distance fits in 6 bits because a prompt partner still
+holds its ring slot, so it lies less than SLOT_DEPTH singles back. An arrival
+without partners is not written into the buffer, so it costs no clock of the
+enumeration. A time mark takes the WINDOW_FULL and DELAY_FULL counts of the
+singles before it, and the enumeration adds a loss report after the mark for
+each cause whose count changed, HOLD_CLOSED included.
 
-A record carries its output item (crystals, TOF, key and opener tag), its pass
-bit and the identities of both singles. The head of the candidate queue is
-decided once the final bits of both singles are set. A record that fails the
-mask, and every record under ALL, is decided at once.
+The enumeration picks up to two items a clock from the two oldest entries. In
+the next clock each picked prompt pair reads its opener's slot in the ring
+(crystal, low 13 bits of the time, tag), and each delayed pair reads the slot
+at the same offset in every bank of 32 delay-line slots. The clock after that
+picks the bank and completes the record. A record carries its output item
+(crystals, TOF, key and opener tag), its pass bit and the identities of both
+singles. The candidate queue keeps room for the four records in these two
+stages, so the enumeration picks only while at most QUEUE_DEPTH - 6 records
+are queued.
+
+The proven time is the time of the last single that has left the delayed
+match. While the input queue and the hand-over queue are empty, the horizon
+of the clock before also counts, because the match stages close their windows
+by the horizon one clock after they see it. A record at the head of the
+candidate queue is decided once the proven time lies more than the wider W of
+the two tags after its key. A record that fails the mask, a record under ALL
+and a token are decided at once. Up to two records are decided a clock, in
+order.
+
+In the clock in which a record is decided, the narrow state of its singles
+(saturated multiplicity, best partner) is read into registers, from the ring
+in one step and from the delay-line slots by bank, and the verdict follows in
+the next clock with the bank picked. The read needs no bypass of same-clock
+writes. The delayed match updates the proven time at the same clock edge as
+the slot writes of the single that moved it, and a horizon is taken a clock
+late, so every write that makes the state final is already in the slots when
+the record is decided. A final slot is not written again while a record names
+it. An assertion checks the final bits of every state read. Both stages hold
+while the epoch order takes no items.
 
 A ring slot is freed once its window has closed and every anchor up to the
 last single that was matched while it was open has been decided. A delay-line
 slot is freed the same way, from the single that follows its close at the
-delayed match. No slot is reused while a queued record names it.
+delayed match. No slot is reused while a record in the queue or in the
+decision stages names it.
 
 The old epoch is complete when a single after the flagged mark plus the
 offset range has passed the delayed match (or the horizon has passed it while
@@ -311,28 +343,33 @@ up to then has been decided.
    Input queue             pcp_coinc_prompt  8 x 121            968
    Open prompt windows     pcp_coinc_prompt  8 x 97             776
    Hand-over queue         pcp_coinc         4 x 221            884
-   Ring, single data       pcp_coinc_ring    32 x 64            2,048
+   Ring, single data       pcp_coinc_ring    32 x 29            928
    Ring, narrow state      pcp_coinc_ring    32 x 20            640
    Delay lines             pcp_coinc_delay   2 x 64 x 79        10,112
    Open delayed windows    pcp_coinc_delay   2 x 10 x 103       2,060
    Delay-line slots        pcp_coinc_delay   80 x 50            4,000
-   Partner buffer          pcp_coinc_enum    32 x 248           7,936
+   Partner buffer          pcp_coinc_enum    32 x 230           7,360
    Candidate queue         pcp_coinc_decide  32 x 130           4,160
    Epoch hold              pcp_coinc_order   64 x 96            6,144
    Output queue            pcp_coinc_order   8 x 96             768
    ======================= ================= ================== ==================
 
-The arrays add up to 40,496 bits. The two-lane queues (``pcp_coinc_fifo2``)
+The arrays add up to 38,800 bits. The two-lane queues (``pcp_coinc_fifo2``)
 put even and odd entries in two banks and cut the entry into slices, so no
 array passes 4,096 bits and no queue read selects among more than 32 entries.
 The delay-line slots are kept as separate arrays of one field each, every one
-under 4,096 bits, but the enumeration and the decision read them among 80
-slots. The input, hand-over and output queues are not in the plan. They let
+under 4,096 bits, and the enumeration and the decision read them in banks of
+32. The input, hand-over and output queues are not in the plan. They let
 each stage take its ready from a registered count.
 
 The delay lines keep the full start time and the sector and energy of every
-opener, and the partner buffer keeps the sequence numbers of all nine prompt
-positions, which is where the unit spends most of its bits beyond the plan.
+opener, which is where the unit spends most of its bits beyond the plan. The
+partner buffer and the candidate queue hold the complete arrival and the
+complete record that the plan describes. The epoch hold and the output queue
+keep each item as the unit gives it out, a coincidence as its kind, tag, key,
+crystals and TOF and a token as its kind, tag, time, flag, sector, code and
+value in the same 96 bits. The key of a held coincidence can lie any distance
+after the flagged mark, so it is kept whole.
 
 The unit has no parameter of the build, so the 4-sector and the 16-sector
 builds contain the same coincidence unit.

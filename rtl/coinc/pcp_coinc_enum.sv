@@ -45,13 +45,14 @@ module pcp_coinc_enum
 
   logic started_r, started_nxt;
   logic [ITEM_N-1:0] rest_r, rest_nxt;
+  logic [31:0] hold_closed_r;
   logic [31:0] reported_r, reported_nxt;
 
   // picked items
   logic [1:0] sel_valid_r, sel_valid_nxt;
   buffered_t sel_entry_r[2], sel_entry_nxt[2];
   logic [INDEX_W-1:0] sel_index_r[2], sel_index_nxt[2];
-  logic [31:0] sel_value_r, sel_value_nxt;
+  logic sel_report;
 
   // records after the ring read and the bank read of the delay-line slots
   logic [1:0] read_valid_r;
@@ -113,7 +114,7 @@ module pcp_coinc_enum
   assign o_room  = buf_count <= BUF_CW'(BUFFER_DEPTH - 2);
 
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [ITEM_N-1:0] items_of(buffered_t entry, logic [31:0] hold_closed);
+  function automatic logic [ITEM_N-1:0] items_of(buffered_t entry, logic hold_closed);
     logic [ITEM_N-1:0] items;
     partners_t partners;
     token_t token;
@@ -127,7 +128,7 @@ module pcp_coinc_enum
       if (entry.kind == ITEM_TIME_MARK) begin
         items[1] = token.window_full != '0;
         items[2] = token.delay_full != '0;
-        items[3] = hold_closed != '0;
+        items[3] = hold_closed;
       end
     end
     return items;
@@ -144,32 +145,50 @@ module pcp_coinc_enum
     return index;
   endfunction
 
-  // pick up to two items from the two oldest entries
+  // items of an entry, saturated at 3
+  function automatic logic [1:0] upto_three(logic [ITEM_N-1:0] items);
+    logic [5:0] count;
+    count = 6'(ones(16'(items))) + 6'(ones(16'(items >> 16)));
+    return (count > 6'd3) ? 2'd3 : count[1:0];
+  endfunction
+
+  // Pick up to two items from the two oldest entries. The pops come from the
+  // item counts alone, so the buffer count does not wait on the picks.
   always_comb begin
     logic [ITEM_N-1:0] rest;
     logic [ITEM_N-1:0] next_items;
-    logic [31:0] unreported;
+    logic closed_any;
+    logic [1:0] rest_count;
+    logic [1:0] next_count;
     logic [INDEX_W:0] first;
     int picked;
 
-    unreported = i_hold_closed - reported_r;
+    closed_any = hold_closed_r != reported_r && !sel_report;
     started_nxt = started_r;
     rest_nxt = rest_r;
-    reported_nxt = reported_r;
     buf_pop = '0;
     sel_valid_nxt = '0;
     sel_entry_nxt[0] = head[0];
     sel_entry_nxt[1] = head[0];
     sel_index_nxt[0] = '0;
     sel_index_nxt[1] = '0;
-    sel_value_nxt = sel_value_r;
     picked = 0;
-    rest = '0;
-    next_items = '0;
     first = '0;
 
+    // one HOLD_CLOSED report a pick
+    rest = started_r ? rest_r : items_of(head[0], closed_any);
+    next_items = items_of(
+        head[1], closed_any && !(head[0].kind == ITEM_TIME_MARK && rest[3])
+    );
+    rest_count = upto_three(rest);
+    next_count = upto_three(next_items);
+
     if (i_queue_room && buf_count != '0) begin
-      rest = started_r ? rest_r : items_of(head[0], unreported);
+      if (rest_count != 2'd3) begin
+        buf_pop = 2'd1;
+        if (buf_count >= BUF_CW'(2) && 3'(rest_count) + 3'(next_count) <= 3'd2) buf_pop = 2'd2;
+      end
+
       for (int k = 0; k < 2; k++) begin
         first = first_of(rest);
         if (first[INDEX_W]) begin
@@ -181,10 +200,8 @@ module pcp_coinc_enum
         end
       end
       if (rest == '0) begin
-        buf_pop = 2'd1;
         started_nxt = 1'b0;
         if (buf_count >= BUF_CW'(2)) begin
-          next_items = items_of(head[1], unreported);
           for (int k = 0; k < 2; k++) begin
             first = first_of(next_items);
             if (picked < 2 && first[INDEX_W]) begin
@@ -195,9 +212,7 @@ module pcp_coinc_enum
               picked = picked + 1;
             end
           end
-          if (next_items == '0) begin
-            buf_pop = 2'd2;
-          end else begin
+          if (next_items != '0) begin
             started_nxt = 1'b1;
             rest_nxt = next_items;
           end
@@ -207,15 +222,17 @@ module pcp_coinc_enum
         rest_nxt = rest;
       end
     end
+  end
 
-    // a HOLD_CLOSED report takes the count up to now
+  // a HOLD_CLOSED report takes the count so far, and no other is picked meanwhile
+  always_comb begin
+    sel_report = 1'b0;
     for (int k = 0; k < 2; k++) begin
-      if (sel_valid_nxt[k] && sel_entry_nxt[k].kind == ITEM_TIME_MARK &&
-          sel_index_nxt[k] == INDEX_W'(3)) begin
-        sel_value_nxt = unreported;
-        reported_nxt  = i_hold_closed;
-      end
+      if (sel_valid_r[k] && sel_entry_r[k].kind == ITEM_TIME_MARK &&
+          sel_index_r[k] == INDEX_W'(3))
+        sel_report = 1'b1;
     end
+    reported_nxt = sel_report ? hold_closed_r : reported_r;
   end
 
   // ring read and bank read
@@ -239,7 +256,7 @@ module pcp_coinc_enum
       line = '0;
       position = '0;
       code = LOSS_HOLD_CLOSED;
-      value = sel_value_r;
+      value = hold_closed_r - reported_r;
       entry = sel_entry_r[k];
       index = sel_index_r[k];
       partners = partners_t'(entry.body);
@@ -297,11 +314,13 @@ module pcp_coinc_enum
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       started_r <= 1'b0;
+      hold_closed_r <= '0;
       reported_r <= '0;
       sel_valid_r <= '0;
       read_valid_r <= '0;
     end else begin
       started_r <= started_nxt;
+      hold_closed_r <= i_hold_closed;
       reported_r <= reported_nxt;
       sel_valid_r <= sel_valid_nxt;
       read_valid_r <= sel_valid_r;
@@ -312,7 +331,6 @@ module pcp_coinc_enum
     rest_r <= rest_nxt;
     sel_entry_r <= sel_entry_nxt;
     sel_index_r <= sel_index_nxt;
-    sel_value_r <= sel_value_nxt;
     read_record_r <= read_record_nxt;
     read_crystal_r <= read_crystal_nxt;
     read_bank_r <= read_bank_nxt;
