@@ -276,20 +276,27 @@ the copy. Every test passes on the RTL itself.
      - A ring slot is freed once its window closes, before the records that
        name it are decided.
      - coinc_cr01_slot_reuse
-     - Fails: the input stops while records wait on reused slots.
+     - Fails: the output differs from the model.
    * - CR-02
-     - The delayed match waits on room in the candidate queue, as if no
-       partner buffer lay between them.
+     - The match waits until the enumeration has emptied the partner buffer
+       and the candidate queue has room, as if no partner buffer lay between
+       them.
      - coinc_cr02_queue_deadlock
      - Passes. The test runs under ALL, where every record is decided as soon
-       as it reaches the head, so a full queue always drains.
+       as it reaches the head, so a full queue always drains. The same stream
+       under BEST stops after 3 pairs.
    * - CR-03
-     - A DISCARD delayed record is decided without the final bit of its
-       opener.
+     - The decision takes its proven time from the newest single offered at
+       the input, before the delayed match.
      - coinc_cr03_final_state
-     - Passes. A record reaches the head of the queue at least three clocks
-       after its anchor leaves the delayed match, and c' follows its anchor
-       there within a clock, so the opener's state is already complete.
+     - Fails, but only on the assertion in ``pcp_coinc_decide`` that a
+       decided record reads final state. The checks of the testbench pass.
+       An opener's delayed multiplicity reaches its slot only when its window
+       closes, so an early decision reads 0 and drops (a, c), which the model
+       also drops when c' lies in the window. In the control cases the merge
+       horizon closes the window before c' and x arrive. A copy of the
+       testbench that holds the horizon 5000 LSBs lower fails its checks on
+       63 missing pairs and passes on the RTL.
    * - CR-04
      - The delayed match takes one single a clock, as one access a clock to
        the delay line would allow.

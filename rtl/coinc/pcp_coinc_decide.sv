@@ -29,6 +29,7 @@ module pcp_coinc_decide
 );
 
   localparam int RECORD_W = $bits(record_t);
+  localparam int BANK_SHIFT = $clog2(BANK_SLOTS);
 
   logic [1:0] queue_push;
   logic [RECORD_W-1:0] queue_in[2];
@@ -96,13 +97,13 @@ module pcp_coinc_decide
 
   always_ff @(posedge i_clk) begin
     horizon_r <= i_horizon;
-    widest_r  <= above(16'(i_settings[1].window), 16'(i_settings[0].window))
-        ? i_settings[1].window : i_settings[0].window;
+    if (above(16'(i_settings[1].window), 16'(i_settings[0].window)))
+      widest_r <= i_settings[1].window;
+    else widest_r <= i_settings[0].window;
   end
 
-  function automatic logic needs_state(record_t record, pairing_t settings[2]);
-    return is_pair(record.item.kind) && record.pass &&
-        settings[record.item.tag].policy != POLICY_ALL;
+  function automatic logic needs_state(item_kind_e kind, logic pass, policy_e policy);
+    return is_pair(kind) && pass && policy != POLICY_ALL;
   endfunction
 
   // A record is decided once the time proven after the delayed match lies past
@@ -115,9 +116,12 @@ module pcp_coinc_decide
       proven[k] = (i_last_valid && past_window(head[k].item.stamp, i_last_time, widest_r)) ||
           (idle_r && past_window(head[k].item.stamp, horizon_r, widest_r));
     end
-    take[0] = i_ready && queue_count != '0 && (proven[0] || !needs_state(head[0], i_settings));
+    take[0] = i_ready && queue_count != '0 &&
+        (proven[0] ||
+         !needs_state(head[0].item.kind, head[0].pass, i_settings[head[0].item.tag].policy));
     take[1] = take[0] && queue_count >= QUEUE_CW'(2) &&
-        (proven[1] || !needs_state(head[1], i_settings));
+        (proven[1] ||
+         !needs_state(head[1].item.kind, head[1].pass, i_settings[head[1].item.tag].policy));
     queue_pop = {1'b0, take[0]} + {1'b0, take[1]};
     read_valid_nxt = i_ready ? take : read_valid_r;
   end
@@ -127,10 +131,10 @@ module pcp_coinc_decide
     for (int k = 0; k < 2; k++) begin
       read_record_nxt[k] = i_ready ? head[k] : read_record_r[k];
       read_opener_nxt[k] = i_ready ? i_slot_state[SLOT_W'(head[k].opener)] : read_opener_r[k];
-      read_later_nxt[k] = i_ready ? i_slot_state[SLOT_W'(head[k].anchor)] : read_later_r[k];
+      read_later_nxt[k]  = i_ready ? i_slot_state[SLOT_W'(head[k].anchor)] : read_later_r[k];
       for (int b = 0; b < BANKS; b++) begin
         int s;
-        s = b * BANK_SLOTS + int'(head[k].line[$clog2(BANK_SLOTS)-1:0]);
+        s = b * BANK_SLOTS + int'(head[k].line[BANK_SHIFT-1:0]);
         read_bank_nxt[k][b] = read_bank_r[k][b];
         if (i_ready) read_bank_nxt[k][b] = (s < int'(LINE_SLOTS)) ? i_line_state[s] : '0;
       end
@@ -141,16 +145,19 @@ module pcp_coinc_decide
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       record_t record;
+      // the final bits are read only by the assertions
+      // verilator lint_off UNUSEDSIGNAL
       narrow_t opener;
       narrow_t later;
+      // verilator lint_on UNUSEDSIGNAL
       policy_e policy;
       logic emit;
       record = read_record_r[k];
       policy = i_settings[record.item.tag].policy;
-      later = read_later_r[k];
+      later  = read_later_r[k];
       opener = read_opener_r[k];
       if (record.item.kind == ITEM_DELAYED) begin
-        opener = read_bank_r[k][record.line[LINE_ID_W-1:$clog2(BANK_SLOTS)]];
+        opener = read_bank_r[k][record.line[LINE_ID_W-1:BANK_SHIFT]];
       end
       emit = 1'b1;
       if (record.item.kind == ITEM_PROMPT) begin
@@ -170,9 +177,9 @@ module pcp_coinc_decide
               && record.live_best == record.line;
         end
       end
-      out_item_nxt[k] = i_ready ? record.item : out_item_r[k];
+      out_item_nxt[k]   = i_ready ? record.item : out_item_r[k];
       out_anchor_nxt[k] = i_ready ? record.anchor : out_anchor_r[k];
-      out_emit_nxt[k] = i_ready ? emit : out_emit_r[k];
+      out_emit_nxt[k]   = i_ready ? emit : out_emit_r[k];
     end
     out_valid_nxt = i_ready ? read_valid_r : out_valid_r;
   end
@@ -218,14 +225,16 @@ module pcp_coinc_decide
 
   // a record that needs state finds both singles final
   for (genvar k = 0; k < 2; k++) begin : g_final
-    narrow_t opener;
-    assign opener = (read_record_r[k].item.kind == ITEM_DELAYED)
-        ? read_bank_r[k][read_record_r[k].line[LINE_ID_W-1:$clog2(BANK_SLOTS)]]
-        : read_opener_r[k];
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        read_valid_r[k] && needs_state(read_record_r[k], i_settings) |->
-        opener.final_bit && (read_record_r[k].item.kind == ITEM_DELAYED ||
-        read_later_r[k].final_bit));
+    logic delayed;
+    logic opener_final;
+    assign delayed = read_record_r[k].item.kind == ITEM_DELAYED;
+    assign opener_final = delayed ? read_bank_r[k][read_record_r[k].line[LINE_ID_W-1:BANK_SHIFT]]
+        .final_bit : read_opener_r[k].final_bit;
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid_r[k] && needs_state(
+        read_record_r[k].item.kind,
+        read_record_r[k].pass,
+        i_settings[read_record_r[k].item.tag].policy
+    ) |-> opener_final && (delayed || read_later_r[k].final_bit));
   end
 `endif
 

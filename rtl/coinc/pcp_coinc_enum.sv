@@ -35,6 +35,7 @@ module pcp_coinc_enum
   // mark bits 1 to 3 for its loss reports
   localparam int ITEM_N = PROMPT_N + OPEN_MAX;
   localparam int INDEX_W = $clog2(ITEM_N);
+  localparam int BANK_SHIFT = $clog2(BANK_SLOTS);
 
   logic [1:0] buf_push;
   logic [BUFFERED_W-1:0] buf_in[2];
@@ -177,9 +178,7 @@ module pcp_coinc_enum
 
     // one HOLD_CLOSED report a pick
     rest = started_r ? rest_r : items_of(head[0], closed_any);
-    next_items = items_of(
-        head[1], closed_any && !(head[0].kind == ITEM_TIME_MARK && rest[3])
-    );
+    next_items = items_of(head[1], closed_any && !(head[0].kind == ITEM_TIME_MARK && rest[3]));
     rest_count = upto_three(rest);
     next_count = upto_three(next_items);
 
@@ -228,8 +227,7 @@ module pcp_coinc_enum
   always_comb begin
     sel_report = 1'b0;
     for (int k = 0; k < 2; k++) begin
-      if (sel_valid_r[k] && sel_entry_r[k].kind == ITEM_TIME_MARK &&
-          sel_index_r[k] == INDEX_W'(3))
+      if (sel_valid_r[k] && sel_entry_r[k].kind == ITEM_TIME_MARK && sel_index_r[k] == INDEX_W'(3))
         sel_report = 1'b1;
     end
     reported_nxt = sel_report ? hold_closed_r : reported_r;
@@ -268,8 +266,14 @@ module pcp_coinc_enum
         if (index < INDEX_W'(PROMPT_N)) begin
           opener = entry.seq - seq_t'(partners.prompt_back[4'(index)]);
           slot = SLOT_W'(opener);
-          record.item = out_pair(1'b0, i_slot_tag[slot], i_slot_start[slot], i_slot_crystal[slot],
-                                 entry.stamp, partners.crystal);
+          record.item = out_pair(
+            1'b0,
+            i_slot_tag[slot],
+            i_slot_start[slot],
+            i_slot_crystal[slot],
+            entry.stamp,
+            partners.crystal
+          );
           record.pass = partners.prompt_pass[4'(index)];
           record.opener = opener;
         end else begin
@@ -300,7 +304,7 @@ module pcp_coinc_enum
 
       for (int b = 0; b < BANKS; b++) begin
         int s;
-        s = b * BANK_SLOTS + int'(line[$clog2(BANK_SLOTS)-1:0]);
+        s = b * BANK_SLOTS + int'(line[BANK_SHIFT-1:0]);
         read_bank_nxt[k][b] = '0;
         if (s < int'(LINE_SLOTS)) begin
           read_bank_nxt[k][b].tag = i_line_tag[s];
@@ -342,7 +346,7 @@ module pcp_coinc_enum
       line_data_t opener;
       record_t record;
       record = read_record_r[k];
-      opener = read_bank_r[k][record.line[LINE_ID_W-1:$clog2(BANK_SLOTS)]];
+      opener = read_bank_r[k][record.line[LINE_ID_W-1:BANK_SHIFT]];
       if (record.item.kind == ITEM_DELAYED) begin
         record.item = out_pair(1'b1, opener.tag, opener.start, opener.crystal, record.item.stamp,
                                read_crystal_r[k]);
@@ -372,7 +376,9 @@ module pcp_coinc_enum
 
   // a prompt partner lies within the ring behind its arrival
   for (genvar l = 0; l < LANES; l++) begin : g_back
+    // verilator lint_off UNUSEDSIGNAL
     arrival_t arrival;
+    // verilator lint_on UNUSEDSIGNAL
     assign arrival = arrival_t'(i_entries[l].body);
     for (genvar j = 0; j < PROMPT_N; j++) begin : g_position
       assert property (@(posedge i_clk) disable iff (!i_rst_n)

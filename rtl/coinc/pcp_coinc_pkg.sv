@@ -160,8 +160,9 @@ package pcp_coinc_pkg;
     line_id_t                live_best;
   } partners_t;
 
-  localparam int BUFFER_BODY_W = ($bits(partners_t) > $bits(token_t)) ? $bits(partners_t)
-      : $bits(token_t);
+  localparam int PARTNERS_W = $bits(partners_t);
+  localparam int TOKEN_W = $bits(token_t);
+  localparam int BUFFER_BODY_W = (PARTNERS_W > TOKEN_W) ? PARTNERS_W : TOKEN_W;
 
   // partner buffer word; seq as in match_t
   typedef struct packed {

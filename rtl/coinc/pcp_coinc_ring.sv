@@ -18,7 +18,7 @@ module pcp_coinc_ring
     input  seq_t                  i_release,
     input  seq_t                  i_done,
     output logic                  o_room,
-    output logic     [  TOF_W-1:0] o_start        [SLOT_DEPTH],
+    output logic     [ TOF_W-1:0] o_start        [SLOT_DEPTH],
     output crystal_t              o_crystal      [SLOT_DEPTH],
     output logic                  o_tag          [SLOT_DEPTH],
     output narrow_t               o_state        [SLOT_DEPTH]
