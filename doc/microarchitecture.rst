@@ -318,11 +318,12 @@ In the clock in which a record is decided, the narrow state of its singles
 in one step and from the delay-line slots by bank, and the verdict follows in
 the next clock with the bank picked. The read needs no bypass of same-clock
 writes. The delayed match updates the proven time at the same clock edge as
-the slot writes of the single that moved it, and a horizon is taken a clock
-late, so every write that makes the state final is already in the slots when
-the record is decided. A final slot is not written again while a record names
-it. An assertion checks the final bits of every state read. Both stages hold
-while the epoch order takes no items.
+the slot writes of the single that moved it, and a horizon counts only a
+clock after the match stages have closed their windows by it, so every write
+that makes the state final is already in the slots when the record is
+decided. A final slot is not written again while a record names it. An assertion checks the
+final bits of every state read. Both stages hold while the epoch order takes
+no items.
 
 A ring slot is freed once its window has closed and every anchor up to the
 last single that was matched while it was open has been decided. A delay-line
