@@ -321,9 +321,9 @@ writes. The delayed match updates the proven time at the same clock edge as
 the slot writes of the single that moved it, and a horizon counts only a
 clock after the match stages have closed their windows by it, so every write
 that makes the state final is already in the slots when the record is
-decided. A final slot is not written again while a record names it. An assertion checks the
-final bits of every state read. Both stages hold while the epoch order takes
-no items.
+decided. A final slot is not written again while a record names it. An
+assertion checks the final bits of every state read. Both stages hold while
+the epoch order takes no items.
 
 A ring slot is freed once its window has closed and every anchor up to the
 last single that was matched while it was open has been decided. A delay-line
