@@ -62,6 +62,11 @@ module tb_pcp_coinc;
   int min_coinc;
   bit random_mask;
 
+  // the last single waits until the horizon alone has released the output
+  bit hold_last;
+  bit last_released;
+  int release_clocks;
+
   coinc_model model;
   item_t stream[$];
   time_t next_mark;
@@ -287,6 +292,16 @@ module tb_pcp_coinc;
         random_singles(3000, 0, 2 * window, 10);
       end
     endcase
+    // a triple and a lone pair last, whose windows only the horizon closes
+    // while the far single is held back
+    if (hold_last) begin
+      add_single(last_time + time_t'(2 * window + 1), 7, 70, 1000);
+      add_single(last_time + time_t'(window / 3), 8, 80, 2000);
+      add_single(last_time + time_t'(window / 3), 9, 90, 3000);
+      add_single(last_time + time_t'(2 * window + 1), 5, 50, 1000);
+      add_single(last_time + time_t'(window / 2), 6, 60, 1000);
+    end
+
     // the end of the stream
     add_single(last_time + 48'd300000, 0, 0, 0);
   endfunction
@@ -297,6 +312,10 @@ module tb_pcp_coinc;
       if (stream[k].kind == ITEM_SINGLE) return stream[k].stamp - 1'b1 - time_t'(lag);
     end
     return last_time + 48'd400000;
+  endfunction
+
+  function automatic bit may_offer(int p);
+    return last_released || p + 1 < stream.size();
   endfunction
 
   // input lanes: held until taken
@@ -318,10 +337,10 @@ module tb_pcp_coinc;
       drive_cycles++;
       if (take != 0 || in_valid == '0) begin
         in_valid <= '0;
-        if (next < stream.size() && urand(0, 99) < offer_pct) begin
+        if (next < stream.size() && may_offer(next) && urand(0, 99) < offer_pct) begin
           in_items[0] <= stream[next];
           in_valid[0] <= 1'b1;
-          if (next + 1 < stream.size() && urand(0, 99) < offer_pct) begin
+          if (next + 1 < stream.size() && may_offer(next + 1) && urand(0, 99) < offer_pct) begin
             in_items[1] <= stream[next+1];
             in_valid[1] <= 1'b1;
           end
@@ -378,7 +397,9 @@ module tb_pcp_coinc;
     last_take_cycle = 0;
     driving = 1;
     quiet = 0;
+    last_released = !hold_last;
     while (sent < stream.size() || quiet < 3000) begin
+      if (!last_released && sent + 1 >= stream.size()) check_front();
       @(posedge clk);
       if (sent >= stream.size()) quiet++;
       if (got.size() >= model.expected.size() && sent >= stream.size() && quiet > 400) break;
@@ -394,6 +415,51 @@ module tb_pcp_coinc;
     end
     repeat (200) @(posedge clk);
     driving = 0;
+  endtask
+
+  // Everything but the far last single is in, and the horizon lies just before
+  // it. The output must then equal the model's for the stream without that
+  // single, with no further input.
+  task automatic check_front();
+    coinc_model front;
+    int clocks;
+    int shown;
+    front = new();
+    front.settings = model.settings;
+    front.old_tag = model.old_tag;
+    front.has_commit = commit;
+    front.stream = stream[0:stream.size()-2];
+    front.run();
+    check(model.expected.size() == front.expected.size(),
+          "the far last single adds nothing to the model's output");
+    clocks = 0;
+    while (got.size() < front.expected.size() && clocks < release_clocks) begin
+      @(posedge clk);
+      clocks++;
+    end
+    repeat (20) @(posedge clk);
+    $display(
+        "before the last single: %0d of %0d items out %0d clocks after the input emptied, horizon %0d",
+        got.size(), front.expected.size(), clocks, horizon);
+    check(got.size() == front.expected.size(), $sformatf(
+          "output length %0d with the horizon past every window, expected %0d",
+          got.size(),
+          front.expected.size()
+          ));
+    shown = 0;
+    for (int i = 0; i < front.expected.size() && i < got.size(); i++) begin
+      if (got[i] != front.expected[i] && shown < 10) begin
+        $display("item %0d: got      %s", i, show(got[i]));
+        $display("item %0d: expected %s", i, show(front.expected[i]));
+        shown++;
+      end
+      check(got[i] == front.expected[i], $sformatf("item %0d before the last single", i));
+    end
+    for (int i = got.size(); i < front.expected.size() && shown < 10; i++) begin
+      $display("item %0d: missing  %s", i, show(front.expected[i]));
+      shown++;
+    end
+    last_released = 1'b1;
   endtask
 
   task automatic compare_exact();
@@ -482,6 +548,8 @@ module tb_pcp_coinc;
     if (!$value$plusargs("min_coinc=%d", min_coinc)) min_coinc = 200;
     if (!$value$plusargs("reset_after=%d", reset_after)) reset_after = 0;
     random_mask = $test$plusargs("random_mask");
+    hold_last   = $test$plusargs("hold_last");
+    if (!$value$plusargs("release_clocks=%d", release_clocks)) release_clocks = 2000;
     coarse_energy = $test$plusargs("coarse_energy");
 
     mid_rst_n = 1'b1;

@@ -141,3 +141,12 @@ coinc_rate_input_FILES := $(UCO)/coinc.f
 coinc_rate_input_TOP   := tb_pcp_coinc
 coinc_rate_input_SEED  := 1
 coinc_rate_input_ARGS  := +scenario=rate +window=250 +offer=100 +min_rate=1.55
+
+# DISCARD; the far last single is held back until the output equals the
+# model's for the stream without it, so only the horizon can close the last
+# prompt and delayed windows
+TESTS += coinc_horizon_close
+coinc_horizon_close_FILES := $(UCO)/coinc.f
+coinc_horizon_close_TOP   := tb_pcp_coinc
+coinc_horizon_close_SEED  := 3
+coinc_horizon_close_ARGS  := +scenario=policy +policy=0 +random_mask +coarse_energy +hold_last
