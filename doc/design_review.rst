@@ -219,7 +219,8 @@ test or run that covers it. A row whose test is not yet written says so.
      - A partner buffer of 32 entries lies between the delayed match and the
        enumeration, and multiplicity and best partner are computed at the two
        match stages, so the match runs ahead of a full candidate queue.
-     - coinc_cr02_queue_deadlock, coinc_cr02_two_epoch_windows
+     - coinc_cr02_queue_deadlock, coinc_cr02_queue_deadlock_all,
+       coinc_cr02_two_epoch_windows
    * - CR-03
      - A decision could read state that was not yet final. When the merge
        delivers c' (inside the delayed window of opener a) and a far single x
@@ -231,7 +232,8 @@ test or run that covers it. A row whose test is not yet written says so.
        once the final bits of both its singles are set. A live single's
        delayed state is final when it leaves the delayed match and travels
        in its records.
-     - coinc_cr03_final_state
+     - coinc_cr03_final_state, coinc_cr03_final_state_backpressure,
+       coinc_cr03_final_state_long
    * - CR-04
      - At 96 Mcps nearly every single opens a delayed window, which gives the
        delay line and the queues 1.5 writes and 1.5 reads a clock. In
@@ -278,15 +280,18 @@ the copy. Every test passes on the RTL itself.
      - The delayed match waits on room in the candidate queue, as if no
        partner buffer lay between them.
      - coinc_cr02_queue_deadlock
-     - Passes. The test runs under ALL, where every record is decided as soon
-       as it reaches the head, so a full queue always drains.
+     - Passes. Under BEST the bursts put up to 117 candidate records ahead of
+       a decidable head against a queue of 8, and the input keeps moving. A
+       head of the present unit does not wait for a later single to pass the
+       match, so a match that waits on the queue cannot stop it.
    * - CR-03
      - A DISCARD delayed record is decided without the final bit of its
        opener.
      - coinc_cr03_final_state
-     - Passes. A record reaches the head of the queue at least three clocks
-       after its anchor leaves the delayed match, and c' follows its anchor
-       there within a clock, so the opener's state is already complete.
+     - Passes, also with c' and x offered up to 41 clocks after c. The
+       present unit decides (a, c) only once the final bit of c is set. The
+       prompt window of c holds c', because both lie in the delayed window
+       of a, so it closes only when x is matched beside c'.
    * - CR-04
      - The delayed match takes one single a clock, as one access a clock to
        the delay line would allow.

@@ -88,13 +88,6 @@ Failing tests and unmet targets
        is full, so the stream depends on the link backpressure, which the
        rebuilt unit changed. Where the dense group of singles comes from has
        not been analysed.
-   * - Open mutant survivor M060
-     - The row that stops the merge horizon from closing prompt windows
-       while the coincidence unit's input queue is empty survives. The
-       windows then close only when the next single arrives, and every test
-       stream ends with a single far after the others, so the output is the
-       same. A test that checks the output before that last single is sent
-       has not been written.
    * - Cost of the top-level ECG tests
      - At about 2,000 clocks a processor second, a second of ECG time at a
        sample every 130 clocks costs about 2.2 processor minutes. Measured
@@ -351,14 +344,20 @@ Weaknesses
      - ``dv/mutants/review_faults.sh`` applies the fault of each review case
        to a copy of the RTL (see the design review). coinc_cr01_slot_reuse,
        coinc_cr04_delay_rate and coinc_cr05_shared_credits fail on their
-       faults. coinc_cr02_queue_deadlock passes on a match that waits on the
-       candidate queue, because under ALL every record is decided at once,
-       and coinc_cr03_final_state passes on a decision that skips the
-       opener's final bit, because the pipeline brings c' to the delayed
-       match before (a, c) reaches the head of the queue. Neither test has a
-       variant yet that catches its fault on the rebuilt unit. In
-       coinc_cr01_slot_reuse the unit took up to 37 singles while a pair under
-       test was inside it, past the 32 slots of the ring.
+       faults. coinc_cr02_queue_deadlock reaches its case (up to 117
+       candidate records ahead of a decidable head, against a queue of 8)
+       and still passes on a match that waits on the candidate queue,
+       because a head of the present unit does not wait for a later single
+       to pass the match. coinc_cr03_final_state passes on a decision that
+       skips the opener's final bit, with c' and x offered up to 41 clocks
+       after c, because (a, c) also waits for the final bit of c, which only
+       x sets, beside c'. Both tests can only catch their faults once a
+       record waits for the time proven after the delayed match. In
+       coinc_cr01_slot_reuse the unit took up to 64 singles after a group
+       under test while its pairs were inside it, and up to 49 singles while
+       a lone pair waited, past the 32 slots of the ring. A lone pair never
+       saw 64 singles enter while it waited, because the input waits on the
+       ring while the pair is inside.
    * - Pairing assertions of the coincidence unit
      - ``pcp_coinc_pairing_sva`` is bound into both unit testbenches of the
        coincidence unit. It checks at the ports that every pair that leaves

@@ -5,6 +5,7 @@ module tb_pcp_coinc_review;
   import pcp_coinc_model_pkg::*;
 
   parameter int unsigned MAX_CYCLES = 400000;
+  parameter int unsigned QUEUE_DEPTH = 32;
 
   // clocks with the output ready and nothing moving on either side
   parameter int unsigned STUCK_LIMIT = 4000;
@@ -32,7 +33,9 @@ module tb_pcp_coinc_review;
       .o_rst_n(rst_n)
   );
 
-  pcp_coinc dut (
+  pcp_coinc #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_items       (in_items),
@@ -63,6 +66,7 @@ module tb_pcp_coinc_review;
   int token_pct;
   int min_coinc;
   int count;
+  int gap_max;
 
   // stream with its beat plan
   coinc_model model;
@@ -356,7 +360,7 @@ module tb_pcp_coinc_review;
       int v, a, c, c2, x, u1, u2, gap;
       time_t t_c2;
       v   = urand(0, 3);
-      gap = urand(0, 12);
+      gap = urand(0, gap_max);
       u1  = urand(0, window - 1);
       u2  = urand(u1 + 1, window);
       a   = any_single(base);
@@ -386,6 +390,7 @@ module tb_pcp_coinc_review;
       check_opener.push_back(a);
       check_single.push_back(c);
       check_kind.push_back(v);
+      check_last.push_back(c2);
       base = stream[x].stamp + time_t'(20000);
     end
     finish_stream();
@@ -761,6 +766,46 @@ module tb_pcp_coinc_review;
     return n;
   endfunction
 
+  // Candidate records, before the mask and the policy, anchored at singles
+  // from t_b to t_b + W for each anchor b. A record anchored at b is decided
+  // only once a single past t_b + W is matched, so this many records are
+  // enumerated ahead of that single.
+  function automatic int records_ahead();
+    int singles [$];
+    int anchored[$];
+    int most;
+    foreach (stream[i]) if (stream[i].kind == ITEM_SINGLE) singles.push_back(i);
+    foreach (singles[k]) begin
+      time_t anchor;
+      int n;
+      anchor = stream[singles[k]].stamp;
+      n = 0;
+      for (int j = k - 1; j >= 0; j--) begin
+        item_t opener;
+        tm_settings_t s;
+        time_t start;
+        opener = stream[singles[j]];
+        s = settings[opener.tag];
+        start = opener.stamp + time_t'(s.delay);
+        if (anchor - opener.stamp > time_t'(DELAY_MAX + WINDOW_MAX)) break;
+        if (anchor - opener.stamp <= time_t'(s.window)) n++;
+        if (!time_before(anchor, start) && anchor - start <= time_t'(s.window)) n++;
+      end
+      anchored.push_back(n);
+    end
+    most = 0;
+    foreach (singles[k]) begin
+      int n;
+      n = 0;
+      for (int j = k; j < singles.size(); j++) begin
+        if (stream[singles[j]].stamp - stream[singles[k]].stamp > time_t'(WINDOW_MAX)) break;
+        n += anchored[j];
+      end
+      if (n > most) most = n;
+    end
+    return most;
+  endfunction
+
   // the model against the cases the stream was built for
   task automatic check_model();
     case (scenario)
@@ -795,6 +840,13 @@ module tb_pcp_coinc_review;
                  n[0], n[1], n[2], n[3]);
         check(e[0] == 0 && e[2] == 0 && e[3] == 0, "model discards (a, c) when m(a) = 2");
         check(e[1] == n[1], "model emits (a, c) when c' is outside a's window");
+      end
+      "queue_deadlock": begin
+        int ahead;
+        ahead = records_ahead();
+        $display("candidate records enumerated ahead of a decidable head: up to %0d, queue of %0d",
+                 ahead, QUEUE_DEPTH);
+        check(ahead > 2 * int'(QUEUE_DEPTH), "the bursts overfill the candidate queue");
       end
       "shared_credits": begin
         int full;
@@ -906,6 +958,29 @@ module tb_pcp_coinc_review;
         lone, reached, min_wait_singles, held);
   endtask
 
+  // clocks from c taken to the beat of c' and x taken, in the cases with c' beside x
+  task automatic report_final_gap();
+    longint most;
+    longint least;
+    longint total;
+    int n;
+    most  = 0;
+    least = -1;
+    total = 0;
+    n     = 0;
+    foreach (check_kind[i]) begin
+      longint gap;
+      if (check_kind[i] != 0) continue;
+      gap = taken_at[check_last[i]] - taken_at[check_single[i]];
+      if (gap > most) most = gap;
+      if (least < 0 || gap < least) least = gap;
+      total += gap;
+      n++;
+    end
+    $display("c' and x taken %0d to %0d clocks after c, mean %0.1f, over %0d cases", least, most,
+             real'(total) / real'(n), n);
+  endtask
+
   initial begin
     int new_delay;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "slot_reuse";
@@ -922,6 +997,7 @@ module tb_pcp_coinc_review;
     if (!$value$plusargs("token=%d", token_pct)) token_pct = 0;
     if (!$value$plusargs("min_coinc=%d", min_coinc)) min_coinc = 100;
     if (!$value$plusargs("count=%d", count)) count = 100;
+    if (!$value$plusargs("gap_max=%d", gap_max)) gap_max = 12;
     flow = 0;
     flow_num = 1;
     flow_den = 1;
@@ -968,6 +1044,7 @@ module tb_pcp_coinc_review;
     run_stream();
     if (scenario == "two_epoch") compare_two_epoch();
     else compare_exact();
+    if (scenario == "final_state") report_final_gap();
     if (scenario == "slot_reuse") begin
       report_exposure();
       report_pair_wait();

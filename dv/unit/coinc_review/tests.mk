@@ -13,21 +13,43 @@ coinc_cr01_slot_reuse_TOP   := tb_pcp_coinc_review
 coinc_cr01_slot_reuse_SEED  := 1
 coinc_cr01_slot_reuse_ARGS  := +scenario=slot_reuse +window=1000 +delay=64000 +policy=0 +ready=50 +pair_stall=1000 +min_wait=64 +count=60 +token=10
 
-# bursts of up to 9 singles in 4 ns, each anchoring 28 prompts and 64
-# delayeds, with the output backpressured; then the same across a commit that
-# moves D from 8000 to 11000 LSBs
+# Bursts of up to 9 singles in 4 ns, each anchoring 28 prompts and 64
+# delayeds, with the output backpressured, then the same across a commit that
+# moves D from 8000 to 11000 LSBs. Under BEST a record waits for the state of
+# both singles, so the records of a burst overfill a queue of 8 ahead of the
+# single that makes its head decidable.
 TESTS += coinc_cr02_queue_deadlock
 coinc_cr02_queue_deadlock_FILES := $(UCR)/coinc_review.f
 coinc_cr02_queue_deadlock_TOP   := tb_pcp_coinc_review
 coinc_cr02_queue_deadlock_SEED  := 1
-coinc_cr02_queue_deadlock_ARGS  := +scenario=queue_deadlock +window=2000 +delay=8000 +new_delay=11000 +policy=1 +ready=50 +stall_every=3000 +stall_len=1000 +count=120 +token=10 +min_coinc=10000
+coinc_cr02_queue_deadlock_ARGS  := +scenario=queue_deadlock +window=2000 +delay=8000 +new_delay=11000 +policy=2 +ready=50 +stall_every=3000 +stall_len=1000 +count=120 +token=10 +min_coinc=200 -GQUEUE_DEPTH=8
 
-# DISCARD; c' and a far single x in one beat, 0 to 12 clocks after c
+# the same bursts under ALL against a queue of 4, output ready a fifth of the clocks
+TESTS += coinc_cr02_queue_deadlock_all
+coinc_cr02_queue_deadlock_all_FILES := $(UCR)/coinc_review.f
+coinc_cr02_queue_deadlock_all_TOP   := tb_pcp_coinc_review
+coinc_cr02_queue_deadlock_all_SEED  := 2
+coinc_cr02_queue_deadlock_all_ARGS  := +scenario=queue_deadlock +window=2000 +delay=8000 +new_delay=11000 +policy=1 +ready=20 +stall_every=3000 +stall_len=1000 +count=120 +token=10 +min_coinc=10000 -GQUEUE_DEPTH=4
+
+# DISCARD; c' and a far single x in one beat, offered up to 40 clocks after c,
+# at three D, the last two with the output backpressured
 TESTS += coinc_cr03_final_state
 coinc_cr03_final_state_FILES := $(UCR)/coinc_review.f
 coinc_cr03_final_state_TOP   := tb_pcp_coinc_review
 coinc_cr03_final_state_SEED  := 1
-coinc_cr03_final_state_ARGS  := +scenario=final_state +window=2000 +delay=8000 +policy=0 +count=400
+coinc_cr03_final_state_ARGS  := +scenario=final_state +window=2000 +delay=8000 +policy=0 +count=400 +gap_max=40
+
+TESTS += coinc_cr03_final_state_backpressure
+coinc_cr03_final_state_backpressure_FILES := $(UCR)/coinc_review.f
+coinc_cr03_final_state_backpressure_TOP   := tb_pcp_coinc_review
+coinc_cr03_final_state_backpressure_SEED  := 2
+coinc_cr03_final_state_backpressure_ARGS  := +scenario=final_state +window=2000 +delay=25000 +policy=0 +count=400 +gap_max=40 +ready=50
+
+TESTS += coinc_cr03_final_state_long
+coinc_cr03_final_state_long_FILES := $(UCR)/coinc_review.f
+coinc_cr03_final_state_long_TOP   := tb_pcp_coinc_review
+coinc_cr03_final_state_long_SEED  := 3
+coinc_cr03_final_state_long_ARGS  := +scenario=final_state +window=2000 +delay=64000 +policy=0 +count=400 +gap_max=40 +ready=30
 
 # 96 Mcps is 1.5 singles a clock, offered 2, 1, 2, 1 a clock. An input that
 # keeps up takes every single in the clock after it is offered; the threshold
