@@ -176,3 +176,29 @@ benches:
 The checks are made at each clock edge from the state before it and
 registered, so an assertion reports one clock after its event. The
 Verilator builds of the top-level testbench leave the checker out.
+
+Pairing proof of the coincidence unit
+-------------------------------------
+
+The first invariant of the requirements, every windowed single paired
+exactly once with each partner inside the window, is checked on
+``pcp_coinc`` by ``make formal-coinc`` (harness in ``dv/formal/coinc``, whose
+README.rst lists its assertions and assumptions). It is a bounded model
+check with ABC's ``bmc3`` on a unit with reduced sizes (SLOT_DEPTH 8,
+LINE_SLOTS 8, DELAY_CREDITS 6, BUFFER_DEPTH 4, QUEUE_DEPTH 4, HOLD_DEPTH 4).
+Four singles of one epoch enter two a clock after reset, each at one of
+eight times on both sides of the prompt and delayed window edges (W = 250,
+D = 8000 LSBs, policy ALL, every sector pair passing), with the output always
+ready. At the last step every due pair must have left exactly once.
+
+The depth is ``FORMAL_COINC_DEPTH`` (default 18 steps). In simulation the
+last pair of such a stream left the small unit 9 clocks after the last single
+was taken at clock 4, so the default leaves a margin of 4 clocks, and a
+deeper pipeline needs the depth raised by its extra clocks.
+
+The check leaves out tokens, commits and the hold, DISCARD and BEST, the
+field-of-view mask, WINDOW_FULL and DELAY_FULL, the 48-bit wrap, other times,
+output backpressure, a late horizon and a reset in mid-stream, and every wait
+that a full ring, buffer or queue of the default sizes causes. The unit tests
+cover these against the model, with ``pcp_coinc_pairing_sva`` bound into
+both coincidence testbenches.

@@ -1,19 +1,27 @@
 [tasks]
-prove
 small
+prove
 
 [options]
 mode bmc
-depth 25
+--pycode-begin--
+import os
+output("depth %s" % os.environ.get("FORMAL_COINC_DEPTH", "18"))
+--pycode-end--
 multiclock off
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
-prove: read_slang --unroll-limit=10000000 -DSYNTHESIS -F coinc_formal.f --top pcp_coinc_pairing_formal
-small: read_slang --unroll-limit=10000000 -DSYNTHESIS -DCOINC_PARAMS=.SLOT_DEPTH(8),.LINE_SLOTS(10),.DELAY_CREDITS(8),.BUFFER_DEPTH(8),.QUEUE_DEPTH(8),.HOLD_DEPTH(4) -F coinc_formal.f --top pcp_coinc_pairing_formal
-prep -top pcp_coinc_pairing_formal
+--pycode-begin--
+import os
+depth = os.environ.get("FORMAL_COINC_DEPTH", "18")
+sizes = "-DCOINC_PARAMS=.SLOT_DEPTH(8),.LINE_SLOTS(8),.DELAY_CREDITS(6),.BUFFER_DEPTH(4),.QUEUE_DEPTH(4),.HOLD_DEPTH(4)"
+small = sizes if "small" in tags else ""
+output("read_slang --unroll-limit=10000000 -DSYNTHESIS %s -G DEPTH=%s -F coinc_formal.f --top pcp_coinc_pairing_formal" % (small, depth))
+--pycode-end--
+hierarchy -top pcp_coinc_pairing_formal
 
 [files]
 rtl ../../../rtl

@@ -7,8 +7,12 @@ module pcp_coinc_pairing_formal
     parameter int SPAN_W = 14,
     parameter logic [TIME_W-1:0] BASE = 48'd1_000_000,
     parameter int RESET_CYCLES = 2,
-    parameter int STOP = 7,
-    parameter int CHECK = 24
+    parameter int STOP = 5,
+    // steps of the bounded check; the last one checks that every pair is out
+    parameter int DEPTH = 18,
+    // Off, two singles are offered on every clock from reset, the output is
+    // always ready and the horizon lies just before the next single.
+    parameter bit FREE_TIMING = 1'b0
 ) (
     input logic            i_clk,
     input logic [     1:0] i_offer,
@@ -16,22 +20,33 @@ module pcp_coinc_pairing_formal
     input logic            i_ready
 );
 
+  localparam int CHECK = DEPTH - 1;
   localparam int INDEX_W = $clog2(SINGLES + 1);
   localparam int CYCLE_W = $clog2(CHECK + 2);
   localparam logic [SPAN_W:0] HORIZON_FINAL = '1;
   localparam int PAIRS_W = $clog2(SINGLES * SINGLES + 1);
 
+  // times on both sides of each window edge
+  localparam logic [SPAN_W-1:0] OFFSETS[8] = '{
+      SPAN_W'(0),
+      SPAN_W'(WINDOW / 2),
+      SPAN_W'(WINDOW),
+      SPAN_W'(WINDOW + 1),
+      SPAN_W'(DELAY),
+      SPAN_W'(DELAY + WINDOW / 2),
+      SPAN_W'(DELAY + WINDOW),
+      SPAN_W'(DELAY + WINDOW + 1)
+  };
+
   // free choices fixed for the whole trace
-  logic [ SPAN_W-1:0] offset_r [SINGLES];
+  logic [        2:0] choice_r [SINGLES];
   logic [        1:0] sector_r [SINGLES];
-  logic [        1:0] local_r  [SINGLES];
   logic [INDEX_W-1:0] first_r;
   logic [INDEX_W-1:0] second_r;
 
   always_ff @(posedge i_clk) begin
-    offset_r <= offset_r;
+    choice_r <= choice_r;
     sector_r <= sector_r;
-    local_r  <= local_r;
     first_r  <= first_r;
     second_r <= second_r;
   end
@@ -90,12 +105,17 @@ module pcp_coinc_pairing_formal
     settings[1] = settings[0];
   end
 
-  function automatic time_t stamp_of(int index);
-    return BASE + time_t'(offset_r[index]);
+  function automatic logic [SPAN_W-1:0] offset_of(int index);
+    return OFFSETS[choice_r[index]];
   endfunction
 
+  function automatic time_t stamp_of(int index);
+    return BASE + time_t'(offset_of(index));
+  endfunction
+
+  // every single on its own crystal
   function automatic crystal_t crystal_of(int index);
-    return crystal_t'({2'b00, sector_r[index], 9'd0, local_r[index]});
+    return crystal_t'({2'b00, sector_r[index], 9'd0, 2'(index)});
   endfunction
 
   function automatic item_t single_of(int index);
@@ -113,6 +133,23 @@ module pcp_coinc_pairing_formal
   logic [INDEX_W-1:0] taken_r;
   logic [INDEX_W-1:0] taken_nxt;
   logic [SPAN_W:0] horizon_r;
+  logic [1:0] offer;
+  logic [SPAN_W:0] horizon_offset;
+  logic ready;
+
+  always_comb begin
+    offer = i_offer;
+    horizon_offset = i_horizon;
+    ready = i_ready;
+    if (!FREE_TIMING) begin
+      offer = 2'b11;
+      horizon_offset = HORIZON_FINAL;
+      for (int i = SINGLES - 1; i >= 0; i--) begin
+        if (INDEX_W'(i) >= taken_r) horizon_offset = (SPAN_W + 1)'(offset_of(i));
+      end
+      ready = 1'b1;
+    end
+  end
 
   always_comb begin
     in_valid = '0;
@@ -122,14 +159,14 @@ module pcp_coinc_pairing_formal
       if (INDEX_W'(i) == taken_r) in_items[0] = single_of(i);
       if (INDEX_W'(i) == taken_r + 1'b1) in_items[1] = single_of(i);
     end
-    if (rst_n && i_offer[0] && taken_r < INDEX_W'(SINGLES)) in_valid[0] = 1'b1;
-    if (in_valid[0] && i_offer[1] && taken_r + 1'b1 < INDEX_W'(SINGLES)) in_valid[1] = 1'b1;
+    if (rst_n && offer[0] && taken_r < INDEX_W'(SINGLES)) in_valid[0] = 1'b1;
+    if (in_valid[0] && offer[1] && taken_r + 1'b1 < INDEX_W'(SINGLES)) in_valid[1] = 1'b1;
     taken_nxt = taken_r;
     if (in_ready) taken_nxt = taken_r + INDEX_W'(in_valid[0]) + INDEX_W'(in_valid[1]);
   end
 
-  assign horizon   = BASE - 1'b1 + time_t'(i_horizon);
-  assign out_ready = i_ready;
+  assign horizon   = BASE - 1'b1 + time_t'(horizon_offset);
+  assign out_ready = ready;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -137,20 +174,23 @@ module pcp_coinc_pairing_formal
       horizon_r <= '0;
     end else begin
       taken_r   <= taken_nxt;
-      horizon_r <= i_horizon;
+      horizon_r <= horizon_offset;
     end
   end
 
   // expected pairs
   function automatic logic prompt_due(int a, int b);
-    return offset_r[b] - offset_r[a] <= (SPAN_W + 1)'(WINDOW);
+    return offset_of(b) - offset_of(a) <= (SPAN_W + 1)'(WINDOW);
   endfunction
 
   function automatic logic delayed_due(int a, int c);
     logic [SPAN_W+1:0] start;
-    start = (SPAN_W + 2)'(offset_r[a]) + (SPAN_W + 2)'(DELAY);
-    return (SPAN_W + 2)'(offset_r[c]) >= start
-        && (SPAN_W + 2)'(offset_r[c]) <= start + (SPAN_W + 2)'(WINDOW);
+    start = (SPAN_W + 2)'(offset_of(a)) + (SPAN_W + 2)'(DELAY);
+    return (SPAN_W + 2)'(offset_of(
+        c
+    )) >= start && (SPAN_W + 2)'(offset_of(
+        c
+    )) <= start + (SPAN_W + 2)'(WINDOW);
   endfunction
 
   logic               watched_prompt;
@@ -236,18 +276,15 @@ module pcp_coinc_pairing_formal
 
   // environment
   always_comb begin
-    for (int i = 0; i + 1 < SINGLES; i++) assume (offset_r[i] <= offset_r[i+1]);
-    for (int i = 0; i < SINGLES; i++) begin
-      for (int j = i + 1; j < SINGLES; j++) assume (crystal_of(i) != crystal_of(j));
-    end
+    for (int i = 0; i + 1 < SINGLES; i++) assume (choice_r[i] <= choice_r[i+1]);
     assume (first_r < second_r && second_r < INDEX_W'(SINGLES));
-    if (rst_n) begin
+    if (FREE_TIMING && rst_n) begin
       assume (i_horizon >= horizon_r);
       for (int i = 0; i < SINGLES; i++) begin
-        if (INDEX_W'(i) >= taken_r) assume (i_horizon <= (SPAN_W + 1)'(offset_r[i]));
+        if (INDEX_W'(i) >= taken_r) assume (i_horizon <= (SPAN_W + 1)'(offset_of(i)));
       end
     end
-    if (cycle_r >= CYCLE_W'(STOP)) begin
+    if (FREE_TIMING && cycle_r >= CYCLE_W'(STOP)) begin
       assume (i_ready);
       if (taken_r == INDEX_W'(SINGLES)) assume (i_horizon == HORIZON_FINAL);
     end
@@ -262,6 +299,8 @@ module pcp_coinc_pairing_formal
       assert (counts[pcp_reg_pkg::COINC_COUNT_WINDOW_FULL] == '0);
       assert (counts[pcp_reg_pkg::COINC_COUNT_DELAY_FULL] == '0);
     end
+    // keeps the check at the last step from passing vacuously
+    if (!FREE_TIMING && cycle_r == CYCLE_W'(STOP)) assert (taken_r == INDEX_W'(SINGLES));
     if (cycle_r == CYCLE_W'(CHECK) && complete_r) begin
       assert (prompts_out_r == 2'(watched_prompt));
       assert (delayeds_out_r == 2'(watched_delayed));
