@@ -215,8 +215,13 @@ Weaknesses
        unit testbench lifted the merge to 98.3 % and 96.9 % before the marker
        fix when its 11 runs were added, but its build takes 4.5 processor
        minutes, so it is not in ``COVER_TESTS``. The coincidence unit
-       testbench is not built with coverage. The uncovered arms are listed
-       in ``build/coverage/misses.txt``.
+       testbench (tb_pcp_coinc) was built once with coverage, by
+       ``make run-cov-coinc_sliding_window COVER_TESTS=coinc_sliding_window
+       VL_JOBS=1``: the C++ compiler
+       was killed on one file, at about 4.5 GB, after 18 processor minutes
+       of the build, so no unit test of the coincidence unit runs under
+       coverage. The uncovered arms are listed in
+       ``build/coverage/misses.txt``.
    * - Cover points not hit in ``make ci``
      - Four points of ``dv/top/tb_top_cover.sv`` are hit by no top-level run
        of ``make ci`` and are listed in ``COVER_KNOWN_MISS``. c_hold_closed
