@@ -202,3 +202,11 @@ output backpressure, a late horizon and a reset in mid-stream, and every wait
 that a full ring, buffer or queue of the default sizes causes. The unit tests
 cover these against the model, with ``pcp_coinc_pairing_sva`` bound into
 both coincidence testbenches.
+
+``make formal-coinc`` passed at depth 18: no assertion failed in 18 frames.
+It took 1,139 s of processor time (48 minutes of wall time on the shared
+machine under a load average of about 35), nearly all of it to read the RTL
+and build the model, and ``bmc3`` itself 104 s. That is over the 10
+processor minutes that ``make ci`` has for it, so the check is not part of
+``make formal``. A copy of the RTL with an injected output fault (lane 1
+repeating lane 0 whenever lane 1 is idle) failed the check in frame 8.

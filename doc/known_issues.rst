@@ -68,18 +68,15 @@ Failing tests and unmet targets
        are from before the unit was rebuilt, and ``make synth`` has not been
        run on the rebuilt unit.
    * - Pairing proof of the coincidence unit
-     - ``make formal-coinc`` is a bounded check of 25 clocks and does not
-       reach that depth in a usable time, so it fails and is left out of
-       ``make formal`` and ``make ci``. On the unit before the rebuild, at
-       full size, building the model took 452 s of processor time and the
-       check passed steps 0 to 8, before any pair can leave, and was stopped
-       in step 9 after 47 processor minutes. On the rebuilt unit its default
-       task ``small`` (SLOT_DEPTH 8, LINE_SLOTS 10, DELAY_CREDITS 8,
-       BUFFER_DEPTH 8, QUEUE_DEPTH 8, HOLD_DEPTH 4) passed steps 0 to 8 and
-       was stopped in step 9 after 24 minutes, run by hand on a loaded
-       machine. No pair can leave that early, so the check has shown nothing
-       yet. The first invariant is checked only in simulation, by
-       ``pcp_coinc_pairing_sva`` in the unit tests.
+     - ``make formal-coinc`` passes to depth 18 on a unit of reduced sizes
+       with a fixed two-a-clock stream of four singles at eight times (see
+       the formal proofs), but took 1,139 s of processor time, nearly all of
+       it to read the RTL and build the model, and peaked at 5.4 GB. That is
+       over the 10 processor minutes that ``make ci`` has for it, so it is
+       left out of ``make formal`` and ``make ci``. With free offers, output
+       ready and horizon the check reached frame 9 of 18 and was stopped.
+       The first invariant is checked in every coincidence unit test by
+       ``pcp_coinc_pairing_sva``.
    * - top_stress_8ns
      - The coincidence unit counts one WINDOW_FULL, a single with 8 earlier
        partners, in the stress stream, so the check that no loss counter

@@ -6,8 +6,8 @@ FORMAL_LIMIT := 1500
 
 -include dv/formal/coinc/coinc.mk
 
-# formal-coinc runs on its own, outside make ci, because its bounded check does
-# not reach its depth in the time that make ci has (see the known issues)
+# formal-coinc runs on its own, outside make ci, because building its model
+# takes longer than make ci has for it (see the known issues)
 formal: formal-merge formal-epoch
 
 formal-merge formal-epoch: formal-%:

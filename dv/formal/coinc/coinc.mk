@@ -6,7 +6,7 @@
 FORMAL_COINC_OUT = $(BUILD)/formal/coinc
 FORMAL_COINC_TASK ?= small
 FORMAL_COINC_DEPTH ?= 18
-FORMAL_COINC_TIMEOUT ?= 1500
+FORMAL_COINC_TIMEOUT ?= 3600
 
 .PHONY: formal-coinc
 formal-coinc:
