@@ -209,4 +209,5 @@ machine under a load average of about 35), nearly all of it to read the RTL
 and build the model, and ``bmc3`` itself 104 s. That is over the 10
 processor minutes that ``make ci`` has for it, so the check is not part of
 ``make formal``. A copy of the RTL with an injected output fault (lane 1
-repeating lane 0 whenever lane 1 is idle) failed the check in frame 8.
+repeating lane 0 whenever lane 1 is idle) made ``bmc3`` find a failing
+assertion in frame 8.
