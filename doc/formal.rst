@@ -249,3 +249,38 @@ product or of any target.
    * - The same bug.
      - ``progress`` task, ABC ``bmc3``
      - fails, ``a_progress`` at step 16 after 849 s of processor time
+
+Pairing proof of the coincidence unit
+-------------------------------------
+
+The first invariant of the requirements, every windowed single paired
+exactly once with each partner inside the window, is checked on
+``pcp_coinc`` by ``make formal-coinc`` (harness in ``dv/formal/coinc``, whose
+README.rst lists its assertions and assumptions). It is a bounded model
+check with ABC's ``bmc3`` on a unit with reduced sizes (SLOT_DEPTH 8,
+LINE_SLOTS 8, DELAY_CREDITS 6, BUFFER_DEPTH 4, QUEUE_DEPTH 4, HOLD_DEPTH 4).
+Four singles of one epoch enter two a clock after reset, each at one of
+eight times on both sides of the prompt and delayed window edges (W = 250,
+D = 8000 LSBs, policy ALL, every sector pair passing), with the output always
+ready. At the last step every due pair must have left exactly once.
+
+The depth is ``FORMAL_COINC_DEPTH`` (default 18 steps). In simulation the
+last pair of such a stream left the small unit 9 clocks after the last single
+was taken at clock 4, so the default leaves a margin of 4 clocks, and a
+deeper pipeline needs the depth raised by its extra clocks.
+
+The check leaves out tokens, commits and the hold, DISCARD and BEST, the
+field-of-view mask, WINDOW_FULL and DELAY_FULL, the 48-bit wrap, other times,
+output backpressure, a late horizon and a reset in mid-stream, and every wait
+that a full ring, buffer or queue of the default sizes causes. The unit tests
+cover these against the model, with ``pcp_coinc_pairing_sva`` bound into
+both coincidence testbenches.
+
+``make formal-coinc`` passed at depth 18: no assertion failed in 18 frames.
+It took 1,139 s of processor time (48 minutes of wall time on the shared
+machine under a load average of about 35), nearly all of it to read the RTL
+and build the model, and ``bmc3`` itself 104 s. That is over the 10
+processor minutes that ``make ci`` has for it, so the check is not part of
+``make formal``. A copy of the RTL with an injected output fault (lane 1
+repeating lane 0 whenever lane 1 is idle) made ``bmc3`` find a failing
+assertion in frame 8.

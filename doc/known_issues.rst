@@ -68,18 +68,15 @@ Failing tests and unmet targets
        are from before the unit was rebuilt, and ``make synth`` has not been
        run on the rebuilt unit.
    * - Pairing proof of the coincidence unit
-     - ``make formal-coinc`` is a bounded check of 25 clocks and does not
-       reach that depth in a usable time, so it fails and is left out of
-       ``make formal`` and ``make ci``. On the unit before the rebuild, at
-       full size, building the model took 452 s of processor time and the
-       check passed steps 0 to 8, before any pair can leave, and was stopped
-       in step 9 after 47 processor minutes. On the rebuilt unit its default
-       task ``small`` (SLOT_DEPTH 8, LINE_SLOTS 10, DELAY_CREDITS 8,
-       BUFFER_DEPTH 8, QUEUE_DEPTH 8, HOLD_DEPTH 4) passed steps 0 to 8 and
-       was stopped in step 9 after 24 minutes, run by hand on a loaded
-       machine. No pair can leave that early, so the check has shown nothing
-       yet. The first invariant is checked only in simulation, by
-       ``pcp_coinc_pairing_sva`` in the unit tests.
+     - ``make formal-coinc`` passes to depth 18 on a unit of reduced sizes
+       with a fixed two-a-clock stream of four singles at eight times (see
+       the formal proofs), but took 1,139 s of processor time, nearly all of
+       it to read the RTL and build the model, and peaked at 5.4 GB. That is
+       over the 10 processor minutes that ``make ci`` has for it, so it is
+       left out of ``make formal`` and ``make ci``. With free offers, output
+       ready and horizon the check reached frame 9 of 18 and was stopped.
+       The first invariant is checked in every coincidence unit test by
+       ``pcp_coinc_pairing_sva``.
    * - Progress proof of the merge
      - ``make formal-progress`` does not decide the progress bound
        (PROGRESS_BOUND = 16 clocks). Its bounded check of 17 clocks from a
@@ -89,13 +86,6 @@ Failing tests and unmet targets
        from reset to a depth of 5 clocks only, and its environment assumes
        that a sector goes stale only once the rejoin time has reached its
        horizon. The bound is checked in simulation by ``p_progress``.
-   * - Open mutant survivor M060
-     - The row that stops the merge horizon from closing prompt windows
-       while the coincidence unit's input queue is empty survives. The
-       windows then close only when the next single arrives, and every test
-       stream ends with a single far after the others, so the output is the
-       same. A test that checks the output before that last single is sent
-       has not been written.
    * - Cost of the top-level ECG tests
      - At about 2,000 clocks a processor second, a second of ECG time at a
        sample every 130 clocks costs about 2.2 processor minutes. Measured
@@ -221,8 +211,13 @@ Weaknesses
        unit testbench lifted the merge to 98.3 % and 96.9 % before the marker
        fix when its 11 runs were added, but its build takes 4.5 processor
        minutes, so it is not in ``COVER_TESTS``. The coincidence unit
-       testbench is not built with coverage. The uncovered arms are listed
-       in ``build/coverage/misses.txt``.
+       testbench (tb_pcp_coinc) was built once with coverage, by
+       ``make run-cov-coinc_sliding_window COVER_TESTS=coinc_sliding_window
+       VL_JOBS=1``: the C++ compiler
+       was killed on one file, at about 4.5 GB, after 18 processor minutes
+       of the build, so no unit test of the coincidence unit runs under
+       coverage. The uncovered arms are listed in
+       ``build/coverage/misses.txt``.
    * - Cover points not hit in ``make ci``
      - Three points of ``dv/top/tb_top_cover.sv`` are hit by no top-level run
        of ``make ci`` and are listed in ``COVER_KNOWN_MISS``.
@@ -355,14 +350,20 @@ Weaknesses
      - ``dv/mutants/review_faults.sh`` applies the fault of each review case
        to a copy of the RTL (see the design review). coinc_cr01_slot_reuse,
        coinc_cr04_delay_rate and coinc_cr05_shared_credits fail on their
-       faults. coinc_cr02_queue_deadlock passes on a match that waits on the
-       candidate queue, because under ALL every record is decided at once,
-       and coinc_cr03_final_state passes on a decision that skips the
-       opener's final bit, because the pipeline brings c' to the delayed
-       match before (a, c) reaches the head of the queue. Neither test has a
-       variant yet that catches its fault on the rebuilt unit. In
-       coinc_cr01_slot_reuse the unit took up to 37 singles while a pair under
-       test was inside it, past the 32 slots of the ring.
+       faults. coinc_cr02_queue_deadlock reaches its case (up to 117
+       candidate records ahead of a decidable head, against a queue of 8)
+       and still passes on a match that waits on the candidate queue,
+       because a head of the present unit does not wait for a later single
+       to pass the match. coinc_cr03_final_state passes on a decision that
+       skips the opener's final bit, with c' and x offered up to 41 clocks
+       after c, because (a, c) also waits for the final bit of c, which only
+       x sets, beside c'. Both tests can only catch their faults once a
+       record waits for the time proven after the delayed match. In
+       coinc_cr01_slot_reuse the unit took up to 64 singles after a group
+       under test while its pairs were inside it, and up to 49 singles while
+       a lone pair waited, past the 32 slots of the ring. A lone pair never
+       saw 64 singles enter while it waited, because the input waits on the
+       ring while the pair is inside.
    * - Pairing assertions of the coincidence unit
      - ``pcp_coinc_pairing_sva`` is bound into both unit testbenches of the
        coincidence unit. It checks at the ports that every pair that leaves
