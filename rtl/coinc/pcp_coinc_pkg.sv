@@ -67,15 +67,33 @@ package pcp_coinc_pkg;
     seq_t              best;
   } narrow_t;
 
-  // an open prompt window
+  // an open prompt window; end_low is the low part of stamp + W with the carry
+  // into the high part
   typedef struct packed {
-    time_t   stamp;
-    logic    tag;
-    sector_t sector;
-    energy_t energy;
-    seq_t    seq;
-    score_t  score;
+    time_t             stamp;
+    logic [WINDOW_W:0] end_low;
+    logic              tag;
+    sector_t           sector;
+    energy_t           energy;
+    seq_t              seq;
+    score_t            score;
   } open_t;
+
+  // a lane between the compares and the list update; single marks any single
+  // taken, dropped or not, and partners and pass are by list position after the
+  // update of the clock in which the compares are registered
+  typedef struct packed {
+    stream_t             entry;
+    logic                taken;
+    logic                single;
+    logic                kept;
+    logic                dropped;
+    logic [WINDOW_W:0]   end_low;
+    seq_t                seq;
+    score_t              score;
+    logic [PROMPT_N-1:0] partners;
+    logic [PROMPT_N-1:0] pass;
+  } prompt_lane_t;
 
   // one lane after the prompt match; seq is the single's own number, or the
   // number of the next single for a token or a dropped single

@@ -29,24 +29,115 @@ module pcp_coinc_prompt
 
   localparam int IN_CW = $clog2(IN_DEPTH + 1);
   localparam int STREAM_W = $bits(stream_t);
-  // list positions, then lane 0 and lane 1
-  localparam int CAND_N = OPEN_MAX + 2;
+  localparam int OPEN_W = $bits(open_t);
+  localparam int SCORE_W = $bits(score_t);
+  localparam int HIGH_W = TIME_W - WINDOW_W;
+  localparam int HALF_W = TIME_W / 2;
+  // list positions, then lane 0 and lane 1 of the list update
+  localparam int SOURCE_N = OPEN_MAX + 2;
+  // the sources, then lane 0 of the compares as an earlier partner of lane 1
+  localparam int CAND_N = SOURCE_N + 1;
 
   logic [1:0] in_push;
   logic [STREAM_W-1:0] in_data[2];
   logic [1:0] in_pop;
   logic [STREAM_W-1:0] in_head[2];
   logic [IN_CW-1:0] in_count;
+  stream_t head[LANES];
+  logic [1:0] take;
+  logic advance;
+
+  // compare stage
+  stream_t compare_r[LANES];
+  logic [HIGH_W-1:0] compare_previous_r[LANES];
+  logic [WINDOW_W:0] compare_end_r[LANES];
+  logic [1:0][MAX_SECTORS-1:0] compare_pass_r[LANES];
+  logic [LANES-1:0] compare_valid_r;
+  time_t horizon_r;
+
+  // list update stage
+  prompt_lane_t lane_r[LANES];
+  prompt_lane_t lane_nxt[LANES];
+  prompt_lane_t lane_compare[LANES];
+  open_t lane_open[LANES];
+  score_t update_r[OPEN_MAX];
+  score_t update_nxt[OPEN_MAX];
+  logic [OPEN_MAX-1:0] remove_r, remove_nxt;
+  logic remove_first_r, remove_first_nxt;
+  logic bound_r, bound_nxt;
+  logic steady_r;
+
+  // horizon against each window, in two clocks
+  logic [OPEN_MAX-1:0] horizon_borrow_r, horizon_borrow_nxt;
+  logic [OPEN_MAX-1:0] horizon_middle_r, horizon_middle_nxt;
+  logic [WINDOW_W-1:0] horizon_low_r  [OPEN_MAX];
+  logic [WINDOW_W-1:0] horizon_low_nxt[OPEN_MAX];
+  logic [OPEN_MAX-1:0][1:0] horizon_sign_r, horizon_sign_nxt;
+  logic [OPEN_MAX-1:0][1:0] horizon_far_r, horizon_far_nxt;
+  logic [OPEN_MAX-1:0] horizon_past_r, horizon_past_nxt;
+
+  // compare results by source, before the list moves
+  score_t update_source[SOURCE_N];
+  logic [SOURCE_N-1:0] remove_source;
+  logic [LANES-1:0][SOURCE_N-1:0] partner_source;
+  logic [LANES-1:0][SOURCE_N-1:0] pass_source;
 
   open_t list_r[OPEN_MAX];
-  logic [OPEN_MAX-1:0] list_valid_r;
   open_t list_nxt[OPEN_MAX];
-  logic [OPEN_MAX-1:0] list_valid_nxt;
+  logic [OPEN_MAX-1:0] list_valid_r, list_valid_nxt;
+  logic list_en;
+  logic [SOURCE_N-1:0] keep;
+  logic [OPEN_MAX-1:0][SOURCE_N-1:0] select;
   seq_t alloc_r, alloc_nxt;
 
-  stream_t head[2];
-  logic [1:0] take;
-  logic room;
+  // final state on its way to the ring
+  logic [PROMPT_N:0] close_r, close_nxt;
+  seq_t [PROMPT_N:0] close_seq_r, close_seq_nxt;
+  score_t [PROMPT_N:0] close_score_r, close_score_nxt;
+  seq_t release_r;
+  logic [1:0] close_tags_r, close_tags_nxt;
+
+  // b lies in the window from a to a + W for a at or before b; the window end
+  // is kept as its low bits and the carry into the high part, and previous is
+  // the high part of b less one, so high parts are only tested for equality
+  function automatic logic window_holds(time_t a, logic [WINDOW_W:0] end_low, time_t b,
+                                        logic [HIGH_W-1:0] previous);
+    logic [HIGH_W-1:0] start;
+    logic same;
+    logic low_in;
+    start  = HIGH_W'(a >> WINDOW_W);
+    same   = b[TIME_W-1:WINDOW_W] == start;
+    low_in = !above(16'(b[WINDOW_W-1:0]), 16'(end_low[WINDOW_W-1:0]));
+    if (end_low[WINDOW_W]) return same || (previous == start && low_in);
+    return same && low_in;
+  endfunction
+
+  // less one in two halves with the borrow selected, which keeps the chain
+  // after the queue read short
+  function automatic logic [HIGH_W-1:0] high_less_one(logic [HIGH_W-1:0] high);
+    localparam int LOW_HALF = HIGH_W / 2;
+    logic [LOW_HALF-1:0] low;
+    logic [HIGH_W-LOW_HALF-1:0] upper;
+    low   = high[LOW_HALF-1:0] - 1'b1;
+    upper = high[HIGH_W-1:LOW_HALF];
+    if (high[LOW_HALF-1:0] == '0) upper = upper - 1'b1;
+    return {upper, low};
+  endfunction
+
+  // the later partners of one clock, against the running score
+  function automatic score_t merge_score(score_t score, score_t update);
+    score_t merged;
+    merged = score;
+    merged.mult = mult_add(score.mult, update.mult);
+    if (update.best_valid && (!score.best_valid || above(
+            16'(update.best_sum), 16'(score.best_sum)
+        ))) begin
+      merged.best_valid = 1'b1;
+      merged.best_sum = update.best_sum;
+      merged.best = update.best;
+    end
+    return merged;
+  endfunction
 
   // input queue
   always_comb begin
@@ -82,209 +173,401 @@ module pcp_coinc_prompt
       .o_count    (in_count)
   );
 
+  // The whole match moves on a room test of registered counts only, made for
+  // the lanes of the list update, which push into the hand-over queue and take
+  // their slots in the same clock.
+  assign advance = i_slot_room && (i_hand_count <= 3'(HAND_DEPTH - 2));
+  assign take = advance ? {in_count >= IN_CW'(2), in_count != '0} : 2'b00;
+  assign in_pop = {1'b0, take[0]} + {1'b0, take[1]};
   assign head[0] = stream_t'(in_head[0]);
   assign head[1] = stream_t'(in_head[1]);
-  assign room = i_slot_room && (i_hand_count <= 3'(HAND_DEPTH - 2));
-  assign take = room ? {in_count >= IN_CW'(2), in_count != '0} : 2'b00;
-  assign in_pop = {1'b0, take[0]} + {1'b0, take[1]};
-  assign o_in_empty = in_count == '0;
+  assign o_in_empty = in_count == '0 && compare_valid_r == '0 && !lane_r[0].taken &&
+      !lane_r[1].taken;
 
-  // match of both lanes against the list and each other
+  // lanes of the list update as windows
   always_comb begin
-    open_t cand[CAND_N];
-    logic [CAND_N-1:0] cand_valid;
-    logic [CAND_N-1:0][CAND_N-1:0] covered;
-    logic [CAND_N-1:0] keep;
-    logic [CAND_N-1:0] remove;
-    logic [1:0] single;
-    logic [1:0] kept;
-    logic [1:0] dropped;
-    seq_t next;
-    logic last_valid;
-    time_t last_time;
-    logic bound_valid;
-    int slot;
-    logic [4:0] count;
-    score_t score;
-    sum_t sum;
-    int position;
+    for (int l = 0; l < LANES; l++) begin
+      lane_open[l].stamp = lane_r[l].entry.stamp;
+      lane_open[l].tag = lane_r[l].entry.tag;
+      lane_open[l].sector = lane_r[l].entry.sector;
+      lane_open[l].energy = lane_r[l].entry.energy;
+      lane_open[l].end_low = lane_r[l].end_low;
+      lane_open[l].seq = lane_r[l].seq;
+      lane_open[l].score = lane_r[l].score;
+    end
+  end
 
-    for (int i = 0; i < OPEN_MAX; i++) cand[i] = list_r[i];
-    cand_valid = {2'b00, list_valid_r};
-    covered = '0;
-    kept = '0;
-    dropped = '0;
-    next = alloc_r;
-    o_alloc = '0;
-    o_alloc_stamp[0] = head[0].stamp;
-    o_alloc_stamp[1] = head[1].stamp;
-    o_alloc_crystal[0] = head[0].crystal;
-    o_alloc_crystal[1] = head[1].crystal;
-    o_alloc_tag = '0;
-    slot = 0;
-    count = '0;
-    score = '0;
-    sum = '0;
-    position = 0;
+  // compares of both lanes against the list as the list update leaves it
+  always_comb begin
+    open_t source[SOURCE_N];
+    logic [SOURCE_N-1:0] source_valid;
+    energy_t energy[CAND_N];
+    seq_t seq[CAND_N];
+    logic [LANES-1:0] single;
+    logic [LANES-1:0][SOURCE_N-1:0] contained;
+    logic [LANES-1:0][SOURCE_N-1:0] pass;
+    logic [LANES-1:0][SOURCE_N-1:0] covered;
+    sum_t sum[LANES][CAND_N];
+    logic [CAND_N-1:0][CAND_N-1:0] beats;
+    logic [LANES-1:0][CAND_N-1:0] eligible;
+    logic [LANES-1:0][CAND_N-1:0] winner;
+    logic [SOURCE_N-1:0] later_above;
+    logic later_over_first;
+    logic pair_inside;
+    logic pair_pass;
+    logic pair;
+    logic [4:0] count[LANES];
+    logic [4:0] later_count;
+    logic [LANES-1:0] kept;
+    logic [1:0] earlier_kept;
+    seq_t base;
+    score_t score[LANES];
+    logic later_best;
+
+    for (int i = 0; i < OPEN_MAX; i++) source[i] = list_r[i];
+    for (int l = 0; l < LANES; l++) source[OPEN_MAX+l] = lane_open[l];
+    source_valid = {lane_r[1].kept, lane_r[0].kept, list_valid_r};
+
+    earlier_kept = {1'b0, lane_r[0].kept} + {1'b0, lane_r[1].kept};
+    base = alloc_r + seq_t'(earlier_kept);
+
+    for (int j = 0; j < SOURCE_N; j++) begin
+      energy[j] = source[j].energy;
+      seq[j] = source[j].seq;
+    end
+    energy[SOURCE_N] = compare_r[0].energy;
+    seq[SOURCE_N] = base;
+
+    // window tests
+    for (int l = 0; l < LANES; l++) begin
+      single[l] = compare_valid_r[l] && compare_r[l].kind == ITEM_SINGLE;
+      for (int j = 0; j < SOURCE_N; j++) begin
+        contained[l][j] = window_holds(source[j].stamp, source[j].end_low, compare_r[l].stamp,
+                                       compare_previous_r[l]);
+        pass[l][j] = compare_pass_r[l][source[j].tag][source[j].sector];
+        covered[l][j] = source_valid[j] && single[l] && contained[l][j];
+      end
+      for (int j = 0; j < CAND_N; j++) sum[l][j] = energy_sum(compare_r[l].energy, energy[j]);
+    end
+    pair_inside = window_holds(compare_r[0].stamp, compare_end_r[0], compare_r[1].stamp,
+                               compare_previous_r[1]);
+    pair_pass = compare_pass_r[1][compare_r[0].tag][compare_r[0].sector];
+
+    // window full
+    count[0] = ones(16'(covered[0]));
+    later_count = ones(16'(covered[1]));
+    kept[0] = single[0] && count[0] < 5'(OPEN_MAX);
+    pair = kept[0] && single[1] && pair_inside;
+    kept[1] = single[1] && (later_count < 5'(OPEN_MAX - 1) ||
+        (later_count == 5'(OPEN_MAX - 1) && !pair));
+    count[1] = later_count + 5'(pair);
+
+    // Energy order of the candidates, shared by both lanes because the lane's
+    // own energy is on both sides of every sum. On a tie the earlier wins.
+    for (int j = 0; j < CAND_N; j++) begin
+      beats[j][j] = 1'b1;
+      for (int i = 0; i < j; i++) begin
+        beats[j][i] = above(16'(energy[j]), 16'(energy[i]));
+        beats[i][j] = !beats[j][i];
+      end
+    end
+    for (int j = 0; j < SOURCE_N; j++) begin
+      later_above[j] = above(16'(compare_r[1].energy), 16'(energy[j]));
+    end
+    later_over_first = above(16'(compare_r[1].energy), 16'(compare_r[0].energy));
+
+    // best earlier partner of each lane
+    eligible = '0;
+    for (int l = 0; l < LANES; l++) eligible[l][SOURCE_N-1:0] = covered[l] & pass[l];
+    eligible[1][SOURCE_N] = pair && pair_pass;
+    for (int l = 0; l < LANES; l++) begin
+      for (int j = 0; j < CAND_N; j++) begin
+        winner[l][j] = eligible[l][j] && ((~eligible[l] | beats[j]) == '1);
+      end
+      score[l] = '0;
+      score[l].mult = (count[l] > 5'(3)) ? 2'd3 : 2'(count[l]);
+      score[l].best_valid = eligible[l] != '0;
+      for (int j = 0; j < CAND_N; j++) begin
+        if (winner[l][j]) begin
+          score[l].best_sum = score[l].best_sum | sum[l][j];
+          score[l].best = score[l].best | seq[j];
+        end
+      end
+    end
+
+    // lane 1 as the later partner of lane 0
+    later_best = pair && kept[1] && pair_pass &&
+        (!score[0].best_valid || (winner[0][SOURCE_N-1:0] & later_above) != '0);
+    if (pair && kept[1]) score[0].mult = mult_add(score[0].mult, 2'd1);
+    if (later_best) begin
+      score[0].best_valid = 1'b1;
+      score[0].best_sum = sum[1][SOURCE_N];
+      score[0].best = base + seq_t'(kept[0]);
+    end
 
     for (int l = 0; l < LANES; l++) begin
-      single[l] = take[l] && head[l].kind == ITEM_SINGLE;
-      o_lanes[l] = '0;
-      o_lanes[l].entry = head[l];
-      cand[OPEN_MAX+l] = '0;
-      cand[OPEN_MAX+l].stamp = head[l].stamp;
-      cand[OPEN_MAX+l].tag = head[l].tag;
-      cand[OPEN_MAX+l].sector = head[l].sector;
-      cand[OPEN_MAX+l].energy = head[l].energy;
-      cand[OPEN_MAX+l].seq = next;
-      if (single[l]) begin
-        for (int j = 0; j < OPEN_MAX + l; j++) begin
-          covered[OPEN_MAX+l][j] = cand_valid[j] &&
-              in_window(cand[j].stamp, head[l].stamp, i_settings[cand[j].tag].window);
-        end
-        count = ones(16'(covered[OPEN_MAX+l]));
-        dropped[l] = count >= 5'(OPEN_MAX);
-        kept[l] = !dropped[l];
-        if (dropped[l]) covered[OPEN_MAX+l] = '0;
-      end
-
-      // lane output: partners by list position, lane 0 at position OPEN_MAX
-      o_lanes[l].single = kept[l];
-      o_lanes[l].dropped = dropped[l];
-      o_lanes[l].seq = next;
-      for (int j = 0; j < PROMPT_N; j++) begin
-        o_lanes[l].partners[j] = covered[OPEN_MAX+l][j];
-        o_lanes[l].pass[j] =
-            pass_bit(i_settings[cand[j].tag].fov_mask, cand[j].sector, head[l].sector);
-        o_lanes[l].partner_seq[j] = cand[j].seq;
-      end
-
-      if (kept[l]) begin
-        cand_valid[OPEN_MAX+l] = 1'b1;
-        o_alloc[slot] = 1'b1;
-        o_alloc_stamp[slot] = head[l].stamp;
-        o_alloc_crystal[slot] = head[l].crystal;
-        o_alloc_tag[slot] = head[l].tag;
-        slot = slot + 1;
-        next = next + 1'b1;
-      end
+      lane_compare[l] = '0;
+      lane_compare[l].entry = compare_r[l];
+      lane_compare[l].taken = compare_valid_r[l];
+      lane_compare[l].single = single[l];
+      lane_compare[l].kept = kept[l];
+      lane_compare[l].dropped = single[l] && !kept[l];
+      lane_compare[l].end_low = compare_end_r[l];
+      lane_compare[l].seq = (l == 0) ? base : base + seq_t'(kept[0]);
+      lane_compare[l].score = score[l];
+      partner_source[l] = kept[l] ? covered[l] : '0;
+      pass_source[l] = pass[l];
     end
-    alloc_nxt = next;
-    o_lane_valid = take;
+    lane_compare[1].partners[OPEN_MAX] = pair && kept[1];
+    lane_compare[1].pass[OPEN_MAX] = pair_pass;
 
-    // scores: each window sees its later partners in stream order
-    for (int j = 0; j < CAND_N; j++) begin
-      score = '0;
-      if (j >= OPEN_MAX) begin
-        // earlier partners, the first of an equal sum winning
-        for (int k = 0; k < CAND_N; k++) begin
-          if (covered[j][k]) begin
-            score.mult = mult_add(score.mult, 2'd1);
-            sum = energy_sum(cand[j].energy, cand[k].energy);
-            if (pass_bit(
-                    i_settings[cand[k].tag].fov_mask, cand[k].sector, cand[j].sector
-                ) && (!score.best_valid || above(
-                    16'(sum), 16'(score.best_sum)
-                ))) begin
-              score.best_valid = 1'b1;
-              score.best_sum = sum;
-              score.best = cand[k].seq;
-            end
-          end
-        end
-      end else begin
-        score = cand[j].score;
-      end
-      for (int k = OPEN_MAX; k < CAND_N; k++) begin
-        if (k > j && covered[k][j]) begin
-          score.mult = mult_add(score.mult, 2'd1);
-          sum = energy_sum(cand[j].energy, cand[k].energy);
-          if (pass_bit(
-                  i_settings[cand[j].tag].fov_mask, cand[j].sector, cand[k].sector
-              ) && (!score.best_valid || above(
-                  16'(sum), 16'(score.best_sum)
-              ))) begin
-            score.best_valid = 1'b1;
-            score.best_sum = sum;
-            score.best = cand[k].seq;
-          end
-        end
-      end
-      cand[j].score = score;
+    // both lanes as later partners of each source
+    for (int j = 0; j < SOURCE_N; j++) begin
+      logic first;
+      logic second;
+      logic second_wins;
+      first = partner_source[0][j] && pass[0][j];
+      second = partner_source[1][j] && pass[1][j];
+      second_wins = second && (!first || later_over_first);
+      update_source[j].mult = 2'({1'b0, partner_source[0][j]} + {1'b0, partner_source[1][j]});
+      update_source[j].best_valid = first || second;
+      update_source[j].best_sum = second_wins ? sum[1][j] : sum[0][j];
+      update_source[j].best = second_wins ? lane_compare[1].seq : lane_compare[0].seq;
     end
 
-    // windows passed by the later single, or by the horizon while nothing waits
-    last_valid = take[0] && head[0].kind == ITEM_SINGLE;
-    last_time  = head[0].stamp;
-    if (take[1] && head[1].kind == ITEM_SINGLE) begin
-      last_valid = 1'b1;
-      last_time  = head[1].stamp;
+    // A window is passed by the later single when that single is not in it.
+    // This holds because the stream is in time order, and it saves the sign of
+    // the full difference.
+    remove_first_nxt = single[1] && !pair_inside;
+    for (int j = 0; j < SOURCE_N; j++) begin
+      remove_source[j] = single[1] ? !contained[1][j] : single[0] && !contained[0][j];
     end
-    bound_valid = in_count == '0;
-    remove = '0;
-    for (int j = 0; j < CAND_N; j++) begin
-      if (cand_valid[j]) begin
-        if (last_valid)
-          remove[j] = past_window(cand[j].stamp, last_time, i_settings[cand[j].tag].window);
-        else if (bound_valid)
-          remove[j] = past_window(cand[j].stamp, i_horizon, i_settings[cand[j].tag].window);
-      end
-    end
-    keep = cand_valid & ~remove;
+  end
 
-    for (int j = 0; j <= PROMPT_N; j++) begin
-      o_close[j] = remove[j];
-      o_close_seq[j] = cand[j].seq;
-      o_close_score[j] = cand[j].score;
-    end
-    o_release = alloc_nxt;
+  // list update
+  always_comb begin
+    open_t cand[SOURCE_N];
+    logic [SOURCE_N-1:0] cand_valid;
+    logic [SOURCE_N-1:0] remove;
+    logic [SOURCE_N-1:0] closing;
+    logic single;
+    logic [4:0] rank;
+    logic [OPEN_W-1:0] bits;
 
-    // the list keeps its order when windows leave
-    list_valid_nxt = '0;
-    for (int i = 0; i < OPEN_MAX; i++) list_nxt[i] = list_r[i];
-    begin
-      position = 0;
-      for (int j = 0; j < CAND_N; j++) begin
-        if (keep[j] && position < OPEN_MAX) begin
-          list_nxt[position] = cand[j];
-          list_valid_nxt[position] = 1'b1;
-          position = position + 1;
-        end
-      end
-    end
-
-    o_open_tags = '0;
     for (int i = 0; i < OPEN_MAX; i++) begin
-      if (list_valid_r[i]) o_open_tags[list_r[i].tag] = 1'b1;
+      cand[i] = list_r[i];
+      cand[i].score = merge_score(list_r[i].score, update_r[i]);
     end
-    o_window_full = dropped;
+    for (int l = 0; l < LANES; l++) cand[OPEN_MAX+l] = lane_open[l];
+    cand_valid = {lane_r[1].kept, lane_r[0].kept, list_valid_r};
+
+    // The horizon closes windows only after two clocks in which no single waits
+    // anywhere before the list and the list has not moved, because its compare
+    // takes two clocks.
+    single = lane_r[0].single || lane_r[1].single;
+    remove = '0;
+    remove[OPEN_MAX-1:0] = single ? remove_r : (bound_r ? horizon_past_r : '0);
+    remove[OPEN_MAX] = remove_first_r;
+    closing = cand_valid & remove;
+    keep = cand_valid & ~remove;
+    list_en = advance || !single;
+
+    // packed in merge order, so a window may leave from any position
+    for (int j = 0; j < SOURCE_N; j++) begin
+      rank = ones(16'(keep) & ((16'd1 << j) - 16'd1));
+      for (int p = 0; p < OPEN_MAX; p++) select[p][j] = keep[j] && rank == 5'(p);
+    end
+    for (int p = 0; p < OPEN_MAX; p++) begin
+      bits = '0;
+      for (int j = 0; j < SOURCE_N; j++) bits = bits | ({OPEN_W{select[p][j]}} & cand[j]);
+      list_nxt[p] = open_t'(bits);
+      list_valid_nxt[p] = select[p] != '0;
+    end
+
+    alloc_nxt = alloc_r;
+    if (advance) alloc_nxt = alloc_r + seq_t'(lane_r[0].kept) + seq_t'(lane_r[1].kept);
+
+    close_nxt = list_en ? closing : '0;
+    close_tags_nxt = '0;
+    for (int j = 0; j < SOURCE_N; j++) begin
+      close_seq_nxt[j]   = cand[j].seq;
+      close_score_nxt[j] = cand[j].score;
+      if (close_nxt[j]) close_tags_nxt[cand[j].tag] = 1'b1;
+    end
+
+    bound_nxt = in_count == '0 && compare_valid_r == '0 && !single && closing == '0;
+  end
+
+  // horizon less window start, as a low half and both choices of the high half
+  always_comb begin
+    for (int p = 0; p < OPEN_MAX; p++) begin
+      logic [HALF_W:0] low;
+      logic [1:0][HALF_W-1:0] high;
+      low = {1'b0, horizon_r[HALF_W-1:0]} - {1'b0, list_r[p].stamp[HALF_W-1:0]};
+      high[0] = horizon_r[TIME_W-1:HALF_W] - list_r[p].stamp[TIME_W-1:HALF_W];
+      high[1] = horizon_r[TIME_W-1:HALF_W] + ~list_r[p].stamp[TIME_W-1:HALF_W];
+      horizon_borrow_nxt[p] = low[HALF_W];
+      horizon_middle_nxt[p] = low[HALF_W-1:WINDOW_W] != '0;
+      horizon_low_nxt[p] = low[WINDOW_W-1:0];
+      for (int i = 0; i < 2; i++) begin
+        horizon_sign_nxt[p][i] = high[i][HALF_W-1];
+        horizon_far_nxt[p][i]  = high[i][HALF_W-2:0] != '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < OPEN_MAX; p++) begin
+      logic borrow;
+      borrow = horizon_borrow_r[p];
+      horizon_past_nxt[p] = !horizon_sign_r[p][borrow] && (horizon_far_r[p][borrow] ||
+          horizon_middle_r[p] || above(16'(horizon_low_r[p]),
+                                       16'(i_settings[list_r[p].tag].window)));
+    end
+  end
+
+  // compare results follow their windows to the new list positions
+  always_comb begin
+    logic [SCORE_W-1:0] bits;
+    for (int p = 0; p < OPEN_MAX; p++) begin
+      bits = '0;
+      remove_nxt[p] = 1'b0;
+      for (int j = 0; j < SOURCE_N; j++) begin
+        bits = bits | ({SCORE_W{select[p][j]}} & update_source[j]);
+        remove_nxt[p] = remove_nxt[p] | (select[p][j] && remove_source[j]);
+      end
+      update_nxt[p] = score_t'(bits);
+    end
+    for (int l = 0; l < LANES; l++) begin
+      lane_nxt[l] = lane_compare[l];
+      for (int p = 0; p < OPEN_MAX; p++) begin
+        lane_nxt[l].partners[p] = (select[p] & partner_source[l]) != '0;
+        lane_nxt[l].pass[p] = (select[p] & pass_source[l]) != '0;
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      compare_valid_r <= '0;
+      for (int l = 0; l < LANES; l++) begin
+        lane_r[l].taken <= 1'b0;
+        lane_r[l].single <= 1'b0;
+        lane_r[l].kept <= 1'b0;
+        lane_r[l].dropped <= 1'b0;
+      end
       list_valid_r <= '0;
       alloc_r <= '0;
+      bound_r <= 1'b0;
+      steady_r <= 1'b0;
+      close_r <= '0;
+      close_tags_r <= '0;
     end else begin
-      list_valid_r <= list_valid_nxt;
+      if (advance) begin
+        compare_valid_r <= take;
+        lane_r <= lane_nxt;
+      end
+      if (list_en) list_valid_r <= list_valid_nxt;
       alloc_r <= alloc_nxt;
+      steady_r <= bound_nxt;
+      bound_r <= bound_nxt && steady_r;
+      close_r <= close_nxt;
+      close_tags_r <= close_tags_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    list_r <= list_nxt;
+    if (advance) begin
+      compare_r <= head;
+      for (int l = 0; l < LANES; l++) begin
+        compare_previous_r[l] <= high_less_one(head[l].stamp[TIME_W-1:WINDOW_W]);
+        compare_end_r[l] <= {1'b0, head[l].stamp[WINDOW_W-1:0]} +
+            {1'b0, i_settings[head[l].tag].window};
+        for (int t = 0; t < 2; t++) begin
+          for (int x = 0; x < MAX_SECTORS; x++) begin
+            compare_pass_r[l][t][x] <=
+                pass_bit(i_settings[t].fov_mask, sector_t'(x), head[l].sector);
+          end
+        end
+      end
+      update_r <= update_nxt;
+      remove_r <= remove_nxt;
+      remove_first_r <= remove_first_nxt;
+    end
+    if (list_en) list_r <= list_nxt;
+    horizon_borrow_r <= horizon_borrow_nxt;
+    horizon_middle_r <= horizon_middle_nxt;
+    horizon_low_r <= horizon_low_nxt;
+    horizon_sign_r <= horizon_sign_nxt;
+    horizon_far_r <= horizon_far_nxt;
+    horizon_past_r <= horizon_past_nxt;
+    horizon_r <= i_horizon;
+    close_seq_r <= close_seq_nxt;
+    close_score_r <= close_score_nxt;
+    release_r <= alloc_nxt;
+  end
+
+  // lanes to the hand-over queue and slots to the ring
+  always_comb begin
+    int slot;
+    slot = 0;
+    o_alloc = '0;
+    o_alloc_stamp[0] = lane_r[0].entry.stamp;
+    o_alloc_stamp[1] = lane_r[1].entry.stamp;
+    o_alloc_crystal[0] = lane_r[0].entry.crystal;
+    o_alloc_crystal[1] = lane_r[1].entry.crystal;
+    o_alloc_tag = '0;
+    for (int l = 0; l < LANES; l++) begin
+      o_lanes[l] = '0;
+      o_lanes[l].entry = lane_r[l].entry;
+      o_lanes[l].single = lane_r[l].kept;
+      o_lanes[l].dropped = lane_r[l].dropped;
+      o_lanes[l].seq = lane_r[l].seq;
+      o_lanes[l].partners = lane_r[l].partners;
+      o_lanes[l].pass = lane_r[l].pass;
+      for (int p = 0; p < OPEN_MAX; p++) o_lanes[l].partner_seq[p] = list_r[p].seq;
+      o_lanes[l].partner_seq[OPEN_MAX] = lane_r[0].seq;
+      o_lane_valid[l] = advance && lane_r[l].taken;
+      o_window_full[l] = advance && lane_r[l].dropped;
+      if (advance && lane_r[l].kept) begin
+        o_alloc[slot] = 1'b1;
+        o_alloc_stamp[slot] = lane_r[l].entry.stamp;
+        o_alloc_crystal[slot] = lane_r[l].entry.crystal;
+        o_alloc_tag[slot] = lane_r[l].entry.tag;
+        slot = slot + 1;
+      end
+    end
   end
 
   assign o_alloc_seq = alloc_r;
+  assign o_close = close_r;
+  assign o_close_seq = close_seq_r;
+  assign o_close_score = close_score_r;
+  assign o_release = release_r;
+
+  // a window is open until its final state reaches the ring
+  always_comb begin
+    o_open_tags = close_tags_r;
+    for (int i = 0; i < OPEN_MAX; i++) begin
+      if (list_valid_r[i]) o_open_tags[list_r[i].tag] = 1'b1;
+    end
+  end
 
 `ifndef SYNTHESIS
   // the list never holds more than OPEN_MAX open windows
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ones(
-      16'(list_valid_nxt)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) list_en |-> ones(
+      16'(keep)
   ) <= 5'(OPEN_MAX));
 
   // the list stays packed
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((list_valid_r + 1'b1) & list_valid_r) == '0);
+
+  // the horizon closes windows only while nothing is compared
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bound_r |-> compare_valid_r == '0);
+
+  // the later lane of a clock is never passed by a single of that clock
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !close_r[PROMPT_N]);
 `endif
 
 endmodule
