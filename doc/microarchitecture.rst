@@ -224,12 +224,17 @@ free. The interface fixes DELAY_CREDITS and HOLD_DEPTH at their defaults.
    Stage            Module            Work in one clock
    ================ ================= =========================================================
    Input            pcp_coinc_prompt  Takes up to two items into the input queue
-   Prompt match     pcp_coinc_prompt  Matches the two oldest items against the list of up to
-                                      8 open prompt windows and against each other, drops a
-                                      single with 8 or more earlier partners, updates the
-                                      multiplicity and best partner of every open window,
-                                      closes the windows that the later single has passed and
-                                      writes their final state into the ring
+   Prompt compare   pcp_coinc_prompt  Compares the two oldest items with the list of up to 8
+                                      open prompt windows as the next update leaves it and
+                                      with each other, drops a single with 8 or more earlier
+                                      partners, and finds the best earlier partner of each
+                                      lane and the update of every window
+   Prompt match     pcp_coinc_prompt  Updates the multiplicity and best partner of every
+                                      open window, appends the kept singles, closes the
+                                      windows that the later single has passed and packs the
+                                      list
+   Ring write       pcp_coinc_prompt  Writes the final state of the closed windows into the
+                                      ring
    Delayed match    pcp_coinc_delay   Matches each live single against the open delayed
                                       windows of both tags, closes the windows past the eighth
                                       and those passed, counts DELAY_FULL against the credit
@@ -248,13 +253,62 @@ free. The interface fixes DELAY_CREDITS and HOLD_DEPTH at their defaults.
 Prompt match
 ~~~~~~~~~~~~
 
-The open list keeps its entries in merge order. A window leaves the list once
-a later single lies more than its W after it, or, while the input queue is
-empty, once the merge horizon does. It may leave from any position.
-Each entry carries the running multiplicity (saturated at 3) and the best
-passing partner of its single, with the energy sum. When the entry leaves,
-both are written into the single's slot with its final bit, so the decision
-never reads a state that can still change.
+The open list keeps its entries in merge order, each with the running
+multiplicity (saturated at 3) and the best passing partner of its single, with
+the energy sum. The input queue, the compare stage and the list update move
+together whenever the ring has room and the hand-over queue holds at most two
+items. Both tests read registers only, so nothing that the match decides feeds
+back into the read of the input queue.
+
+The compare stage tests its two lanes against the list as the update of the
+same clock will leave it. That list holds the open windows and the kept
+singles of the lanes in the update stage. Lane 1 is tested against lane 0 as
+well. A window that the update removes in that clock cannot contain a later
+single, so it is never counted as a partner. Each result is registered at the
+list position that its window takes after the update, so the update reads
+flops only. For each position these are the partner and pass bits of both
+lanes, whether the later single has passed the window, and the window's
+update, which is the number of partners added and the better of the two lanes
+as its best partner. The field-of-view bits of a lane against every sector of
+both tags are read from the masks when the item enters the stage.
+
+Each window keeps the low 11 bits of its end (t + W) and the carry into the
+high 37 bits. A window test compares the low bits of the later time with those
+of the end, and the high bits only for equality, with the high part of the
+later time and with that part less one, which is computed when the item enters
+the stage. The test holds only for a later single at or after the window
+start, and a window counts as passed when the later single is not in it. Both
+rest on the merge stream being in time order.
+
+The best earlier partner of a lane is chosen among up to 11 candidates in a
+single step. The energy of the lane is part of every sum, so the order of the
+sums is the order of the candidate energies. Those are compared pairwise once
+for both lanes. On a tie the earlier candidate wins.
+
+The list update adds each window's update to its score, appends the kept lanes
+and removes the windows that the later single has passed. A window may leave
+from any position, and the list is packed again. When no single is in the
+input queue or either stage, windows that the merge horizon has passed leave
+instead. The horizon is compared in two clocks, so it closes windows only
+after two clocks in which the list has not moved. A closed window's
+multiplicity and best partner are registered and written into the single's
+slot with its final bit in the next clock, so the decision never reads a state
+that can still change. The open tags that the epoch order reads include the
+windows whose final state has not yet reached the ring.
+
+Besides the input queue and the list, the prompt match holds the registers
+below.
+
+.. table:: Stage registers of pcp_coinc_prompt
+
+   ================================ =====
+   Registers                        Bits
+   ================================ =====
+   Compare stage                    406
+   List update stage                575
+   Horizon compare                  194
+   Ring write and sequence count    348
+   ================================ =====
 
 Delayed match
 ~~~~~~~~~~~~~
@@ -309,7 +363,7 @@ up to then has been decided.
    Array                   Module            Entries x bits     Bits
    ======================= ================= ================== ==================
    Input queue             pcp_coinc_prompt  8 x 121            968
-   Open prompt windows     pcp_coinc_prompt  8 x 97             776
+   Open prompt windows     pcp_coinc_prompt  8 x 109            872
    Hand-over queue         pcp_coinc         4 x 221            884
    Ring, single data       pcp_coinc_ring    32 x 64            2,048
    Ring, narrow state      pcp_coinc_ring    32 x 20            640
