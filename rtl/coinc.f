@@ -2,6 +2,8 @@ coinc/pcp_coinc_pkg.sv
 coinc/pcp_coinc_fifo2.sv
 coinc/pcp_coinc_prompt.sv
 coinc/pcp_coinc_ring.sv
+coinc/pcp_coinc_delay_slots.sv
+coinc/pcp_coinc_delay_rank.sv
 coinc/pcp_coinc_delay.sv
 coinc/pcp_coinc_enum.sv
 coinc/pcp_coinc_decide.sv

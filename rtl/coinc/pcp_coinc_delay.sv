@@ -34,6 +34,19 @@ module pcp_coinc_delay
 
   localparam int OPENER_W = $bits(opener_t);
 
+  // {passed, covered} of a window for a point in time, given the point's span
+  // class against the base
+  function automatic logic [1:0] relation(logic [1:0] span, start_t point, start_t start,
+                                          logic [WINDOW_W-1:0] window);
+    start_t diff;
+    logic beyond;
+    diff = start_sub(point, start);
+    beyond = (diff[START_W-2:WINDOW_W] != '0) || above(16'(diff[WINDOW_W-1:0]), 16'(window));
+    if (span[0]) return 2'b10;
+    if (span[1] || diff[START_W-1]) return 2'b00;
+    return {beyond, !beyond};
+  endfunction
+
   // open windows in front of each line
   window_t list_r[2][LOOK];
   logic [1:0][LOOK-1:0] list_valid_r;
@@ -48,43 +61,53 @@ module pcp_coinc_delay
   logic [LINE_CW-1:0] line_count[2];
   opener_t line_head[2][2];
 
-  // delay-line slots
-  logic [LINE_SLOTS-1:0] busy_r;
-  logic [LINE_SLOTS-1:0] slot_tag_r;
-  narrow_t slot_state_r[LINE_SLOTS];
-  seq_t slot_release_r[LINE_SLOTS];
-  crystal_t slot_crystal_r[LINE_SLOTS];
-  logic [TOF_W-1:0] slot_start_r[LINE_SLOTS];
-
+  // match state
+  time_t base_r, base_nxt;
   logic [CREDIT_W-1:0] used_r, used_nxt;
   seq_t next_r, next_nxt;
   logic [31:0] window_full_r, window_full_nxt;
   logic [31:0] delay_full_r, delay_full_nxt;
-  logic last_valid_r, last_valid_nxt;
-  time_t last_time_r, last_time_nxt;
   logic [CREDIT_W-1:0] closed_count_r, closed_count_nxt;
 
-  // free slots for the openers of one clock
-  logic [LINE_SLOTS-1:0] free;
+  // delay-line slots
   line_id_t free_id[2];
   logic [1:0] free_found;
+  logic [1:0] alloc;
+  logic [1:0] alloc_tag;
+  crystal_t alloc_crystal[2];
+  logic [TOF_W-1:0] alloc_start[2];
+  logic [1:0][LOOK-1:0] close_r;
+  line_close_t close_state_r[2][LOOK];
+  logic [1:0] close_all_r;
+  seq_t release_r;
 
-  always_comb begin
-    logic [LINE_SLOTS-1:0] rest;
-    free = ~busy_r;
-    rest = free;
-    for (int k = 0; k < 2; k++) begin
-      free_found[k] = 1'b0;
-      free_id[k] = '0;
-      for (int s = LINE_SLOTS - 1; s >= 0; s--) begin
-        if (rest[s]) begin
-          free_found[k] = 1'b1;
-          free_id[k] = line_id_t'(s);
-        end
-      end
-      if (free_found[k]) rest[free_id[k]] = 1'b0;
-    end
-  end
+  // match to rank
+  logic match_valid_r;
+  entry_t match_entry_r[LANES];
+  logic [LANES-1:0] match_single_r;
+  logic [LANES-1:0] match_token_r;
+  logic [1:0][LOOK-1:0] match_kept_r[LANES];
+  sector_t match_sector_r[LANES];
+  energy_t match_energy_r[LANES];
+  partner_t match_windows_r[2][LOOK];
+  seq_t match_next_r;
+  logic match_last_r;
+  time_t match_time_r;
+
+  // rank to the partner buffer
+  logic out_valid_r;
+  entry_t out_entry_r[LANES];
+  logic [LANES-1:0] out_entry_valid_r;
+  seq_t out_next_r;
+  logic out_last_r;
+  time_t out_time_r;
+  seq_t next_pub_r;
+  logic last_valid_pub_r;
+  time_t last_time_pub_r;
+
+  logic out_drain;
+  logic rank_move;
+  logic advance;
 
   for (genvar t = 0; t < 2; t++) begin : g_line
     pcp_coinc_fifo2 #(
@@ -104,112 +127,172 @@ module pcp_coinc_delay
     assign line_head[t][1] = opener_t'(line_out[t][1]);
   end
 
-  // per-clock work: refill, lanes in order, then closes
+  // refill from the heads of the lines, so a window pushed in one clock is matched
+  // in the next
   window_t work[2][LOOK];
   logic [1:0][LOOK-1:0] work_valid;
-  logic [1:0][LOOK-1:0] closed;
-  score_t closed_score[2][LOOK];
-  opener_t opened_data[2];
-  logic [1:0] opened_tag;
-  crystal_t opened_crystal[2];
-  logic [1:0] opened_count;
 
   always_comb begin
-    logic stop;
-    logic [CREDIT_W-1:0] used;
-    logic [3:0] delay_full_add;
-    logic [31:0] window_full_acc;
-    logic [31:0] delay_full_acc;
-    logic new_window;
-    time_t new_start;
-    seq_t next;
-    logic [1:0] pushed;
-    logic [1:0][LOOK-1:0] covered;
-    logic [1:0][LOOK-1:0] passed;
-    logic [1:0][LOOK-1:0] kept;
-    logic [1:0][LOOK-1:0][WINDOW_W-1:0] offset;
-    logic [1:0][LOOK-1:0][3:0] rank;
-    logic [4:0] count;
-    arrival_t arrival;
-    sum_t best_sum;
-    logic [OPEN_MAX-1:0][SUM_W-1:0] sums;
-    logic [3:0] lost;
-    logic [3:0] earlier;
-    sum_t sum;
-    score_t score;
-    opener_t opener;
-    token_t token;
-    int position;
-
-    // the lists take up to two windows from their lines before the match, so a
-    // window pushed in the last clock is matched in this one
+    logic [4:0] position;
     work = list_r;
     work_valid = list_valid_r;
     for (int t = 0; t < 2; t++) begin
       line_pop[t] = '0;
-      position = int'(ones(16'(list_valid_r[t])));
+      position = ones(16'(list_valid_r[t]));
       if (!i_close_all[t]) begin
         for (int k = 0; k < 2; k++) begin
-          if (position < LOOK && line_count[t] > LINE_CW'(k)) begin
-            work[t][position] = '0;
-            work[t][position].opener = line_head[t][k];
-            work_valid[t][position] = 1'b1;
-            position = position + 1;
+          if (position < 5'(LOOK) && line_count[t] > LINE_CW'(k)) begin
+            work[t][position[3:0]] = '0;
+            work[t][position[3:0]].opener = line_head[t][k];
+            work_valid[t][position[3:0]] = 1'b1;
+            position = position + 1'b1;
             line_pop[t] = line_pop[t] + 1'b1;
           end
         end
       end
     end
-    closed = '0;
-    for (int t = 0; t < 2; t++)
-    for (int i = 0; i < LOOK; i++) closed_score[t][i] = list_r[t][i].score;
-    used = used_r;
-    delay_full_add = '0;
-    window_full_acc = window_full_r;
-    delay_full_acc = delay_full_r;
+  end
+
+  // each lane and the horizon against every window
+  logic [LANES-1:0][1:0] span;
+  start_t point[LANES];
+  logic [1:0] horizon_span;
+  logic [LANES-1:0][1:0][LOOK-1:0] covered;
+  logic [LANES-1:0][1:0][LOOK-1:0] passed;
+  logic [LANES-1:0][1:0][LOOK-1:0] pass;
+  sum_t sum[LANES][2][LOOK];
+  logic [1:0][LOOK-1:0] horizon_passed;
+  logic [LANES-1:0][1:0] head_started;
+
+  always_comb begin
+    horizon_span = span_class(i_horizon, base_r);
+    for (int t = 0; t < 2; t++) begin
+      for (int i = 0; i < LOOK; i++) begin
+        horizon_passed[t][i] = work_valid[t][i] && relation(
+            horizon_span, i_horizon[START_W-1:0], work[t][i].opener.start, i_settings[t].window
+        ) == 2'b10;
+      end
+    end
+    for (int l = 0; l < LANES; l++) begin
+      span[l]  = span_class(i_lanes[l].entry.stamp, base_r);
+      point[l] = i_lanes[l].entry.stamp[START_W-1:0];
+      for (int t = 0; t < 2; t++) begin
+        for (int i = 0; i < LOOK; i++) begin
+          logic [1:0] found;
+          found = relation(span[l], point[l], work[t][i].opener.start, i_settings[t].window);
+          covered[l][t][i] = work_valid[t][i] && found[0];
+          passed[l][t][i] = work_valid[t][i] && found[1];
+          pass[l][t][i] = pass_bit(i_settings[t].fov_mask, work[t][i].opener.partner.sector,
+                                   i_lanes[l].entry.sector);
+          sum[l][t][i] = energy_sum(work[t][i].opener.partner.energy, i_lanes[l].entry.energy);
+        end
+        head_started[l][t] = relation(span[l], point[l],
+                                      line_head[t][line_pop[t]!='0].start, '0) != 2'b00;
+      end
+    end
+  end
+
+  // past OPEN_MAX windows, the ones that start earliest stay
+  logic [1:0][LOOK-1:0][LOOK-1:0] starts_before;
+  logic [LANES-1:0][1:0][LOOK-1:0] kept;
+  logic [LANES-1:0][4:0] count;
+  logic [LANES-1:0][4:0] lost;
+
+  always_comb begin
+    logic [LOOK-1:0] own_before;
+    own_before = '0;
+    for (int t = 0; t < 2; t++) begin
+      for (int i = 0; i < LOOK; i++) begin
+        for (int j = 0; j < LOOK; j++) begin
+          start_t diff;
+          diff = start_sub(work[t][i].opener.start, work[1-t][j].opener.start);
+          starts_before[t][i][j] = (!diff[START_W-1] && diff != '0) || (diff == '0 && seq_before(
+              work[1-t][j].opener.partner.seq, work[t][i].opener.partner.seq
+          ));
+        end
+      end
+    end
+    kept = covered;
+    lost = '0;
+    for (int l = 0; l < LANES; l++) begin
+      count[l] = ones(16'(covered[l][0])) + ones(16'(covered[l][1]));
+      if (count[l] > 5'(OPEN_MAX)) begin
+        for (int t = 0; t < 2; t++) begin
+          for (int i = 0; i < LOOK; i++) begin
+            for (int j = 0; j < LOOK; j++) own_before[j] = (j < i) && covered[l][t][j];
+            if (ones(16'(own_before)) + ones(16'(covered[l][1-t] & starts_before[t][i])) >=
+                5'(OPEN_MAX))
+              kept[l][t][i] = 1'b0;
+          end
+        end
+      end
+      lost[l] = count[l] - ones(16'(kept[l][0])) - ones(16'(kept[l][1]));
+    end
+  end
+
+  // lanes in order
+  logic [LANES-1:0] live;
+  logic [LANES-1:0] token;
+  logic [1:0] opened_count;
+  logic [3:0] delay_full_add;
+  logic last_set;
+  time_t last_time;
+  entry_t entries[LANES];
+  logic [1:0][LOOK-1:0] removed;
+
+  always_comb begin
+    logic stop;
+    logic overflow;
+    logic new_window;
+    start_t new_start;
+    logic [1:0] pushed;
+    logic [4:0] lost_sum;
+    logic [CREDIT_W-1:0] used;
+    logic [31:0] window_full_acc;
+    logic [31:0] delay_full_acc;
+    seq_t next;
+    time_t base;
+    opener_t opener;
+    token_t token_body;
+    arrival_t arrival;
+
+    stop = !advance || (i_close_all != '0);
+    used = '0;
+    opener = '0;
+    token_body = '0;
+    arrival = '0;
+    overflow = 1'b0;
     new_window = 1'b0;
     new_start = '0;
+    pushed = '0;
+    lost_sum = '0;
+    window_full_acc = window_full_r;
+    delay_full_acc = delay_full_r;
     next = next_r;
+    base = base_r;
+    delay_full_add = '0;
     opened_count = '0;
-    opened_tag = '0;
-    opened_data[0] = '0;
-    opened_data[1] = '0;
-    opened_crystal[0] = '0;
-    opened_crystal[1] = '0;
+    alloc = '0;
+    alloc_tag = '0;
+    alloc_crystal = '{default: '0};
+    alloc_start = '{default: '0};
     line_push = '0;
     line_in = '{default: '0};
-    pushed = '0;
+    live = '0;
+    token = '0;
+    last_set = 1'b0;
+    last_time = '0;
     o_pop = '0;
-    o_entry_valid = '0;
-    last_valid_nxt = last_valid_r;
-    last_time_nxt = last_time_r;
-    stop = !i_room || (i_close_all != '0);
+    removed = '0;
 
     for (int l = 0; l < LANES; l++) begin
       match_t lane;
-      entry_t entry;
       lane = i_lanes[l];
-      entry = '0;
-      entry.kind = lane.entry.kind;
-      entry.tag = lane.entry.tag;
-      entry.stamp = lane.entry.stamp;
-      entry.seq = lane.seq;
-      o_entries[l] = entry;
-      covered = '0;
-      passed = '0;
-      kept = '0;
-      offset = '0;
-      rank = '0;
-      count = '0;
-      arrival = '0;
-      best_sum = '0;
-      sums = '0;
-      lost = '0;
-      earlier = '0;
-      sum = '0;
-      score = '0;
-      opener = '0;
-      token = '0;
+      entries[l] = '0;
+      entries[l].kind = lane.entry.kind;
+      entries[l].tag = lane.entry.tag;
+      entries[l].stamp = lane.entry.stamp;
+      entries[l].seq = lane.seq;
 
       if (i_lane_count <= 3'(l)) stop = 1'b1;
 
@@ -217,325 +300,308 @@ module pcp_coinc_delay
       if (!stop && lane.single) begin
         for (int t = 0; t < 2; t++) begin
           // past two windows taken, the second one stands for those behind it
-          if (line_count[t] > LINE_CW'(line_pop[t]) && !stamp_before(
-                  lane.entry.stamp, line_head[t][line_pop[t]!='0].start
-              ))
-            stop = 1'b1;
+          if (line_count[t] > LINE_CW'(line_pop[t]) && head_started[l][t]) stop = 1'b1;
         end
-        if (new_window && !stamp_before(lane.entry.stamp, new_start)) stop = 1'b1;
+        if (new_window && relation(span[l], point[l], new_start, '0) != 2'b00) stop = 1'b1;
+        // the windows that the first lane closed past OPEN_MAX are still in the list
+        if (overflow) stop = 1'b1;
         if (!free_found[opened_count[0]]) stop = 1'b1;
       end
+
+      // windows passed by the last single matched, or by the one that waits
+      if (lane.single && (!stop || l == int'(o_pop)) && i_lane_count > 3'(l)) removed = passed[l];
 
       if (!stop) begin
         o_pop = o_pop + 1'b1;
         if (lane.single || lane.dropped) begin
-          last_valid_nxt = 1'b1;
-          last_time_nxt  = lane.entry.stamp;
+          last_set  = 1'b1;
+          last_time = lane.entry.stamp;
         end
         if (lane.dropped) begin
-          window_full_acc = window_full_acc + 1'b1;
+          window_full_acc = count_add(window_full_acc, 4'd1);
         end else if (lane.single) begin
-          for (int t = 0; t < 2; t++) begin
-            for (int i = 0; i < LOOK; i++) begin
-              offset[t][i] = WINDOW_W'(time_sub(lane.entry.stamp, work[t][i].opener.start));
-              covered[t][i] = work_valid[t][i] &&
-                  in_window(work[t][i].opener.start, lane.entry.stamp, i_settings[t].window);
-              passed[t][i] = work_valid[t][i] &&
-                  past_window(work[t][i].opener.start, lane.entry.stamp, i_settings[t].window);
-            end
-          end
-          count = ones(16'(covered[0])) + ones(16'(covered[1]));
+          live[l] = 1'b1;
+          overflow = count[l] > 5'(OPEN_MAX);
+          lost_sum = lost_sum + lost[l];
+          delay_full_add = delay_full_add + 4'(lost[l]);
+          delay_full_acc = count_add(delay_full_acc, 4'(lost[l]));
 
-          // past OPEN_MAX windows, the ones that start earliest stay
-          kept  = covered;
-          if (count > 5'(OPEN_MAX)) begin
-            for (int t = 0; t < 2; t++) begin
-              for (int i = 0; i < LOOK; i++) begin
-                earlier = '0;
-                for (int j = 0; j < LOOK; j++) begin
-                  if (j < i && covered[t][j]) earlier = earlier + 1'b1;
-                  if (covered[1-t][j] && (above(
-                          16'(offset[1-t][j]), 16'(offset[t][i])
-                      ) || (offset[1-t][j] == offset[t][i] && seq_before(
-                          work[1-t][j].opener.seq, work[t][i].opener.seq
-                      ))))
-                    earlier = earlier + 1'b1;
-                end
-                if (earlier >= 4'(OPEN_MAX)) kept[t][i] = 1'b0;
-              end
-            end
+          // its own delayed window, while a credit is left after the closes so far
+          used = used_r + CREDIT_W'(opened_count) - CREDIT_W'(lost_sum) -
+              CREDIT_W'(ones(16'(passed[l][0]))) - CREDIT_W'(ones(16'(passed[l][1])));
+          if (used < CREDIT_W'(DELAY_CREDITS)) begin
+            opener.start = point[l] + START_W'(i_settings[lane.entry.tag].delay);
+            opener.partner.id = free_id[opened_count[0]];
+            opener.partner.seq = lane.seq;
+            opener.partner.sector = lane.entry.sector;
+            opener.partner.energy = lane.entry.energy;
+            alloc[opened_count[0]] = 1'b1;
+            alloc_tag[opened_count[0]] = lane.entry.tag;
+            alloc_crystal[opened_count[0]] = lane.entry.crystal;
+            alloc_start[opened_count[0]] = opener.start[TOF_W-1:0];
+            opened_count = opened_count + 1'b1;
+            line_in[lane.entry.tag][pushed[lane.entry.tag]] = opener;
+            line_push[lane.entry.tag][pushed[lane.entry.tag]] = 1'b1;
+            pushed[lane.entry.tag] = 1'b1;
+            new_window = 1'b1;
+            new_start = opener.start;
+          end else begin
+            delay_full_add = delay_full_add + 1'b1;
+            delay_full_acc = count_add(delay_full_acc, 4'd1);
           end
-          lost = 4'(count) - 4'(ones(16'(kept[0])) + ones(16'(kept[1])));
-
-          // opener order of the kept windows
-          for (int t = 0; t < 2; t++) begin
-            for (int i = 0; i < LOOK; i++) begin
-              rank[t][i] = '0;
-              for (int j = 0; j < LOOK; j++) begin
-                if (j < i && kept[t][j]) rank[t][i] = rank[t][i] + 1'b1;
-                if (kept[1-t][j] && seq_before(work[1-t][j].opener.seq, work[t][i].opener.seq))
-                  rank[t][i] = rank[t][i] + 1'b1;
-              end
-            end
-          end
-
           arrival = '0;
           arrival.crystal = lane.entry.crystal;
           arrival.prompt = lane.partners;
           arrival.prompt_pass = lane.pass;
           arrival.prompt_seq = lane.partner_seq;
-          sums = '0;
-          for (int t = 0; t < 2; t++) begin
-            for (int i = 0; i < LOOK; i++) begin
-              if (kept[t][i]) begin
-                for (int k = 0; k < OPEN_MAX; k++) begin
-                  if (rank[t][i] == 4'(k)) begin
-                    arrival.delayed[k] = 1'b1;
-                    arrival.delayed_pass[k] = pass_bit(i_settings[t].fov_mask,
-                                                       work[t][i].opener.sector, lane.entry.sector);
-                    arrival.delayed_id[k] = work[t][i].opener.id;
-                    sums[k] = energy_sum(work[t][i].opener.energy, lane.entry.energy);
-                  end
-                end
-              end
-            end
-          end
-          arrival.live_mult = mult_add('0, 2'(ones(16'(kept[0])) + ones(16'(kept[1]))));
-          best_sum = '0;
-          for (int k = 0; k < OPEN_MAX; k++) begin
-            if (arrival.delayed[k] && arrival.delayed_pass[k] && (!arrival.live_best_valid || above(
-                    16'(sums[k]), 16'(best_sum)
-                ))) begin
-              arrival.live_best_valid = 1'b1;
-              arrival.live_best = arrival.delayed_id[k];
-              best_sum = sums[k];
-            end
-          end
-          if (count > 5'(3)) arrival.live_mult = 2'd3;
-
-          // windows that keep the single, and windows that close
-          for (int t = 0; t < 2; t++) begin
-            for (int i = 0; i < LOOK; i++) begin
-              if (kept[t][i]) begin
-                score = work[t][i].score;
-                score.mult = mult_add(score.mult, 2'd1);
-                sum = energy_sum(work[t][i].opener.energy, lane.entry.energy);
-                if (pass_bit(
-                        i_settings[t].fov_mask, work[t][i].opener.sector, lane.entry.sector
-                    ) && (!score.best_valid || above(
-                        16'(sum), 16'(score.best_sum)
-                    ))) begin
-                  score.best_valid = 1'b1;
-                  score.best_sum = sum;
-                  score.best = lane.seq;
-                end
-                work[t][i].score = score;
-              end
-              if (passed[t][i] || (covered[t][i] && !kept[t][i])) begin
-                work_valid[t][i] = 1'b0;
-                closed[t][i] = 1'b1;
-                closed_score[t][i] = work[t][i].score;
-                used = used - 1'b1;
-              end
-            end
-          end
-
-          // its own delayed window, while a credit is left
-          delay_full_add = delay_full_add + lost;
-          delay_full_acc = delay_full_acc + 32'(lost);
-          if (used < CREDIT_W'(DELAY_CREDITS)) begin
-            opener.start = time_add(lane.entry.stamp, TIME_W'(i_settings[lane.entry.tag].delay));
-            opener.id = free_id[opened_count[0]];
-            opener.seq = lane.seq;
-            opener.sector = lane.entry.sector;
-            opener.energy = lane.entry.energy;
-            opened_data[opened_count[0]] = opener;
-            opened_tag[opened_count[0]] = lane.entry.tag;
-            opened_crystal[opened_count[0]] = lane.entry.crystal;
-            opened_count = opened_count + 1'b1;
-            line_in[lane.entry.tag][pushed[lane.entry.tag]] = opener;
-            line_push[lane.entry.tag][pushed[lane.entry.tag]] = 1'b1;
-            pushed[lane.entry.tag] = 1'b1;
-            used = used + 1'b1;
-            new_window = 1'b1;
-            new_start = opener.start;
-          end else begin
-            delay_full_add = delay_full_add + 1'b1;
-            delay_full_acc = delay_full_acc + 1'b1;
-          end
+          entries[l].body = ENTRY_BODY_W'(arrival);
           next = lane.seq + 1'b1;
-          // a single without partners costs no clock further on
-          entry.body = ENTRY_BODY_W'(arrival);
-          o_entries[l] = entry;
-          o_entry_valid[l] = (arrival.prompt != '0) || (arrival.delayed != '0);
+          base = lane.entry.stamp;
         end else begin
-          token = '0;
-          token.flag = lane.entry.flag;
-          token.sector = lane.entry.sector;
-          token.code = lane.entry.code;
-          token.value = lane.entry.value;
+          token[l] = 1'b1;
+          token_body = '0;
+          token_body.flag = lane.entry.flag;
+          token_body.sector = lane.entry.sector;
+          token_body.code = lane.entry.code;
+          token_body.value = lane.entry.value;
           if (lane.entry.kind == ITEM_TIME_MARK) begin
-            token.window_full = window_full_acc;
-            token.delay_full = delay_full_acc;
+            token_body.window_full = window_full_acc;
+            token_body.delay_full = delay_full_acc;
             window_full_acc = '0;
             delay_full_acc = '0;
           end
-          entry.body = ENTRY_BODY_W'(token);
-          o_entries[l] = entry;
-          o_entry_valid[l] = 1'b1;
+          entries[l].body = ENTRY_BODY_W'(token_body);
           next = lane.seq;
         end
       end
     end
 
-    // Windows passed by a single that waits close now. It is the next single at
-    // this stage, so its count sees them closed either way.
-    for (int l = 0; l < LANES; l++) begin
-      if (l == int'(o_pop) && i_lane_count > 3'(l) && i_lanes[l].single) begin
-        for (int t = 0; t < 2; t++) begin
-          for (int i = 0; i < LOOK; i++) begin
-            if (work_valid[t][i] && past_window(
-                    work[t][i].opener.start, i_lanes[l].entry.stamp, i_settings[t].window
-                )) begin
-              work_valid[t][i] = 1'b0;
-              closed[t][i] = 1'b1;
-              closed_score[t][i] = work[t][i].score;
-              used = used - 1'b1;
-            end
-          end
-        end
-      end
-    end
-
     // the horizon closes windows while nothing waits before this stage
-    if (i_idle && i_lane_count == '0) begin
-      for (int t = 0; t < 2; t++) begin
-        for (int i = 0; i < LOOK; i++) begin
-          if (work_valid[t][i] && past_window(
-                  work[t][i].opener.start, i_horizon, i_settings[t].window
-              )) begin
-            work_valid[t][i] = 1'b0;
-            closed[t][i] = 1'b1;
-            closed_score[t][i] = work[t][i].score;
-            used = used - 1'b1;
-          end
-        end
-      end
-    end
+    if (i_idle && i_lane_count == '0) removed = horizon_passed;
 
-    // a full epoch hold closes every window of the old tag
-    closed_count_nxt = '0;
-    for (int t = 0; t < 2; t++) begin
-      if (i_close_all[t]) begin
-        closed_count_nxt = closed_count_nxt + CREDIT_W'(ones(16'(work_valid[t]))) +
-            CREDIT_W'(line_count[t]);
-        used = used - CREDIT_W'(ones(16'(work_valid[t]))) - CREDIT_W'(line_count[t]);
-        for (int i = 0; i < LOOK; i++) begin
-          if (work_valid[t][i]) begin
-            closed[t][i] = 1'b1;
-            closed_score[t][i] = work[t][i].score;
-          end
-        end
-        work_valid[t] = '0;
-      end
-    end
-
-    // the lists keep their order
-    for (int t = 0; t < 2; t++) begin
-      position = 0;
-      list_valid_nxt[t] = '0;
-      for (int i = 0; i < LOOK; i++) list_nxt[t][i] = work[t][i];
-      for (int i = 0; i < LOOK; i++) begin
-        if (work_valid[t][i]) begin
-          list_nxt[t][position] = work[t][i];
-          list_valid_nxt[t][position] = 1'b1;
-          position = position + 1;
-        end
-      end
-    end
-
-    used_nxt = used;
-    next_nxt = next;
     window_full_nxt = window_full_acc;
     delay_full_nxt = delay_full_acc;
+    next_nxt = next;
+    base_nxt = base;
     o_delay_full = delay_full_add;
+  end
+
+  // window updates, closes and the packed lists
+  logic [1:0][LOOK-1:0] closing;
+  window_t scored[2][LOOK];
+
+  always_comb begin
+    logic [1:0][LOOK-1:0] keep;
+    logic [LOOK-1:0] still_open;
+    logic [CREDIT_W-1:0] used;
+    keep = '0;
+    still_open = '0;
+    list_nxt = '{default: '0};
+    list_valid_nxt = '0;
+    used = used_r + CREDIT_W'(opened_count);
+    closed_count_nxt = '0;
+    for (int t = 0; t < 2; t++) begin
+      for (int i = 0; i < LOOK; i++) begin
+        score_t score;
+        logic died;
+        score = work[t][i].score;
+        died  = 1'b0;
+        for (int l = 0; l < LANES; l++) begin
+          if (live[l] && kept[l][t][i]) begin
+            score.mult = mult_add(score.mult, 2'd1);
+            if (pass[l][t][i] && (!score.best_valid || above(
+                    16'(sum[l][t][i]), 16'(score.best_sum)
+                ))) begin
+              score.best_valid = 1'b1;
+              score.best_sum = sum[l][t][i];
+              score.best = i_lanes[l].seq;
+            end
+          end
+          if (live[l] && covered[l][t][i] && !kept[l][t][i]) died = 1'b1;
+        end
+        scored[t][i] = work[t][i];
+        scored[t][i].score = score;
+        closing[t][i] = work_valid[t][i] && (died || removed[t][i]);
+      end
+
+      // a full epoch hold closes every window of the old tag
+      if (i_close_all[t]) begin
+        still_open = work_valid[t] & ~closing[t];
+        closed_count_nxt = closed_count_nxt + CREDIT_W'(ones(16'(still_open))) +
+            CREDIT_W'(line_count[t]);
+        used = used - CREDIT_W'(line_count[t]);
+        closing[t] = work_valid[t];
+      end
+      used = used - CREDIT_W'(ones(16'(closing[t])));
+      keep[t] = work_valid[t] & ~closing[t];
+
+      for (int p = 0; p < LOOK; p++) begin
+        list_nxt[t][p] = '0;
+        list_valid_nxt[t][p] = 1'b0;
+        for (int i = p; i < LOOK; i++) begin
+          if (keep[t][i] && ones(16'(keep[t] & LOOK'((1 << i) - 1))) == 5'(p)) begin
+            list_nxt[t][p] = scored[t][i];
+            list_valid_nxt[t][p] = 1'b1;
+          end
+        end
+      end
+    end
+    used_nxt = used;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       list_valid_r <= '0;
+      base_r <= '0;
       used_r <= '0;
       next_r <= '0;
       window_full_r <= '0;
       delay_full_r <= '0;
-      last_valid_r <= 1'b0;
       closed_count_r <= '0;
+      close_r <= '0;
+      close_all_r <= '0;
     end else begin
       list_valid_r <= list_valid_nxt;
+      base_r <= base_nxt;
       used_r <= used_nxt;
       next_r <= next_nxt;
       window_full_r <= window_full_nxt;
       delay_full_r <= delay_full_nxt;
-      last_valid_r <= last_valid_nxt;
       closed_count_r <= closed_count_nxt;
+      close_r <= closing;
+      close_all_r <= i_close_all;
     end
   end
 
   always_ff @(posedge i_clk) begin
     list_r <= list_nxt;
-    last_time_r <= last_time_nxt;
-  end
-
-  // delay-line slots: taken by an opener, final when its window closes, free once
-  // every anchor up to the single after the close is decided
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < LINE_SLOTS; s++) begin
-      if (!i_rst_n) begin
-        busy_r[s] <= 1'b0;
-      end else begin
-        if (busy_r[s] && slot_state_r[s].final_bit && seq_at_or_before(slot_release_r[s], i_done))
-          busy_r[s] <= 1'b0;
-        for (int k = 0; k < 2; k++) begin
-          if (k < int'(opened_count) && opened_data[k].id == line_id_t'(s)) begin
-            busy_r[s] <= 1'b1;
-            slot_tag_r[s] <= opened_tag[k];
-            slot_crystal_r[s] <= opened_crystal[k];
-            slot_start_r[s] <= opened_data[k].start[TOF_W-1:0];
-            slot_state_r[s] <= '0;
-          end
-        end
-        for (int t = 0; t < 2; t++) begin
-          if (i_close_all[t] && busy_r[s] && slot_tag_r[s] == t[0] && !slot_state_r[s].final_bit)
-          begin
-            slot_state_r[s].final_bit <= 1'b1;
-            slot_release_r[s] <= next_nxt;
-          end
-          for (int i = 0; i < LOOK; i++) begin
-            if (closed[t][i] && work[t][i].opener.id == line_id_t'(s)) begin
-              slot_state_r[s].final_bit <= 1'b1;
-              slot_state_r[s].mult <= closed_score[t][i].mult;
-              slot_state_r[s].best_valid <= closed_score[t][i].best_valid;
-              slot_state_r[s].best <= closed_score[t][i].best;
-              slot_release_r[s] <= next_nxt;
-            end
-          end
-        end
+    release_r <= next_nxt;
+    for (int t = 0; t < 2; t++) begin
+      for (int i = 0; i < LOOK; i++) begin
+        close_state_r[t][i].id <= work[t][i].opener.partner.id;
+        close_state_r[t][i].mult <= scored[t][i].score.mult;
+        close_state_r[t][i].best_valid <= scored[t][i].score.best_valid;
+        close_state_r[t][i].best <= scored[t][i].score.best;
       end
     end
   end
 
-  for (genvar s = 0; s < LINE_SLOTS; s++) begin : g_slot
-    assign o_line_state[s]   = slot_state_r[s];
-    assign o_line_crystal[s] = slot_crystal_r[s];
-    assign o_line_start[s]   = slot_start_r[s];
+  // a window's close reaches its slot a clock later, with the next single
+  pcp_coinc_delay_slots #(
+      .LINE_SLOTS(LINE_SLOTS)
+  ) u_slots (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_free_id      (free_id),
+      .o_free_found   (free_found),
+      .i_alloc        (alloc),
+      .i_alloc_tag    (alloc_tag),
+      .i_alloc_crystal(alloc_crystal),
+      .i_alloc_start  (alloc_start),
+      .i_close        (close_r),
+      .i_close_state  (close_state_r),
+      .i_close_all    (close_all_r),
+      .i_release      (release_r),
+      .i_done         (i_done),
+      .o_state        (o_line_state),
+      .o_crystal      (o_line_crystal),
+      .o_start        (o_line_start),
+      .o_tag          (o_line_tag)
+  );
+
+  // matched lanes, with the windows that they saw
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) match_valid_r <= 1'b0;
+    else if (o_pop != '0) match_valid_r <= 1'b1;
+    else if (rank_move) match_valid_r <= 1'b0;
   end
 
-  assign o_line_tag = slot_tag_r;
+  always_ff @(posedge i_clk) begin
+    if (o_pop != '0) begin
+      match_entry_r <= entries;
+      match_single_r <= live;
+      match_token_r <= token;
+      for (int l = 0; l < LANES; l++) begin
+        match_kept_r[l] <= live[l] ? kept[l] : '0;
+        match_sector_r[l] <= i_lanes[l].entry.sector;
+        match_energy_r[l] <= i_lanes[l].entry.energy;
+      end
+      for (int t = 0; t < 2; t++) begin
+        for (int i = 0; i < LOOK; i++) match_windows_r[t][i] <= work[t][i].opener.partner;
+      end
+      match_next_r <= next_nxt;
+      match_last_r <= last_set;
+      match_time_r <= last_time;
+    end
+  end
+
+  // opener order, delayed multiplicity and best opener of each live single
+  entry_t ranked[LANES];
+  logic [LANES-1:0] ranked_valid;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_rank
+    arrival_t arrival_in;
+    arrival_t arrival_out;
+    assign arrival_in = arrival_t'(match_entry_r[l].body);
+
+    pcp_coinc_delay_rank u_rank (
+        .i_settings(i_settings),
+        .i_windows (match_windows_r),
+        .i_kept    (match_kept_r[l]),
+        .i_sector  (match_sector_r[l]),
+        .i_energy  (match_energy_r[l]),
+        .i_arrival (arrival_in),
+        .o_arrival (arrival_out)
+    );
+
+    always_comb begin
+      ranked[l] = match_entry_r[l];
+      ranked_valid[l] = match_token_r[l];
+      if (match_single_r[l]) begin
+        ranked[l].body = ENTRY_BODY_W'(arrival_out);
+        // a single without partners costs no clock further on
+        ranked_valid[l] = (arrival_out.prompt != '0) || (arrival_out.delayed != '0);
+      end
+    end
+  end
+
+  assign out_drain = out_valid_r && (i_room || out_entry_valid_r == '0);
+  assign rank_move = match_valid_r && (!out_valid_r || out_drain);
+  assign advance = !match_valid_r || rank_move;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      next_pub_r <= '0;
+      last_valid_pub_r <= 1'b0;
+    end else begin
+      if (rank_move) out_valid_r <= 1'b1;
+      else if (out_drain) out_valid_r <= 1'b0;
+      if (out_drain) begin
+        next_pub_r <= out_next_r;
+        if (out_last_r) last_valid_pub_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rank_move) begin
+      out_entry_r <= ranked;
+      out_entry_valid_r <= ranked_valid;
+      out_next_r <= match_next_r;
+      out_last_r <= match_last_r;
+      out_time_r <= match_time_r;
+    end
+    if (out_drain && out_last_r) last_time_pub_r <= out_time_r;
+  end
+
+  assign o_entries = out_entry_r;
+  assign o_entry_valid = (out_valid_r && i_room) ? out_entry_valid_r : '0;
   assign o_line_empty[0] = list_valid_r[0] == '0 && line_count[0] == '0;
   assign o_line_empty[1] = list_valid_r[1] == '0 && line_count[1] == '0;
-  assign o_next = next_r;
-  assign o_last_valid = last_valid_r;
-  assign o_last_time = last_time_r;
+  assign o_next = next_pub_r;
+  assign o_last_valid = last_valid_pub_r;
+  assign o_last_time = last_time_pub_r;
   assign o_closed_count = closed_count_r;
 
 `ifndef SYNTHESIS
@@ -557,6 +623,14 @@ module pcp_coinc_delay
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((list_valid_r[0] + 1'b1) & list_valid_r[0]) == '0 &&
       ((list_valid_r[1] + 1'b1) & list_valid_r[1]) == '0);
+
+  // windows close in start order within a tag
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((removed[0] + 1'b1) & removed[0]) == '0 && ((removed[1] + 1'b1) & removed[1]) == '0);
+
+  // the second lane never matches after the first lost windows
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      live[1] |-> !live[0] || lost[0] == '0);
 `endif
 
 endmodule

@@ -20,6 +20,9 @@ package pcp_coinc_pkg;
   localparam int PROMPT_N = OPEN_MAX + 1;
   // open delayed windows of one tag in front of its line
   localparam int LOOK = OPEN_MAX + 2;
+  // low bits of a delayed window's start; every start in a line or list lies
+  // within 2^17 of the last matched single
+  localparam int START_W = 19;
   localparam int BODY_W = 2 * CRYSTAL_W + TOF_W;
 
   // a single tagged with the old epoch can be corrected up to this far past T
@@ -89,13 +92,20 @@ package pcp_coinc_pkg;
     seq_t [PROMPT_N-1:0] partner_seq;
   } match_t;
 
-  // an opener in its tag's line
+  typedef logic [START_W-1:0] start_t;
+
+  // what a delayed pair needs of its opener
   typedef struct packed {
-    time_t    start;
     line_id_t id;
     seq_t     seq;
     sector_t  sector;
     energy_t  energy;
+  } partner_t;
+
+  // an opener in its tag's line
+  typedef struct packed {
+    start_t   start;
+    partner_t partner;
   } opener_t;
 
   // an open delayed window in front of the line
@@ -130,6 +140,14 @@ package pcp_coinc_pkg;
   } token_t;
 
   localparam int ENTRY_BODY_W = $bits(arrival_t);
+
+  // the final state of a delayed window as it closes
+  typedef struct packed {
+    line_id_t          id;
+    logic [MULT_W-1:0] mult;
+    logic              best_valid;
+    seq_t              best;
+  } line_close_t;
 
   // partner buffer entry; seq as in match_t
   typedef struct packed {
@@ -262,6 +280,18 @@ package pcp_coinc_pkg;
 
 
 
+
+  // where t lies against a base: {far before, far after}, or near within 2^17
+  function automatic logic [1:0] span_class(time_t t, time_t base);
+    time_t diff;
+    diff = time_sub(t, base);
+    return {diff[TIME_W-1] && !(&diff[TIME_W-2:START_W-2]),
+            !diff[TIME_W-1] && (|diff[TIME_W-2:START_W-2])};
+  endfunction
+
+  function automatic start_t start_sub(start_t a, start_t b);
+    return START_W'(time_sub(TIME_W'(a), TIME_W'(b)));
+  endfunction
 
   function automatic logic seq_at_or_before(seq_t a, seq_t b);
     return !seq_before(b, a);
