@@ -230,10 +230,16 @@ free. The interface fixes DELAY_CREDITS and HOLD_DEPTH at their defaults.
                                       multiplicity and best partner of every open window,
                                       closes the windows that the later single has passed and
                                       writes their final state into the ring
-   Delayed match    pcp_coinc_delay   Matches each live single against the open delayed
+   Delayed match    pcp_coinc_delay   Matches up to two live singles against the open delayed
                                       windows of both tags, closes the windows past the eighth
-                                      and those passed, counts DELAY_FULL against the credit
-                                      count and opens the window of the single
+                                      and those passed, opens the window of each single while
+                                      a credit is left, and updates the multiplicity and best
+                                      partner of every window that keeps a single
+   Delayed rank     pcp_coinc_delay   Puts the windows kept by each single in opener order
+                                      with their pass bits and energy sums, and gives each
+                                      time mark the WINDOW_FULL and DELAY_FULL counts before it
+   Delayed output   pcp_coinc_delay   Picks the best passing opener of each single while its
+                                      entry is written into the partner buffer
    Partner buffer   pcp_coinc_enum    Holds each arrival with its partner masks and partner
                                       identities, and each token, in order
    Enumeration      pcp_coinc_enum    Expands up to two buffer entries into up to two items a
@@ -264,19 +270,45 @@ DELAY_CREDITS entries) and in front of it a list of LOOK = 10 windows, filled
 from the head of the line at up to two a clock before the match, so a window
 pushed in one clock is matched in the next. A live single waits while a window
 still in its line has started, so the lists hold every window that contains
-it. Because the singles of one tag inside one W have at most
-8 earlier partners, at most 8 windows of a tag contain a live single, and a
-list of 10 never stops the match for good. The two lists are matched side by
-side. When more than 8 windows cover a single, the 8 that start earliest are
-kept, ranked by start and then by opener order.
+it. Because the singles of one tag inside one W have at most 8 earlier
+partners, at most 8 windows of a tag contain a live single, and a list of 10
+never stops the match for good. Both lanes are matched against the same two
+lists, one per tag, side by side. When more than 8 windows cover a single, the
+8 that start earliest are kept, ranked by start and then by opener order, and
+the second lane waits for the next clock.
+
+A line entry holds the low 19 bits of its window's start (START_W) with the
+opener's delay-line slot, sequence number, sector and energy, 50 bits in all.
+The base is the stamp of the last live single matched. Every start in a line
+or list lies within 2^17 LSBs of it, because a window leaves its list once a
+single passes it and an opener's start is at most D after the opener. A single
+or horizon more than 2^17 LSBs after the base has passed every window, and one
+more than 2^17 LSBs before it has reached none. Otherwise a window is compared
+through the 19-bit difference of the low bits, which also holds across the
+wrap of the 48-bit time.
 
 One credit count is shared by both tags. A credit returns when the window
 closes: passed by a live single or by the horizon, closed past the eighth, or
-closed by a full epoch hold. An opener takes a credit and a free delay-line
-slot, which holds its crystal, the low bits of its start time, its delayed
-multiplicity and best live partner, and a final bit set when the window
-closes. The delayed multiplicity and best opener of a live single are final
-once it leaves this stage, so they travel in its partner buffer entry.
+closed by a full epoch hold. A window closed past the eighth stays in its list
+as dead until a single passes it, so the list only ever loses windows at its
+head and is shifted rather than packed. An opener takes a credit and a free
+delay-line slot (``pcp_coinc_delay_slots``), which holds its crystal, the low
+13 bits of its start time, its delayed multiplicity and best live partner, and
+a final bit set when the window closes. The final state reaches the slot one
+clock after the close.
+
+The match is the only clock with feedback. It registers each matched lane
+with the kept windows and the partner fields of the 20 windows it saw. The
+next clock puts the kept windows in opener order (``pcp_coinc_delay_rank``),
+with their pass bits, energy sums and the delayed multiplicity of the single,
+and hands each time mark its loss counts. DELAY_FULL is counted in that clock.
+The last clock picks the best passing opener (``pcp_coinc_delay_best``) as the
+entry is written into the partner buffer. A register moves on only when the
+one after it is free, and the last waits for room in the partner buffer. The
+delayed multiplicity and best opener of a live single are final once it leaves
+this stage, so they travel in its partner buffer entry. ``o_next`` and
+``o_last_time`` move on with the entries written into the partner buffer, so
+the proven time never runs ahead of it.
 
 Enumeration and decision
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -313,8 +345,9 @@ up to then has been decided.
    Hand-over queue         pcp_coinc         4 x 221            884
    Ring, single data       pcp_coinc_ring    32 x 64            2,048
    Ring, narrow state      pcp_coinc_ring    32 x 20            640
-   Delay lines             pcp_coinc_delay   2 x 64 x 79        10,112
-   Open delayed windows    pcp_coinc_delay   2 x 10 x 103       2,060
+   Delay lines             pcp_coinc_delay   2 x 64 x 50        6,400
+   Open delayed windows    pcp_coinc_delay   2 x 10 x 74        1,480
+   Matched windows         pcp_coinc_delay   2 x 10 x 31        620
    Delay-line slots        pcp_coinc_delay   80 x 50            4,000
    Partner buffer          pcp_coinc_enum    32 x 248           7,936
    Candidate queue         pcp_coinc_decide  32 x 130           4,160

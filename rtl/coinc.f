@@ -4,6 +4,7 @@ coinc/pcp_coinc_prompt.sv
 coinc/pcp_coinc_ring.sv
 coinc/pcp_coinc_delay_slots.sv
 coinc/pcp_coinc_delay_rank.sv
+coinc/pcp_coinc_delay_best.sv
 coinc/pcp_coinc_delay.sv
 coinc/pcp_coinc_enum.sv
 coinc/pcp_coinc_decide.sv

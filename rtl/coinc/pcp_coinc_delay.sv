@@ -47,11 +47,14 @@ module pcp_coinc_delay
     return {beyond, !beyond};
   endfunction
 
-  // open windows in front of each line
+  // Windows in front of each line. A window closed past OPEN_MAX stays in its
+  // list as dead until a single passes it, so the list only ever loses a head.
   window_t list_r[2][LOOK];
   logic [1:0][LOOK-1:0] list_valid_r;
+  logic [1:0][LOOK-1:0] list_dead_r;
   window_t list_nxt[2][LOOK];
   logic [1:0][LOOK-1:0] list_valid_nxt;
+  logic [1:0][LOOK-1:0] list_dead_nxt;
 
   // the lines
   logic [1:0][1:0] line_push;
@@ -62,11 +65,10 @@ module pcp_coinc_delay
   opener_t line_head[2][2];
 
   // match state
+  time_t horizon_r;
   time_t base_r, base_nxt;
   logic [CREDIT_W-1:0] used_r, used_nxt;
   seq_t next_r, next_nxt;
-  logic [31:0] window_full_r, window_full_nxt;
-  logic [31:0] delay_full_r, delay_full_nxt;
   logic [CREDIT_W-1:0] closed_count_r, closed_count_nxt;
 
   // delay-line slots
@@ -86,6 +88,8 @@ module pcp_coinc_delay
   entry_t match_entry_r[LANES];
   logic [LANES-1:0] match_single_r;
   logic [LANES-1:0] match_token_r;
+  logic [LANES-1:0] match_dropped_r;
+  logic [LANES-1:0][3:0] match_delay_full_r;
   logic [1:0][LOOK-1:0] match_kept_r[LANES];
   sector_t match_sector_r[LANES];
   energy_t match_energy_r[LANES];
@@ -95,9 +99,14 @@ module pcp_coinc_delay
   time_t match_time_r;
 
   // rank to the partner buffer
+  logic [31:0] window_full_r;
+  logic [31:0] delay_full_r;
+  logic [3:0] delay_full_add_r;
   logic out_valid_r;
   entry_t out_entry_r[LANES];
+  sum_t out_sums_r[LANES][OPEN_MAX];
   logic [LANES-1:0] out_entry_valid_r;
+  logic [LANES-1:0] out_single_r;
   seq_t out_next_r;
   logic out_last_r;
   time_t out_time_r;
@@ -131,6 +140,10 @@ module pcp_coinc_delay
   // in the next
   window_t work[2][LOOK];
   logic [1:0][LOOK-1:0] work_valid;
+  logic [1:0][LOOK-1:0] work_live;
+  logic [1:0][LOOK-1:0] list_live;
+
+  assign list_live = list_valid_r & ~list_dead_r;
 
   always_comb begin
     logic [4:0] position;
@@ -139,18 +152,18 @@ module pcp_coinc_delay
     for (int t = 0; t < 2; t++) begin
       line_pop[t] = '0;
       position = ones(16'(list_valid_r[t]));
-      if (!i_close_all[t]) begin
-        for (int k = 0; k < 2; k++) begin
-          if (position < 5'(LOOK) && line_count[t] > LINE_CW'(k)) begin
-            work[t][position[3:0]] = '0;
-            work[t][position[3:0]].opener = line_head[t][k];
-            work_valid[t][position[3:0]] = 1'b1;
-            position = position + 1'b1;
-            line_pop[t] = line_pop[t] + 1'b1;
-          end
+      for (int k = 0; k < 2; k++) begin
+        if (position < 5'(LOOK) && line_count[t] > LINE_CW'(k)) begin
+          work[t][position[3:0]] = '0;
+          work[t][position[3:0]].opener = line_head[t][k];
+          work_valid[t][position[3:0]] = 1'b1;
+          position = position + 1'b1;
+          line_pop[t] = line_pop[t] + 1'b1;
         end
       end
     end
+    // refilled positions are never dead
+    work_live = work_valid & ~(list_valid_r & list_dead_r);
   end
 
   // each lane and the horizon against every window
@@ -163,13 +176,22 @@ module pcp_coinc_delay
   sum_t sum[LANES][2][LOOK];
   logic [1:0][LOOK-1:0] horizon_passed;
   logic [LANES-1:0][1:0] head_started;
+  logic [LANES-1:0][1:0][4:0] passed_count;
+  logic [LANES-1:0][1:0][4:0] passed_live_count;
+  logic [1:0][4:0] first_list_count;
+  logic [1:0][4:0] horizon_count;
+  logic [1:0][4:0] horizon_live_count;
+  logic [1:0][4:0] horizon_list_count;
+  logic [1:0][4:0] list_live_count;
+  start_t opened_start[LANES];
+  logic opened_reached;
 
   always_comb begin
-    horizon_span = span_class(i_horizon, base_r);
+    horizon_span = span_class(horizon_r, base_r);
     for (int t = 0; t < 2; t++) begin
       for (int i = 0; i < LOOK; i++) begin
         horizon_passed[t][i] = work_valid[t][i] && relation(
-            horizon_span, i_horizon[START_W-1:0], work[t][i].opener.start, i_settings[t].window
+            horizon_span, horizon_r[START_W-1:0], work[t][i].opener.start, i_settings[t].window
         ) == 2'b10;
       end
     end
@@ -180,7 +202,7 @@ module pcp_coinc_delay
         for (int i = 0; i < LOOK; i++) begin
           logic [1:0] found;
           found = relation(span[l], point[l], work[t][i].opener.start, i_settings[t].window);
-          covered[l][t][i] = work_valid[t][i] && found[0];
+          covered[l][t][i] = work_live[t][i] && found[0];
           passed[l][t][i] = work_valid[t][i] && found[1];
           pass[l][t][i] = pass_bit(i_settings[t].fov_mask, work[t][i].opener.partner.sector,
                                    i_lanes[l].entry.sector);
@@ -189,6 +211,19 @@ module pcp_coinc_delay
         head_started[l][t] = relation(span[l], point[l],
                                       line_head[t][line_pop[t]!='0].start, '0) != 2'b00;
       end
+      for (int t = 0; t < 2; t++) begin
+        passed_count[l][t] = ones(16'(passed[l][t]));
+        passed_live_count[l][t] = ones(16'(passed[l][t] & work_live[t]));
+      end
+      opened_start[l] = point[l] + START_W'(i_settings[i_lanes[l].entry.tag].delay);
+    end
+    opened_reached = relation(span[1], point[1], opened_start[0], '0) != 2'b00;
+    for (int t = 0; t < 2; t++) begin
+      horizon_count[t] = ones(16'(horizon_passed[t]));
+      horizon_live_count[t] = ones(16'(horizon_passed[t] & work_live[t]));
+      horizon_list_count[t] = ones(16'(horizon_passed[t] & list_live[t]));
+      first_list_count[t] = ones(16'(passed[0][t] & list_live[t]));
+      list_live_count[t] = ones(16'(list_live[t]));
     end
   end
 
@@ -196,6 +231,7 @@ module pcp_coinc_delay
   logic [1:0][LOOK-1:0][LOOK-1:0] starts_before;
   logic [LANES-1:0][1:0][LOOK-1:0] kept;
   logic [LANES-1:0][4:0] count;
+  logic [LANES-1:0] overflow;
   logic [LANES-1:0][4:0] lost;
 
   always_comb begin
@@ -212,65 +248,77 @@ module pcp_coinc_delay
         end
       end
     end
+    // the order by start and opener is total, so exactly OPEN_MAX stay
     kept = covered;
-    lost = '0;
     for (int l = 0; l < LANES; l++) begin
       count[l] = ones(16'(covered[l][0])) + ones(16'(covered[l][1]));
-      if (count[l] > 5'(OPEN_MAX)) begin
-        for (int t = 0; t < 2; t++) begin
-          for (int i = 0; i < LOOK; i++) begin
-            for (int j = 0; j < LOOK; j++) own_before[j] = (j < i) && covered[l][t][j];
-            if (ones(16'(own_before)) + ones(16'(covered[l][1-t] & starts_before[t][i])) >=
-                5'(OPEN_MAX))
-              kept[l][t][i] = 1'b0;
-          end
+      overflow[l] = count[l] > 5'(OPEN_MAX);
+      lost[l] = overflow[l] ? count[l] - 5'(OPEN_MAX) : '0;
+      for (int t = 0; t < 2; t++) begin
+        for (int i = 0; i < LOOK; i++) begin
+          for (int j = 0; j < LOOK; j++) own_before[j] = (j < i) && covered[l][t][j];
+          if (overflow[l] && ones(16'(own_before)) + ones(
+                  16'(covered[l][1-t] & starts_before[t][i])
+              ) >= 5'(OPEN_MAX))
+            kept[l][t][i] = 1'b0;
         end
       end
-      lost[l] = count[l] - ones(16'(kept[l][0])) - ones(16'(kept[l][1]));
+    end
+  end
+
+  // Credits that a lane returns before its opener asks for one: its passed
+  // windows, which include those of the lane before it, and its losses. Only
+  // one or two of them can matter, as used_r never passes DELAY_CREDITS.
+  logic [LANES-1:0] returns_one;
+  logic [LANES-1:0] returns_two;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      logic [1:0][LOOK-1:0] passed_live;
+      passed_live = passed[l] & work_live;
+      returns_one[l] = (passed_live != '0) || overflow[l];
+      returns_two[l] = two_set(32'(passed_live)) || (count[l] >= 5'(OPEN_MAX + 2)) ||
+          ((passed_live != '0) && overflow[l]);
     end
   end
 
   // lanes in order
   logic [LANES-1:0] live;
   logic [LANES-1:0] token;
+  logic [LANES-1:0] dropped;
+  logic [LANES-1:0][3:0] delay_full;
   logic [1:0] opened_count;
-  logic [3:0] delay_full_add;
   logic last_set;
   time_t last_time;
   entry_t entries[LANES];
   logic [1:0][LOOK-1:0] removed;
+  logic [1:0][4:0] shift;
+  logic [1:0][4:0] removed_count;
 
   always_comb begin
     logic stop;
-    logic overflow;
-    logic new_window;
-    start_t new_start;
+    logic both_tags;
+    logic first_opens;
+    logic opens;
     logic [1:0] pushed;
-    logic [4:0] lost_sum;
-    logic [CREDIT_W-1:0] used;
-    logic [31:0] window_full_acc;
-    logic [31:0] delay_full_acc;
+    logic [CREDIT_W:0] used;
     seq_t next;
     time_t base;
     opener_t opener;
     token_t token_body;
     arrival_t arrival;
 
-    stop = !advance || (i_close_all != '0);
+    stop = !advance;
     used = '0;
     opener = '0;
     token_body = '0;
     arrival = '0;
-    overflow = 1'b0;
-    new_window = 1'b0;
-    new_start = '0;
+    both_tags = 1'b0;
+    first_opens = 1'b0;
+    opens = 1'b0;
     pushed = '0;
-    lost_sum = '0;
-    window_full_acc = window_full_r;
-    delay_full_acc = delay_full_r;
     next = next_r;
     base = base_r;
-    delay_full_add = '0;
     opened_count = '0;
     alloc = '0;
     alloc_tag = '0;
@@ -280,10 +328,14 @@ module pcp_coinc_delay
     line_in = '{default: '0};
     live = '0;
     token = '0;
+    dropped = '0;
+    delay_full = '0;
     last_set = 1'b0;
     last_time = '0;
     o_pop = '0;
     removed = '0;
+    shift = '0;
+    removed_count = '0;
 
     for (int l = 0; l < LANES; l++) begin
       match_t lane;
@@ -302,14 +354,23 @@ module pcp_coinc_delay
           // past two windows taken, the second one stands for those behind it
           if (line_count[t] > LINE_CW'(line_pop[t]) && head_started[l][t]) stop = 1'b1;
         end
-        if (new_window && relation(span[l], point[l], new_start, '0) != 2'b00) stop = 1'b1;
-        // the windows that the first lane closed past OPEN_MAX are still in the list
-        if (overflow) stop = 1'b1;
-        if (!free_found[opened_count[0]]) stop = 1'b1;
+        // The second lane waits whenever the first one is covered by windows of
+        // both tags, the only case in which it can lose windows, and for a second
+        // free slot. Both are cheaper to decide than the exact conditions.
+        if (l == 1 && (both_tags || (first_opens && opened_reached) || !free_found[1]))
+          stop = 1'b1;
+        if (!free_found[0]) stop = 1'b1;
       end
 
-      // windows passed by the last single matched, or by the one that waits
-      if (lane.single && (!stop || l == int'(o_pop)) && i_lane_count > 3'(l)) removed = passed[l];
+      // Windows passed by the last single matched, or by the one that waits.
+      // After losses the waiting single closes its windows in its own clock, so
+      // no window is both lost and passed in one clock.
+      if (lane.single && (!stop || (l == int'(o_pop) && !both_tags)) && i_lane_count > 3'(l))
+      begin
+        removed = passed[l];
+        shift = passed_count[l];
+        removed_count = passed_live_count[l];
+      end
 
       if (!stop) begin
         o_pop = o_pop + 1'b1;
@@ -318,19 +379,20 @@ module pcp_coinc_delay
           last_time = lane.entry.stamp;
         end
         if (lane.dropped) begin
-          window_full_acc = count_add(window_full_acc, 4'd1);
+          dropped[l] = 1'b1;
         end else if (lane.single) begin
           live[l] = 1'b1;
-          overflow = count[l] > 5'(OPEN_MAX);
-          lost_sum = lost_sum + lost[l];
-          delay_full_add = delay_full_add + 4'(lost[l]);
-          delay_full_acc = count_add(delay_full_acc, 4'(lost[l]));
+          both_tags = (covered[l][0] != '0) && (covered[l][1] != '0);
+          delay_full[l] = 4'(lost[l]);
 
           // its own delayed window, while a credit is left after the closes so far
-          used = used_r + CREDIT_W'(opened_count) - CREDIT_W'(lost_sum) -
-              CREDIT_W'(ones(16'(passed[l][0]))) - CREDIT_W'(ones(16'(passed[l][1])));
-          if (used < CREDIT_W'(DELAY_CREDITS)) begin
-            opener.start = point[l] + START_W'(i_settings[lane.entry.tag].delay);
+          used = {1'b0, used_r} + (CREDIT_W + 1)'(opened_count);
+          opens = (used < (CREDIT_W + 1)'(DELAY_CREDITS)) ||
+              (used == (CREDIT_W + 1)'(DELAY_CREDITS) && returns_one[l]) ||
+              (used == (CREDIT_W + 1)'(DELAY_CREDITS + 1) && returns_two[l]);
+          if (l == 0) first_opens = opens;
+          if (opens) begin
+            opener.start = opened_start[l];
             opener.partner.id = free_id[opened_count[0]];
             opener.partner.seq = lane.seq;
             opener.partner.sector = lane.entry.sector;
@@ -343,11 +405,8 @@ module pcp_coinc_delay
             line_in[lane.entry.tag][pushed[lane.entry.tag]] = opener;
             line_push[lane.entry.tag][pushed[lane.entry.tag]] = 1'b1;
             pushed[lane.entry.tag] = 1'b1;
-            new_window = 1'b1;
-            new_start = opener.start;
           end else begin
-            delay_full_add = delay_full_add + 1'b1;
-            delay_full_acc = count_add(delay_full_acc, 4'd1);
+            delay_full[l] = delay_full[l] + 1'b1;
           end
           arrival = '0;
           arrival.crystal = lane.entry.crystal;
@@ -364,41 +423,61 @@ module pcp_coinc_delay
           token_body.sector = lane.entry.sector;
           token_body.code = lane.entry.code;
           token_body.value = lane.entry.value;
-          if (lane.entry.kind == ITEM_TIME_MARK) begin
-            token_body.window_full = window_full_acc;
-            token_body.delay_full = delay_full_acc;
-            window_full_acc = '0;
-            delay_full_acc = '0;
-          end
           entries[l].body = ENTRY_BODY_W'(token_body);
           next = lane.seq;
         end
       end
     end
 
-    // the horizon closes windows while nothing waits before this stage
-    if (i_idle && i_lane_count == '0) removed = horizon_passed;
+    // A full epoch hold takes the clock and no lane moves. It is applied last,
+    // off the long paths of the match.
+    if (i_close_all != '0) begin
+      o_pop = '0;
+      live = '0;
+      token = '0;
+      dropped = '0;
+      delay_full = '0;
+      opened_count = '0;
+      alloc = '0;
+      line_push = '0;
+      last_set = 1'b0;
+      next = next_r;
+      base = base_r;
+      removed = '0;
+      shift = '0;
+      removed_count = '0;
+      if (i_lane_count != '0 && i_lanes[0].single) begin
+        removed = passed[0];
+        shift = passed_count[0];
+        removed_count = passed_live_count[0];
+      end
+    end
 
-    window_full_nxt = window_full_acc;
-    delay_full_nxt = delay_full_acc;
+    // the horizon closes windows while nothing waits before this stage
+    if (i_idle && i_lane_count == '0) begin
+      removed = horizon_passed;
+      shift = horizon_count;
+      removed_count = horizon_live_count;
+    end
+
     next_nxt = next;
     base_nxt = base;
-    o_delay_full = delay_full_add;
   end
 
-  // window updates, closes and the packed lists
+  // window updates and closes; the lists lose the windows passed at their heads
   logic [1:0][LOOK-1:0] closing;
   window_t scored[2][LOOK];
 
   always_comb begin
-    logic [1:0][LOOK-1:0] keep;
-    logic [LOOK-1:0] still_open;
-    logic [CREDIT_W-1:0] used;
-    keep = '0;
-    still_open = '0;
+    logic [1:0][LOOK-1:0] dead;
+    logic [CREDIT_W-1:0] returned;
+    logic [4:0] removed_list;
+    removed_list = '0;
+    dead = '0;
     list_nxt = '{default: '0};
     list_valid_nxt = '0;
-    used = used_r + CREDIT_W'(opened_count);
+    list_dead_nxt = '0;
+    returned = CREDIT_W'(live[0] ? lost[0] : '0) + CREDIT_W'(live[1] ? lost[1] : '0);
     closed_count_nxt = '0;
     for (int t = 0; t < 2; t++) begin
       for (int i = 0; i < LOOK; i++) begin
@@ -421,52 +500,53 @@ module pcp_coinc_delay
         end
         scored[t][i] = work[t][i];
         scored[t][i].score = score;
-        closing[t][i] = work_valid[t][i] && (died || removed[t][i]);
+        dead[t][i] = (work_valid[t][i] && !work_live[t][i]) || died;
+        closing[t][i] = work_live[t][i] && (died || removed[t][i]);
       end
 
-      // a full epoch hold closes every window of the old tag
+      // A full epoch hold closes every window of the old tag. The windows just
+      // taken from the line are still counted in it, where the flush drops them.
       if (i_close_all[t]) begin
-        still_open = work_valid[t] & ~closing[t];
-        closed_count_nxt = closed_count_nxt + CREDIT_W'(ones(16'(still_open))) +
+        removed_list = '0;
+        if (i_lane_count != '0 && i_lanes[0].single) removed_list = first_list_count[t];
+        if (i_idle && i_lane_count == '0) removed_list = horizon_list_count[t];
+        closed_count_nxt = closed_count_nxt + CREDIT_W'(list_live_count[t] - removed_list) +
             CREDIT_W'(line_count[t]);
-        used = used - CREDIT_W'(line_count[t]);
-        closing[t] = work_valid[t];
+        returned = returned + CREDIT_W'(list_live_count[t]) + CREDIT_W'(line_count[t]);
+        closing[t] = list_live[t];
+      end else begin
+        returned = returned + CREDIT_W'(removed_count[t]);
       end
-      used = used - CREDIT_W'(ones(16'(closing[t])));
-      keep[t] = work_valid[t] & ~closing[t];
 
       for (int p = 0; p < LOOK; p++) begin
-        list_nxt[t][p] = '0;
-        list_valid_nxt[t][p] = 1'b0;
-        for (int i = p; i < LOOK; i++) begin
-          if (keep[t][i] && ones(16'(keep[t] & LOOK'((1 << i) - 1))) == 5'(p)) begin
-            list_nxt[t][p] = scored[t][i];
-            list_valid_nxt[t][p] = 1'b1;
+        for (int k = 0; k < LOOK - p; k++) begin
+          if (shift[t] == 5'(k)) begin
+            list_nxt[t][p] = scored[t][p+k];
+            list_valid_nxt[t][p] = work_valid[t][p+k] && !i_close_all[t];
+            list_dead_nxt[t][p] = dead[t][p+k];
           end
         end
       end
     end
-    used_nxt = used;
+    used_nxt = used_r + CREDIT_W'(opened_count) - returned;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       list_valid_r <= '0;
+      horizon_r <= '0;
       base_r <= '0;
       used_r <= '0;
       next_r <= '0;
-      window_full_r <= '0;
-      delay_full_r <= '0;
       closed_count_r <= '0;
       close_r <= '0;
       close_all_r <= '0;
     end else begin
       list_valid_r <= list_valid_nxt;
+      horizon_r <= i_horizon;
       base_r <= base_nxt;
       used_r <= used_nxt;
       next_r <= next_nxt;
-      window_full_r <= window_full_nxt;
-      delay_full_r <= delay_full_nxt;
       closed_count_r <= closed_count_nxt;
       close_r <= closing;
       close_all_r <= i_close_all;
@@ -475,6 +555,7 @@ module pcp_coinc_delay
 
   always_ff @(posedge i_clk) begin
     list_r <= list_nxt;
+    list_dead_r <= list_dead_nxt;
     release_r <= next_nxt;
     for (int t = 0; t < 2; t++) begin
       for (int i = 0; i < LOOK; i++) begin
@@ -521,6 +602,8 @@ module pcp_coinc_delay
       match_entry_r <= entries;
       match_single_r <= live;
       match_token_r <= token;
+      match_dropped_r <= dropped;
+      match_delay_full_r <= delay_full;
       for (int l = 0; l < LANES; l++) begin
         match_kept_r[l] <= live[l] ? kept[l] : '0;
         match_sector_r[l] <= i_lanes[l].entry.sector;
@@ -535,34 +618,58 @@ module pcp_coinc_delay
     end
   end
 
-  // opener order, delayed multiplicity and best opener of each live single
+  // opener order and delayed multiplicity of each live single, and the losses
+  // that a time mark takes
+  arrival_t rank_arrival[LANES];
   entry_t ranked[LANES];
+  sum_t ranked_sums[LANES][OPEN_MAX];
   logic [LANES-1:0] ranked_valid;
+  logic [31:0] window_full_nxt;
+  logic [31:0] delay_full_nxt;
+  logic [3:0] delay_full_add;
 
   for (genvar l = 0; l < LANES; l++) begin : g_rank
-    arrival_t arrival_in;
-    arrival_t arrival_out;
-    assign arrival_in = arrival_t'(match_entry_r[l].body);
-
     pcp_coinc_delay_rank u_rank (
         .i_settings(i_settings),
         .i_windows (match_windows_r),
         .i_kept    (match_kept_r[l]),
         .i_sector  (match_sector_r[l]),
         .i_energy  (match_energy_r[l]),
-        .i_arrival (arrival_in),
-        .o_arrival (arrival_out)
+        .i_arrival (arrival_t'(match_entry_r[l].body)),
+        .o_arrival (rank_arrival[l]),
+        .o_sums    (ranked_sums[l])
     );
+  end
 
-    always_comb begin
+  always_comb begin
+    logic [31:0] window_full_acc;
+    logic [31:0] delay_full_acc;
+    token_t token_body;
+    window_full_acc = window_full_r;
+    delay_full_acc = delay_full_r;
+    delay_full_add = '0;
+    for (int l = 0; l < LANES; l++) begin
       ranked[l] = match_entry_r[l];
       ranked_valid[l] = match_token_r[l];
+      token_body = token_t'(match_entry_r[l].body[$bits(token_t)-1:0]);
       if (match_single_r[l]) begin
-        ranked[l].body = ENTRY_BODY_W'(arrival_out);
+        ranked[l].body = ENTRY_BODY_W'(rank_arrival[l]);
         // a single without partners costs no clock further on
-        ranked_valid[l] = (arrival_out.prompt != '0) || (arrival_out.delayed != '0);
+        ranked_valid[l] = (rank_arrival[l].prompt != '0) || (rank_arrival[l].delayed != '0);
       end
+      if (match_token_r[l] && match_entry_r[l].kind == ITEM_TIME_MARK) begin
+        token_body.window_full = window_full_acc;
+        token_body.delay_full = delay_full_acc;
+        ranked[l].body = ENTRY_BODY_W'(token_body);
+        window_full_acc = '0;
+        delay_full_acc = '0;
+      end
+      window_full_acc = count_add(window_full_acc, 4'(match_dropped_r[l]));
+      delay_full_acc = count_add(delay_full_acc, match_delay_full_r[l]);
+      delay_full_add = delay_full_add + match_delay_full_r[l];
     end
+    window_full_nxt = window_full_acc;
+    delay_full_nxt  = delay_full_acc;
   end
 
   assign out_drain = out_valid_r && (i_room || out_entry_valid_r == '0);
@@ -571,12 +678,21 @@ module pcp_coinc_delay
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      window_full_r <= '0;
+      delay_full_r <= '0;
+      delay_full_add_r <= '0;
       out_valid_r <= 1'b0;
       next_pub_r <= '0;
       last_valid_pub_r <= 1'b0;
     end else begin
-      if (rank_move) out_valid_r <= 1'b1;
-      else if (out_drain) out_valid_r <= 1'b0;
+      delay_full_add_r <= rank_move ? delay_full_add : '0;
+      if (rank_move) begin
+        window_full_r <= window_full_nxt;
+        delay_full_r <= delay_full_nxt;
+        out_valid_r <= 1'b1;
+      end else if (out_drain) begin
+        out_valid_r <= 1'b0;
+      end
       if (out_drain) begin
         next_pub_r <= out_next_r;
         if (out_last_r) last_valid_pub_r <= 1'b1;
@@ -587,7 +703,9 @@ module pcp_coinc_delay
   always_ff @(posedge i_clk) begin
     if (rank_move) begin
       out_entry_r <= ranked;
+      out_sums_r <= ranked_sums;
       out_entry_valid_r <= ranked_valid;
+      out_single_r <= match_single_r;
       out_next_r <= match_next_r;
       out_last_r <= match_last_r;
       out_time_r <= match_time_r;
@@ -595,13 +713,31 @@ module pcp_coinc_delay
     if (out_drain && out_last_r) last_time_pub_r <= out_time_r;
   end
 
-  assign o_entries = out_entry_r;
+  // best opener of each live single, on the way out
+  arrival_t best_arrival[LANES];
+
+  for (genvar l = 0; l < LANES; l++) begin : g_best
+    pcp_coinc_delay_best u_best (
+        .i_arrival(arrival_t'(out_entry_r[l].body)),
+        .i_sums   (out_sums_r[l]),
+        .o_arrival(best_arrival[l])
+    );
+  end
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      o_entries[l] = out_entry_r[l];
+      if (out_single_r[l]) o_entries[l].body = ENTRY_BODY_W'(best_arrival[l]);
+    end
+  end
+
   assign o_entry_valid = (out_valid_r && i_room) ? out_entry_valid_r : '0;
-  assign o_line_empty[0] = list_valid_r[0] == '0 && line_count[0] == '0;
-  assign o_line_empty[1] = list_valid_r[1] == '0 && line_count[1] == '0;
+  assign o_line_empty[0] = list_live[0] == '0 && line_count[0] == '0;
+  assign o_line_empty[1] = list_live[1] == '0 && line_count[1] == '0;
   assign o_next = next_pub_r;
   assign o_last_valid = last_valid_pub_r;
   assign o_last_time = last_time_pub_r;
+  assign o_delay_full = delay_full_add_r;
   assign o_closed_count = closed_count_r;
 
 `ifndef SYNTHESIS
@@ -612,9 +748,9 @@ module pcp_coinc_delay
 
   // one credit per open window of either tag
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r == CREDIT_W'(ones(
-      16'(list_valid_r[0])
+      16'(list_live[0])
   ) + ones(
-      16'(list_valid_r[1])
+      16'(list_live[1])
   )) + CREDIT_W'(line_count[0]) + CREDIT_W'(line_count[1]));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= CREDIT_W'(DELAY_CREDITS));
@@ -624,7 +760,7 @@ module pcp_coinc_delay
       ((list_valid_r[0] + 1'b1) & list_valid_r[0]) == '0 &&
       ((list_valid_r[1] + 1'b1) & list_valid_r[1]) == '0);
 
-  // windows close in start order within a tag
+  // windows leave in start order within a tag
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((removed[0] + 1'b1) & removed[0]) == '0 && ((removed[1] + 1'b1) & removed[1]) == '0);
 

@@ -8,7 +8,8 @@ module pcp_coinc_delay_rank
     input  sector_t                   i_sector,
     input  energy_t                   i_energy,
     input  arrival_t                  i_arrival,
-    output arrival_t                  o_arrival
+    output arrival_t                  o_arrival,
+    output sum_t                      o_sums    [OPEN_MAX]
 );
 
   logic [1:0][LOOK-1:0][4:0] rank;
@@ -57,36 +58,12 @@ module pcp_coinc_delay_rank
     end
   end
 
-  // best passing opener, the earlier one on a tie, as a tree of pairs
   always_comb begin
-    logic [OPEN_MAX-1:0] best_valid;
-    sum_t best_sum[OPEN_MAX];
-    line_id_t best_id[OPEN_MAX];
     logic [4:0] kept_count;
-    for (int k = 0; k < OPEN_MAX; k++) begin
-      best_valid[k] = ordered.delayed[k] && ordered.delayed_pass[k];
-      best_sum[k] = ranked_sum[k];
-      best_id[k] = ordered.delayed_id[k];
-    end
-    for (int width = OPEN_MAX / 2; width >= 1; width = width / 2) begin
-      for (int k = 0; k < width; k++) begin
-        if (best_valid[2*k+1] && (!best_valid[2*k] || above(
-                16'(best_sum[2*k+1]), 16'(best_sum[2*k])
-            ))) begin
-          best_sum[k] = best_sum[2*k+1];
-          best_id[k]  = best_id[2*k+1];
-        end else begin
-          best_sum[k] = best_sum[2*k];
-          best_id[k]  = best_id[2*k];
-        end
-        best_valid[k] = best_valid[2*k] || best_valid[2*k+1];
-      end
-    end
-    o_arrival = ordered;
-    o_arrival.live_best_valid = best_valid[0];
-    o_arrival.live_best = best_valid[0] ? best_id[0] : '0;
     kept_count = ones(16'(i_kept[0])) + ones(16'(i_kept[1]));
+    o_arrival = ordered;
     o_arrival.live_mult = (kept_count > 5'd3) ? '1 : MULT_W'(kept_count);
+    o_sums = ranked_sum;
   end
 
 endmodule
