@@ -273,42 +273,48 @@ still in its line has started, so the lists hold every window that contains
 it. Because the singles of one tag inside one W have at most 8 earlier
 partners, at most 8 windows of a tag contain a live single, and a list of 10
 never stops the match for good. Both lanes are matched against the same two
-lists, one per tag, side by side. When more than 8 windows cover a single, the
-8 that start earliest are kept, ranked by start and then by opener order, and
-the second lane waits for the next clock.
+lists, one per tag. When more than 8 windows cover a single, the 8 that start
+earliest are kept, ranked by start and then by opener order. The second lane
+waits for the next clock whenever the first single is covered by windows of
+both tags, which is the only case in which the first single can lose windows.
 
-A line entry holds the low 19 bits of its window's start (START_W) with the
-opener's delay-line slot, sequence number, sector and energy, 50 bits in all.
+A line entry holds the low 20 bits of its window's start (START_W) with the
+opener's delay-line slot, sequence number, sector and energy, 51 bits in all.
 The base is the stamp of the last live single matched. Every start in a line
-or list lies within 2^17 LSBs of it, because a window leaves its list once a
-single passes it and an opener's start is at most D after the opener. A single
-or horizon more than 2^17 LSBs after the base has passed every window, and one
-more than 2^17 LSBs before it has reached none. Otherwise a window is compared
-through the 19-bit difference of the low bits, which also holds across the
-wrap of the 48-bit time.
+or list lies within 2^17 LSBs of the base (NEAR_W = 17), because a window
+leaves its list once a single passes it and an opener's start is at most D
+after the opener. A single is near when bits 47 to 17 of its stamp equal
+those of the base or differ from them by one. A single that is not near has
+passed every window. The horizon can lag the base, so it is placed by a full
+subtraction and may also lie before every window. A near single or horizon is
+compared with a window through the 20-bit difference of the low bits, which
+also holds across the wrap of the 48-bit time.
 
 One credit count is shared by both tags. A credit returns when the window
 closes: passed by a live single or by the horizon, closed past the eighth, or
 closed by a full epoch hold. A window closed past the eighth stays in its list
-as dead until a single passes it, so the list only ever loses windows at its
-head and is shifted rather than packed. An opener takes a credit and a free
-delay-line slot (``pcp_coinc_delay_slots``), which holds its crystal, the low
-13 bits of its start time, its delayed multiplicity and best live partner, and
-a final bit set when the window closes. The final state reaches the slot one
-clock after the close.
+as dead until a single passes it, so a list only ever loses windows at its
+head and is shifted rather than packed. An opener takes a credit when the
+count, less the credits that its own clock returns before it, is below
+DELAY_CREDITS, and it takes a free delay-line slot (``pcp_coinc_delay_slots``).
+The slot holds the opener's crystal, the low 13 bits of its start time, its
+delayed multiplicity and best live partner, and a final bit set when the
+window closes. The final state reaches the slot one clock after the close.
 
-The match is the only clock with feedback. It registers each matched lane
-with the kept windows and the partner fields of the 20 windows it saw. The
-next clock puts the kept windows in opener order (``pcp_coinc_delay_rank``),
-with their pass bits, energy sums and the delayed multiplicity of the single,
-and hands each time mark its loss counts. DELAY_FULL is counted in that clock.
-The last clock picks the best passing opener (``pcp_coinc_delay_best``) as the
-entry is written into the partner buffer. A register moves on only when the
-one after it is free, and the last waits for room in the partner buffer. The
-delayed multiplicity and best opener of a live single are final once it leaves
-this stage, so they travel in its partner buffer entry. ``o_next`` and
-``o_last_time`` move on with the entries written into the partner buffer, so
-the proven time never runs ahead of it.
+The match is the only clock with feedback. A full epoch hold takes a clock of
+its own, in which no lane moves. The horizon is registered, so it closes
+windows a clock after it passes them. The match registers each lane that it
+takes, with the kept windows and the partner fields of the 20 windows it saw.
+The next clock puts the kept windows in opener order
+(``pcp_coinc_delay_rank``), with their pass bits, energy sums and the delayed
+multiplicity of the single, and hands each time mark its loss counts.
+DELAY_FULL is counted in that clock. The last clock picks the best passing
+opener (``pcp_coinc_delay_best``) as the entry is written into the partner
+buffer. A register moves on only when the one after it is free, and the last
+waits for room in the partner buffer. The delayed multiplicity and best opener
+of a live single are final once it leaves this stage, so they travel in its
+partner buffer entry. ``o_next`` and ``o_last_time`` move on with the entries
+written into the partner buffer, so the proven time never runs ahead of it.
 
 Enumeration and decision
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -345,8 +351,8 @@ up to then has been decided.
    Hand-over queue         pcp_coinc         4 x 221            884
    Ring, single data       pcp_coinc_ring    32 x 64            2,048
    Ring, narrow state      pcp_coinc_ring    32 x 20            640
-   Delay lines             pcp_coinc_delay   2 x 64 x 50        6,400
-   Open delayed windows    pcp_coinc_delay   2 x 10 x 74        1,480
+   Delay lines             pcp_coinc_delay   2 x 64 x 51        6,528
+   Open delayed windows    pcp_coinc_delay   2 x 10 x 75        1,500
    Matched windows         pcp_coinc_delay   2 x 10 x 31        620
    Delay-line slots        pcp_coinc_delay   80 x 50            4,000
    Partner buffer          pcp_coinc_enum    32 x 248           7,936

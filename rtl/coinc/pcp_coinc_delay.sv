@@ -67,9 +67,12 @@ module pcp_coinc_delay
   // match state
   time_t horizon_r;
   time_t base_r, base_nxt;
+  logic [TIME_W-NEAR_W-1:0] base_up_r, base_up_nxt;
+  logic [TIME_W-NEAR_W-1:0] base_down_r, base_down_nxt;
   logic [CREDIT_W-1:0] used_r, used_nxt;
   seq_t next_r, next_nxt;
   logic [CREDIT_W-1:0] closed_count_r, closed_count_nxt;
+  logic [CREDIT_W-1:0] closed_passed_r, closed_passed_nxt;
 
   // delay-line slots
   line_id_t free_id[2];
@@ -169,6 +172,8 @@ module pcp_coinc_delay
   // each lane and the horizon against every window
   logic [LANES-1:0][1:0] span;
   start_t point[LANES];
+  logic [TIME_W-NEAR_W-1:0] stamp_up[LANES];
+  logic [TIME_W-NEAR_W-1:0] stamp_down[LANES];
   logic [1:0] horizon_span;
   logic [LANES-1:0][1:0][LOOK-1:0] covered;
   logic [LANES-1:0][1:0][LOOK-1:0] passed;
@@ -195,8 +200,14 @@ module pcp_coinc_delay
         ) == 2'b10;
       end
     end
+    // A lane is near when its high bits are those of the base or one step from
+    // them. Equal compares are shorter than the subtract that the horizon takes.
     for (int l = 0; l < LANES; l++) begin
-      span[l]  = span_class(i_lanes[l].entry.stamp, base_r);
+      logic [TIME_W-NEAR_W-1:0] high;
+      high = i_lanes[l].entry.stamp[TIME_W-1:NEAR_W];
+      span[l] = {1'b0, high != base_r[TIME_W-1:NEAR_W] && high != base_up_r && high != base_down_r};
+      stamp_up[l] = high + 1'b1;
+      stamp_down[l] = high - 1'b1;
       point[l] = i_lanes[l].entry.stamp[START_W-1:0];
       for (int t = 0; t < 2; t++) begin
         for (int i = 0; i < LOOK; i++) begin
@@ -282,6 +293,35 @@ module pcp_coinc_delay
     end
   end
 
+  // The credit count after each way in which the clock can end, so that the
+  // lanes only choose among them.
+  logic [LANES-1:0][CREDIT_W-1:0] used_after;
+  logic [LANES-1:0][CREDIT_W-1:0] used_after_pass;
+  logic [CREDIT_W-1:0] used_after_horizon;
+  logic [CREDIT_W-1:0] used_after_close;
+
+  always_comb begin
+    logic [CREDIT_W-1:0] returned;
+    logic [4:0] passed_first;
+    for (int l = 0; l < LANES; l++) begin
+      used_after_pass[l] = used_r - CREDIT_W'(passed_live_count[l][0]) -
+          CREDIT_W'(passed_live_count[l][1]);
+      used_after[l] = used_after_pass[l] - CREDIT_W'(lost[l]);
+    end
+    used_after_horizon = used_r - CREDIT_W'(horizon_live_count[0]) -
+        CREDIT_W'(horizon_live_count[1]);
+    returned = '0;
+    for (int t = 0; t < 2; t++) begin
+      passed_first = '0;
+      if (i_lane_count != '0 && i_lanes[0].single) passed_first = passed_live_count[0][t];
+      if (i_idle && i_lane_count == '0) passed_first = horizon_live_count[t];
+      if (i_close_all[t])
+        returned = returned + CREDIT_W'(list_live_count[t]) + CREDIT_W'(line_count[t]);
+      else returned = returned + CREDIT_W'(passed_first);
+    end
+    used_after_close = used_r - returned;
+  end
+
   // lanes in order
   logic [LANES-1:0] live;
   logic [LANES-1:0] token;
@@ -293,7 +333,7 @@ module pcp_coinc_delay
   entry_t entries[LANES];
   logic [1:0][LOOK-1:0] removed;
   logic [1:0][4:0] shift;
-  logic [1:0][4:0] removed_count;
+  logic [CREDIT_W-1:0] used_chosen;
 
   always_comb begin
     logic stop;
@@ -319,6 +359,8 @@ module pcp_coinc_delay
     pushed = '0;
     next = next_r;
     base = base_r;
+    base_up_nxt = base_up_r;
+    base_down_nxt = base_down_r;
     opened_count = '0;
     alloc = '0;
     alloc_tag = '0;
@@ -335,7 +377,7 @@ module pcp_coinc_delay
     o_pop = '0;
     removed = '0;
     shift = '0;
-    removed_count = '0;
+    used_chosen = used_r;
 
     for (int l = 0; l < LANES; l++) begin
       match_t lane;
@@ -369,7 +411,7 @@ module pcp_coinc_delay
       begin
         removed = passed[l];
         shift = passed_count[l];
-        removed_count = passed_live_count[l];
+        used_chosen = stop ? used_after_pass[l] : used_after[l];
       end
 
       if (!stop) begin
@@ -416,6 +458,8 @@ module pcp_coinc_delay
           entries[l].body = ENTRY_BODY_W'(arrival);
           next = lane.seq + 1'b1;
           base = lane.entry.stamp;
+          base_up_nxt = stamp_up[l];
+          base_down_nxt = stamp_down[l];
         end else begin
           token[l] = 1'b1;
           token_body = '0;
@@ -443,13 +487,14 @@ module pcp_coinc_delay
       last_set = 1'b0;
       next = next_r;
       base = base_r;
+      base_up_nxt = base_up_r;
+      base_down_nxt = base_down_r;
       removed = '0;
       shift = '0;
-      removed_count = '0;
+      used_chosen = used_after_close;
       if (i_lane_count != '0 && i_lanes[0].single) begin
         removed = passed[0];
         shift = passed_count[0];
-        removed_count = passed_live_count[0];
       end
     end
 
@@ -457,7 +502,7 @@ module pcp_coinc_delay
     if (i_idle && i_lane_count == '0) begin
       removed = horizon_passed;
       shift = horizon_count;
-      removed_count = horizon_live_count;
+      used_chosen = (i_close_all != '0) ? used_after_close : used_after_horizon;
     end
 
     next_nxt = next;
@@ -470,15 +515,14 @@ module pcp_coinc_delay
 
   always_comb begin
     logic [1:0][LOOK-1:0] dead;
-    logic [CREDIT_W-1:0] returned;
     logic [4:0] removed_list;
     removed_list = '0;
     dead = '0;
     list_nxt = '{default: '0};
     list_valid_nxt = '0;
     list_dead_nxt = '0;
-    returned = CREDIT_W'(live[0] ? lost[0] : '0) + CREDIT_W'(live[1] ? lost[1] : '0);
     closed_count_nxt = '0;
+    closed_passed_nxt = '0;
     for (int t = 0; t < 2; t++) begin
       for (int i = 0; i < LOOK; i++) begin
         score_t score;
@@ -510,12 +554,10 @@ module pcp_coinc_delay
         removed_list = '0;
         if (i_lane_count != '0 && i_lanes[0].single) removed_list = first_list_count[t];
         if (i_idle && i_lane_count == '0) removed_list = horizon_list_count[t];
-        closed_count_nxt = closed_count_nxt + CREDIT_W'(list_live_count[t] - removed_list) +
+        closed_count_nxt = closed_count_nxt + CREDIT_W'(list_live_count[t]) +
             CREDIT_W'(line_count[t]);
-        returned = returned + CREDIT_W'(list_live_count[t]) + CREDIT_W'(line_count[t]);
+        closed_passed_nxt = closed_passed_nxt + CREDIT_W'(removed_list);
         closing[t] = list_live[t];
-      end else begin
-        returned = returned + CREDIT_W'(removed_count[t]);
       end
 
       for (int p = 0; p < LOOK; p++) begin
@@ -528,7 +570,7 @@ module pcp_coinc_delay
         end
       end
     end
-    used_nxt = used_r + CREDIT_W'(opened_count) - returned;
+    used_nxt = used_chosen + CREDIT_W'(opened_count);
   end
 
   always_ff @(posedge i_clk) begin
@@ -536,18 +578,24 @@ module pcp_coinc_delay
       list_valid_r <= '0;
       horizon_r <= '0;
       base_r <= '0;
+      base_up_r <= (TIME_W - NEAR_W)'(1);
+      base_down_r <= '1;
       used_r <= '0;
       next_r <= '0;
       closed_count_r <= '0;
+      closed_passed_r <= '0;
       close_r <= '0;
       close_all_r <= '0;
     end else begin
       list_valid_r <= list_valid_nxt;
       horizon_r <= i_horizon;
       base_r <= base_nxt;
+      base_up_r <= base_up_nxt;
+      base_down_r <= base_down_nxt;
       used_r <= used_nxt;
       next_r <= next_nxt;
       closed_count_r <= closed_count_nxt;
+      closed_passed_r <= closed_passed_nxt;
       close_r <= closing;
       close_all_r <= i_close_all;
     end
@@ -738,7 +786,8 @@ module pcp_coinc_delay
   assign o_last_valid = last_valid_pub_r;
   assign o_last_time = last_time_pub_r;
   assign o_delay_full = delay_full_add_r;
-  assign o_closed_count = closed_count_r;
+  // windows that the waiting single or the horizon closed are not counted
+  assign o_closed_count = closed_count_r - closed_passed_r;
 
 `ifndef SYNTHESIS
   initial begin

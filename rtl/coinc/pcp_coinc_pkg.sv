@@ -20,9 +20,11 @@ package pcp_coinc_pkg;
   localparam int PROMPT_N = OPEN_MAX + 1;
   // open delayed windows of one tag in front of its line
   localparam int LOOK = OPEN_MAX + 2;
-  // low bits of a delayed window's start; every start in a line or list lies
-  // within 2^17 of the last matched single
-  localparam int START_W = 19;
+  // Low bits of a delayed window's start. Every start in a line or list lies
+  // within 2^NEAR_W of the last matched single, and a time is compared with it
+  // only when it lies within 2^(NEAR_W + 1) of that single.
+  localparam int NEAR_W = 17;
+  localparam int START_W = NEAR_W + 3;
   localparam int BODY_W = 2 * CRYSTAL_W + TOF_W;
 
   // a single tagged with the old epoch can be corrected up to this far past T
@@ -281,12 +283,11 @@ package pcp_coinc_pkg;
 
 
 
-  // where t lies against a base: {far before, far after}, or near within 2^17
+  // where t lies against a base: {far before, far after}, or near within 2^NEAR_W
   function automatic logic [1:0] span_class(time_t t, time_t base);
     time_t diff;
     diff = time_sub(t, base);
-    return {diff[TIME_W-1] && !(&diff[TIME_W-2:START_W-2]),
-            !diff[TIME_W-1] && (|diff[TIME_W-2:START_W-2])};
+    return {diff[TIME_W-1] && !(&diff[TIME_W-2:NEAR_W]), !diff[TIME_W-1] && (|diff[TIME_W-2:NEAR_W])};
   endfunction
 
   function automatic start_t start_sub(start_t a, start_t b);
