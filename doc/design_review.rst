@@ -295,4 +295,4 @@ the copy. Every test passes on the RTL itself.
    * - CR-05
      - Each tag counts its own 64 credits.
      - coinc_cr05_shared_credits
-     - Fails: DELAY_FULL is 4 against 6, and the delayeds differ.
+     - Fails: DELAY_FULL is 3 against 6, and the delayeds differ.

@@ -39,8 +39,8 @@ module pcp_coinc_delay
   function automatic logic [1:0] relation(logic [1:0] span, start_t point, start_t start,
                                           logic [WINDOW_W-1:0] window);
     start_t diff;
-    logic beyond;
-    diff = start_sub(point, start);
+    logic   beyond;
+    diff   = start_sub(point, start);
     beyond = (diff[START_W-2:WINDOW_W] != '0) || above(16'(diff[WINDOW_W-1:0]), 16'(window));
     if (span[0]) return 2'b10;
     if (span[1] || diff[START_W-1]) return 2'b00;
@@ -72,7 +72,7 @@ module pcp_coinc_delay
   logic [CREDIT_W-1:0] used_r, used_nxt;
   seq_t next_r, next_nxt;
   logic [CREDIT_W-1:0] closed_count_r, closed_count_nxt;
-  logic [CREDIT_W-1:0] closed_passed_r, closed_passed_nxt;
+  logic [1:0][LOOK-1:0] closed_passed_r, closed_passed_nxt;
 
   // delay-line slots
   line_id_t free_id[2];
@@ -183,10 +183,8 @@ module pcp_coinc_delay
   logic [LANES-1:0][1:0] head_started;
   logic [LANES-1:0][1:0][4:0] passed_count;
   logic [LANES-1:0][1:0][4:0] passed_live_count;
-  logic [1:0][4:0] first_list_count;
   logic [1:0][4:0] horizon_count;
   logic [1:0][4:0] horizon_live_count;
-  logic [1:0][4:0] horizon_list_count;
   logic [1:0][4:0] list_live_count;
   start_t opened_start[LANES];
   logic opened_reached;
@@ -195,9 +193,9 @@ module pcp_coinc_delay
     horizon_span = span_class(horizon_r, base_r);
     for (int t = 0; t < 2; t++) begin
       for (int i = 0; i < LOOK; i++) begin
-        horizon_passed[t][i] = work_valid[t][i] && relation(
-            horizon_span, horizon_r[START_W-1:0], work[t][i].opener.start, i_settings[t].window
-        ) == 2'b10;
+        horizon_passed[t][i] = work_valid[t][i] &&
+            relation(horizon_span, horizon_r[START_W-1:0], work[t][i].opener.start,
+                     i_settings[t].window) == 2'b10;
       end
     end
     // A lane is near when its high bits are those of the base or one step from
@@ -219,8 +217,8 @@ module pcp_coinc_delay
                                    i_lanes[l].entry.sector);
           sum[l][t][i] = energy_sum(work[t][i].opener.partner.energy, i_lanes[l].entry.energy);
         end
-        head_started[l][t] = relation(span[l], point[l],
-                                      line_head[t][line_pop[t]!='0].start, '0) != 2'b00;
+        head_started[l][t] = relation(span[l], point[l], line_head[t][line_pop[t]!='0].start, '0) !=
+            2'b00;
       end
       for (int t = 0; t < 2; t++) begin
         passed_count[l][t] = ones(16'(passed[l][t]));
@@ -232,8 +230,6 @@ module pcp_coinc_delay
     for (int t = 0; t < 2; t++) begin
       horizon_count[t] = ones(16'(horizon_passed[t]));
       horizon_live_count[t] = ones(16'(horizon_passed[t] & work_live[t]));
-      horizon_list_count[t] = ones(16'(horizon_passed[t] & list_live[t]));
-      first_list_count[t] = ones(16'(passed[0][t] & list_live[t]));
       list_live_count[t] = ones(16'(list_live[t]));
     end
   end
@@ -253,9 +249,9 @@ module pcp_coinc_delay
         for (int j = 0; j < LOOK; j++) begin
           start_t diff;
           diff = start_sub(work[t][i].opener.start, work[1-t][j].opener.start);
-          starts_before[t][i][j] = (!diff[START_W-1] && diff != '0) || (diff == '0 && seq_before(
-              work[1-t][j].opener.partner.seq, work[t][i].opener.partner.seq
-          ));
+          starts_before[t][i][j] = (!diff[START_W-1] && diff != '0) ||
+              (diff == '0 &&
+               seq_before(work[1-t][j].opener.partner.seq, work[t][i].opener.partner.seq));
         end
       end
     end
@@ -268,7 +264,9 @@ module pcp_coinc_delay
       for (int t = 0; t < 2; t++) begin
         for (int i = 0; i < LOOK; i++) begin
           for (int j = 0; j < LOOK; j++) own_before[j] = (j < i) && covered[l][t][j];
-          if (overflow[l] && ones(16'(own_before)) + ones(
+          if (overflow[l] && ones(
+                  16'(own_before)
+              ) + ones(
                   16'(covered[l][1-t] & starts_before[t][i])
               ) >= 5'(OPEN_MAX))
             kept[l][t][i] = 1'b0;
@@ -304,12 +302,13 @@ module pcp_coinc_delay
     logic [CREDIT_W-1:0] returned;
     logic [4:0] passed_first;
     for (int l = 0; l < LANES; l++) begin
-      used_after_pass[l] = used_r - CREDIT_W'(passed_live_count[l][0]) -
-          CREDIT_W'(passed_live_count[l][1]);
-      used_after[l] = used_after_pass[l] - CREDIT_W'(lost[l]);
+      logic [5:0] passed_sum;
+      passed_sum = {1'b0, passed_live_count[l][0]} + {1'b0, passed_live_count[l][1]};
+      used_after_pass[l] = used_r - CREDIT_W'(passed_sum);
+      used_after[l] = used_r - CREDIT_W'(passed_sum + {1'b0, lost[l]});
     end
-    used_after_horizon = used_r - CREDIT_W'(horizon_live_count[0]) -
-        CREDIT_W'(horizon_live_count[1]);
+    used_after_horizon = used_r - CREDIT_W'({1'b0, horizon_live_count[0]} +
+                                            {1'b0, horizon_live_count[1]});
     returned = '0;
     for (int t = 0; t < 2; t++) begin
       passed_first = '0;
@@ -399,16 +398,14 @@ module pcp_coinc_delay
         // The second lane waits whenever the first one is covered by windows of
         // both tags, the only case in which it can lose windows, and for a second
         // free slot. Both are cheaper to decide than the exact conditions.
-        if (l == 1 && (both_tags || (first_opens && opened_reached) || !free_found[1]))
-          stop = 1'b1;
+        if (l == 1 && (both_tags || (first_opens && opened_reached) || !free_found[1])) stop = 1'b1;
         if (!free_found[0]) stop = 1'b1;
       end
 
       // Windows passed by the last single matched, or by the one that waits.
       // After losses the waiting single closes its windows in its own clock, so
       // no window is both lost and passed in one clock.
-      if (lane.single && (!stop || (l == int'(o_pop) && !both_tags)) && i_lane_count > 3'(l))
-      begin
+      if (lane.single && (!stop || (l == int'(o_pop) && !both_tags)) && i_lane_count > 3'(l)) begin
         removed = passed[l];
         shift = passed_count[l];
         used_chosen = stop ? used_after_pass[l] : used_after[l];
@@ -494,7 +491,7 @@ module pcp_coinc_delay
       used_chosen = used_after_close;
       if (i_lane_count != '0 && i_lanes[0].single) begin
         removed = passed[0];
-        shift = passed_count[0];
+        shift   = passed_count[0];
       end
     end
 
@@ -515,8 +512,6 @@ module pcp_coinc_delay
 
   always_comb begin
     logic [1:0][LOOK-1:0] dead;
-    logic [4:0] removed_list;
-    removed_list = '0;
     dead = '0;
     list_nxt = '{default: '0};
     list_valid_nxt = '0;
@@ -526,7 +521,7 @@ module pcp_coinc_delay
     for (int t = 0; t < 2; t++) begin
       for (int i = 0; i < LOOK; i++) begin
         score_t score;
-        logic died;
+        logic   died;
         score = work[t][i].score;
         died  = 1'b0;
         for (int l = 0; l < LANES; l++) begin
@@ -551,12 +546,11 @@ module pcp_coinc_delay
       // A full epoch hold closes every window of the old tag. The windows just
       // taken from the line are still counted in it, where the flush drops them.
       if (i_close_all[t]) begin
-        removed_list = '0;
-        if (i_lane_count != '0 && i_lanes[0].single) removed_list = first_list_count[t];
-        if (i_idle && i_lane_count == '0) removed_list = horizon_list_count[t];
+        if (i_lane_count != '0 && i_lanes[0].single)
+          closed_passed_nxt[t] = passed[0][t] & list_live[t];
+        if (i_idle && i_lane_count == '0) closed_passed_nxt[t] = horizon_passed[t] & list_live[t];
         closed_count_nxt = closed_count_nxt + CREDIT_W'(list_live_count[t]) +
             CREDIT_W'(line_count[t]);
-        closed_passed_nxt = closed_passed_nxt + CREDIT_W'(removed_list);
         closing[t] = list_live[t];
       end
 
@@ -653,7 +647,7 @@ module pcp_coinc_delay
       match_dropped_r <= dropped;
       match_delay_full_r <= delay_full;
       for (int l = 0; l < LANES; l++) begin
-        match_kept_r[l] <= live[l] ? kept[l] : '0;
+        match_kept_r[l]   <= live[l] ? kept[l] : '0;
         match_sector_r[l] <= i_lanes[l].entry.sector;
         match_energy_r[l] <= i_lanes[l].entry.energy;
       end
@@ -694,14 +688,14 @@ module pcp_coinc_delay
     logic [31:0] delay_full_acc;
     token_t token_body;
     window_full_acc = window_full_r;
-    delay_full_acc = delay_full_r;
-    delay_full_add = '0;
+    delay_full_acc  = delay_full_r;
+    delay_full_add  = '0;
     for (int l = 0; l < LANES; l++) begin
       ranked[l] = match_entry_r[l];
       ranked_valid[l] = match_token_r[l];
       token_body = token_t'(match_entry_r[l].body[$bits(token_t)-1:0]);
       if (match_single_r[l]) begin
-        ranked[l].body = ENTRY_BODY_W'(rank_arrival[l]);
+        ranked[l].body  = ENTRY_BODY_W'(rank_arrival[l]);
         // a single without partners costs no clock further on
         ranked_valid[l] = (rank_arrival[l].prompt != '0) || (rank_arrival[l].delayed != '0);
       end
@@ -713,8 +707,8 @@ module pcp_coinc_delay
         delay_full_acc = '0;
       end
       window_full_acc = count_add(window_full_acc, 4'(match_dropped_r[l]));
-      delay_full_acc = count_add(delay_full_acc, match_delay_full_r[l]);
-      delay_full_add = delay_full_add + match_delay_full_r[l];
+      delay_full_acc  = count_add(delay_full_acc, match_delay_full_r[l]);
+      delay_full_add  = delay_full_add + match_delay_full_r[l];
     end
     window_full_nxt = window_full_acc;
     delay_full_nxt  = delay_full_acc;
@@ -722,7 +716,7 @@ module pcp_coinc_delay
 
   assign out_drain = out_valid_r && (i_room || out_entry_valid_r == '0);
   assign rank_move = match_valid_r && (!out_valid_r || out_drain);
-  assign advance = !match_valid_r || rank_move;
+  assign advance   = !match_valid_r || rank_move;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -736,8 +730,8 @@ module pcp_coinc_delay
       delay_full_add_r <= rank_move ? delay_full_add : '0;
       if (rank_move) begin
         window_full_r <= window_full_nxt;
-        delay_full_r <= delay_full_nxt;
-        out_valid_r <= 1'b1;
+        delay_full_r  <= delay_full_nxt;
+        out_valid_r   <= 1'b1;
       end else if (out_drain) begin
         out_valid_r <= 1'b0;
       end
@@ -787,7 +781,11 @@ module pcp_coinc_delay
   assign o_last_time = last_time_pub_r;
   assign o_delay_full = delay_full_add_r;
   // windows that the waiting single or the horizon closed are not counted
-  assign o_closed_count = closed_count_r - closed_passed_r;
+  assign o_closed_count = closed_count_r - CREDIT_W'(ones(
+      16'(closed_passed_r[0])
+  )) - CREDIT_W'(ones(
+      16'(closed_passed_r[1])
+  ));
 
 `ifndef SYNTHESIS
   initial begin
@@ -814,8 +812,7 @@ module pcp_coinc_delay
       ((removed[0] + 1'b1) & removed[0]) == '0 && ((removed[1] + 1'b1) & removed[1]) == '0);
 
   // the second lane never matches after the first lost windows
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live[1] |-> !live[0] || lost[0] == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) live[1] |-> !live[0] || lost[0] == '0);
 `endif
 
 endmodule

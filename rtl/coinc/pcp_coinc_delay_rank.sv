@@ -2,14 +2,14 @@ module pcp_coinc_delay_rank
   import pcp_pkg::*;
   import pcp_coinc_pkg::*;
 (
-    input  pairing_t                  i_settings[2],
-    input  partner_t                  i_windows [2][LOOK],
+    input  pairing_t                 i_settings[       2],
+    input  partner_t                 i_windows [       2][LOOK],
     input  logic     [1:0][LOOK-1:0] i_kept,
-    input  sector_t                   i_sector,
-    input  energy_t                   i_energy,
-    input  arrival_t                  i_arrival,
-    output arrival_t                  o_arrival,
-    output sum_t                      o_sums    [OPEN_MAX]
+    input  sector_t                  i_sector,
+    input  energy_t                  i_energy,
+    input  arrival_t                 i_arrival,
+    output arrival_t                 o_arrival,
+    output sum_t                     o_sums    [OPEN_MAX]
 );
 
   logic [1:0][LOOK-1:0][4:0] rank;
@@ -26,13 +26,12 @@ module pcp_coinc_delay_rank
         logic [LOOK-1:0] other_before;
         for (int j = 0; j < LOOK; j++) begin
           own_before[j] = (j < i) && i_kept[t][j];
-          other_before[j] = i_kept[1-t][j] && seq_before(
-              i_windows[1-t][j].seq, i_windows[t][i].seq
-          );
+          other_before[j] = i_kept[1-t][j] &&
+              seq_before(i_windows[1-t][j].seq, i_windows[t][i].seq);
         end
         rank[t][i] = ones(16'(own_before)) + ones(16'(other_before));
         pass[t][i] = pass_bit(i_settings[t].fov_mask, i_windows[t][i].sector, i_sector);
-        sum[t][i] = energy_sum(i_windows[t][i].energy, i_energy);
+        sum[t][i]  = energy_sum(i_windows[t][i].energy, i_energy);
       end
     end
   end

@@ -4,23 +4,23 @@ module pcp_coinc_delay_slots
 #(
     parameter int unsigned LINE_SLOTS = 80
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    output line_id_t                     o_free_id     [         2],
-    output logic        [           1:0] o_free_found,
-    input  logic        [           1:0] i_alloc,
-    input  logic        [           1:0] i_alloc_tag,
-    input  crystal_t                     i_alloc_crystal[         2],
-    input  logic        [     TOF_W-1:0] i_alloc_start  [         2],
-    input  logic        [1:0][LOOK-1:0] i_close,
-    input  line_close_t                  i_close_state  [2][LOOK],
-    input  logic        [           1:0] i_close_all,
-    input  seq_t                         i_release,
-    input  seq_t                         i_done,
-    output narrow_t                      o_state        [LINE_SLOTS],
-    output crystal_t                     o_crystal      [LINE_SLOTS],
-    output logic        [     TOF_W-1:0] o_start        [LINE_SLOTS],
-    output logic        [LINE_SLOTS-1:0] o_tag
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    output line_id_t                               o_free_id      [         2],
+    output logic        [           1:0]           o_free_found,
+    input  logic        [           1:0]           i_alloc,
+    input  logic        [           1:0]           i_alloc_tag,
+    input  crystal_t                               i_alloc_crystal[         2],
+    input  logic        [     TOF_W-1:0]           i_alloc_start  [         2],
+    input  logic        [           1:0][LOOK-1:0] i_close,
+    input  line_close_t                            i_close_state  [         2][LOOK],
+    input  logic        [           1:0]           i_close_all,
+    input  seq_t                                   i_release,
+    input  seq_t                                   i_done,
+    output narrow_t                                o_state        [LINE_SLOTS],
+    output crystal_t                               o_crystal      [LINE_SLOTS],
+    output logic        [     TOF_W-1:0]           o_start        [LINE_SLOTS],
+    output logic        [LINE_SLOTS-1:0]           o_tag
 );
 
   logic [LINE_SLOTS-1:0] busy_r;

@@ -287,7 +287,9 @@ package pcp_coinc_pkg;
   function automatic logic [1:0] span_class(time_t t, time_t base);
     time_t diff;
     diff = time_sub(t, base);
-    return {diff[TIME_W-1] && !(&diff[TIME_W-2:NEAR_W]), !diff[TIME_W-1] && (|diff[TIME_W-2:NEAR_W])};
+    return {
+      diff[TIME_W-1] && !(&diff[TIME_W-2:NEAR_W]), !diff[TIME_W-1] && (|diff[TIME_W-2:NEAR_W])
+    };
   endfunction
 
   function automatic start_t start_sub(start_t a, start_t b);
