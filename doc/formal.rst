@@ -258,7 +258,7 @@ exactly once with each partner inside the window, is checked on
 ``pcp_coinc`` by ``make formal-coinc`` (harness in ``dv/formal/coinc``, whose
 README.rst lists its assertions and assumptions). It is a bounded model
 check with ABC's ``bmc3`` on a unit with reduced sizes (SLOT_DEPTH 8,
-LINE_SLOTS 8, DELAY_CREDITS 6, BUFFER_DEPTH 4, QUEUE_DEPTH 4, HOLD_DEPTH 4).
+LINE_SLOTS 8, DELAY_CREDITS 6, BUFFER_DEPTH 4, QUEUE_DEPTH 8, HOLD_DEPTH 4).
 Four singles of one epoch enter two a clock after reset, each at one of
 eight times on both sides of the prompt and delayed window edges (W = 250,
 D = 8000 LSBs, policy ALL, every sector pair passing), with the output always

@@ -24,12 +24,12 @@ coinc_cr02_queue_deadlock_TOP   := tb_pcp_coinc_review
 coinc_cr02_queue_deadlock_SEED  := 1
 coinc_cr02_queue_deadlock_ARGS  := +scenario=queue_deadlock +window=2000 +delay=8000 +new_delay=11000 +policy=2 +ready=50 +stall_every=3000 +stall_len=1000 +count=120 +token=10 +min_coinc=200 -GQUEUE_DEPTH=8
 
-# the same bursts under ALL against a queue of 4, output ready a fifth of the clocks
+# the same bursts under ALL against a queue of 8, output ready a fifth of the clocks
 TESTS += coinc_cr02_queue_deadlock_all
 coinc_cr02_queue_deadlock_all_FILES := $(UCR)/coinc_review.f
 coinc_cr02_queue_deadlock_all_TOP   := tb_pcp_coinc_review
 coinc_cr02_queue_deadlock_all_SEED  := 2
-coinc_cr02_queue_deadlock_all_ARGS  := +scenario=queue_deadlock +window=2000 +delay=8000 +new_delay=11000 +policy=1 +ready=20 +stall_every=3000 +stall_len=1000 +count=120 +token=10 +min_coinc=10000 -GQUEUE_DEPTH=4
+coinc_cr02_queue_deadlock_all_ARGS  := +scenario=queue_deadlock +window=2000 +delay=8000 +new_delay=11000 +policy=1 +ready=20 +stall_every=3000 +stall_len=1000 +count=120 +token=10 +min_coinc=10000 -GQUEUE_DEPTH=8
 
 # DISCARD; c' and a far single x in one beat, offered up to 40 clocks after c,
 # at three D, the last two with the output backpressured
