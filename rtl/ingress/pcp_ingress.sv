@@ -38,6 +38,7 @@ module pcp_ingress
   localparam logic [CRYSTAL_BEAT_W-1:0] CRYSTAL_LIMIT = CRYSTAL_BEAT_W'(N_CRYSTALS);
   localparam sector_t SECTOR_ID = sector_t'(SECTOR);
   localparam int unsigned COUNTS = pcp_reg_pkg::SECTOR_COUNTS;
+  localparam int unsigned LIMIT_SPLIT = (TIME_W + $clog2(OFFSET_SPAN)) / 2;
 
   // run state
   logic run_r;
@@ -87,7 +88,7 @@ module pcp_ingress
   logic           seen_valid_r;
   time_t          seen_r;
   logic           pending_r;
-  time_t          commit_limit_r;
+  time_t          commit_limit;
   logic           commit_passed_r;
   logic           late_commit_r;
 
@@ -539,6 +540,16 @@ module pcp_ingress
     end
   end
 
+  // The commit limit T + OFFSET_SPAN is registered as two halves, the upper one
+  // both as is and plus one, and the low carry picks one where it is read. The
+  // whole 48-bit sum from the commit time port missed the clock alone.
+  logic [LIMIT_SPLIT-1:0] commit_low_r;
+  logic commit_carry_r;
+  logic [TIME_W-LIMIT_SPLIT-1:0] commit_high_r;
+  logic [TIME_W-LIMIT_SPLIT-1:0] commit_high_up_r;
+
+  assign commit_limit = {commit_carry_r ? commit_high_up_r : commit_high_r, commit_low_r};
+
   // late commit: singles past stage 1 before the request took the old tag
   logic late_commit;
 
@@ -553,20 +564,26 @@ module pcp_ingress
       seen_valid_r <= 1'b0;
       pending_r <= 1'b0;
       late_commit_r <= 1'b0;
-      commit_limit_r <= '0;
+      commit_low_r <= '0;
+      commit_carry_r <= 1'b0;
+      commit_high_r <= '0;
+      commit_high_up_r <= '0;
       commit_passed_r <= 1'b0;
     end else begin
       pending_r <= i_tm_pending;
-      commit_limit_r <= i_tm_commit_time + time_t'(OFFSET_SPAN);
+      {commit_carry_r, commit_low_r} <= (LIMIT_SPLIT + 1)'(i_tm_commit_time[LIMIT_SPLIT-1:0]) +
+          (LIMIT_SPLIT + 1)'(OFFSET_SPAN);
+      commit_high_r <= i_tm_commit_time[TIME_W-1:LIMIT_SPLIT];
+      commit_high_up_r <= i_tm_commit_time[TIME_W-1:LIMIT_SPLIT] + 1'b1;
 
       // no old-tag single can enter the sorter once the horizon is past T + 2048
       // A rejoin counts at once, for the beat that rejoins.
       if (!i_tm_pending || !pending_r) begin
         commit_passed_r <= 1'b0;
       end else if (rejoin ? earlier(
-              commit_limit_r, i_frontier
+              commit_limit, i_frontier
           ) : earlier(
-              commit_limit_r, tag_horizon_r
+              commit_limit, tag_horizon_r
           )) begin
         commit_passed_r <= 1'b1;
       end
@@ -686,6 +703,19 @@ module pcp_ingress
       o_single
   ))
   else $error("pcp_ingress: offered single withdrawn");
+
+  time_t commit_expected_r;
+  logic  commit_expected_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    commit_expected_r       <= i_tm_commit_time + time_t'(OFFSET_SPAN);
+    commit_expected_valid_r <= i_rst_n;
+  end
+
+  a_commit_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   commit_expected_valid_r |-> commit_limit == commit_expected_r)
+  else $error("pcp_ingress: commit limit differs from the commit time plus OFFSET_SPAN");
 `endif
 
 endmodule
