@@ -1,6 +1,8 @@
 module pcp_divider #(
     parameter int unsigned NUM_W = 16,
     parameter int unsigned DEN_W = 16,
+    parameter int unsigned QUOTIENT_W = NUM_W,
+    parameter bit SPLIT_STEP = 1'b0,
     localparam int unsigned CW = $clog2(NUM_W + 1)
 ) (
     input  logic             i_clk,
@@ -21,6 +23,7 @@ module pcp_divider #(
   localparam int unsigned PAD_W = BLOCKS * BLOCK_W;
 
   logic busy_q, busy_nxt;
+  logic second_q, second_nxt;
   logic fix_q, fix_nxt;
   logic done_q, done_nxt;
   logic div_zero_q, div_zero_nxt;
@@ -63,13 +66,39 @@ module pcp_divider #(
   for (genvar block = 0; block < BLOCKS; block++) begin : g_block
     logic [BLOCK_W:0] sum_c0;
     logic [BLOCK_W:0] sum_c1;
+    logic [BLOCK_W:0] pick_c0;
+    logic [BLOCK_W:0] pick_c1;
 
     assign sum_c0 = {1'b0, shifted_pad[block*BLOCK_W+:BLOCK_W]} +
         {1'b0, operand_pad[block*BLOCK_W+:BLOCK_W]};
     assign sum_c1 = {1'b0, shifted_pad[block*BLOCK_W+:BLOCK_W]} +
         {1'b0, operand_pad[block*BLOCK_W+:BLOCK_W]} + (BLOCK_W + 1)'(1);
-    assign sum_pad[block*BLOCK_W+:BLOCK_W] = carry[block] ? sum_c1[BLOCK_W-1:0] : sum_c0[BLOCK_W-1:0];
-    assign carry[block+1] = carry[block] ? sum_c1[BLOCK_W] : sum_c0[BLOCK_W];
+
+    // With SPLIT_STEP the block sums are registered in the first clock of a step
+    // and the carries pick them in the second. The operands hold over both clocks.
+    if (SPLIT_STEP) begin : g_split
+      logic [BLOCK_W:0] sum_c0_q;
+      logic [BLOCK_W:0] sum_c1_q;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          sum_c0_q <= '0;
+          sum_c1_q <= '0;
+        end else begin
+          sum_c0_q <= sum_c0;
+          sum_c1_q <= sum_c1;
+        end
+      end
+
+      assign pick_c0 = sum_c0_q;
+      assign pick_c1 = sum_c1_q;
+    end else begin : g_direct
+      assign pick_c0 = sum_c0;
+      assign pick_c1 = sum_c1;
+    end
+
+    assign sum_pad[block*BLOCK_W+:BLOCK_W] = carry[block] ? pick_c1[BLOCK_W-1:0] : pick_c0[BLOCK_W-1:0];
+    assign carry[block+1] = carry[block] ? pick_c1[BLOCK_W] : pick_c0[BLOCK_W];
   end
 
   assign sum = sum_pad[SUM_W-1:0];
@@ -78,6 +107,7 @@ module pcp_divider #(
 
   always_comb begin
     busy_nxt     = busy_q;
+    second_nxt   = 1'b0;
     fix_nxt      = 1'b0;
     done_nxt     = 1'b0;
     div_zero_nxt = div_zero_q;
@@ -91,6 +121,8 @@ module pcp_divider #(
       end
       busy_nxt = 1'b0;
       done_nxt = 1'b1;
+    end else if (busy_q && SPLIT_STEP && !second_q) begin
+      second_nxt = 1'b1;
     end else if (busy_q) begin
       // a zero divisor keeps the remainder positive, as the restoring steps did
       rem_nxt   = {sum[DEN_W] && !div_zero_q, sum[DEN_W-1:0]};
@@ -100,12 +132,14 @@ module pcp_divider #(
         fix_nxt = 1'b1;
       end
     end else if (i_start) begin
-      // a zero divisor gives an all-ones quotient and i_num cut to DEN_W bits as remainder
+      // A zero divisor gives an all-ones quotient and i_num cut to DEN_W bits as
+      // remainder. With a short quotient the bits of i_num above QUOTIENT_W, which
+      // the caller keeps below the divisor, are the first partial remainder.
       busy_nxt     = 1'b1;
       div_zero_nxt = (i_den == '0);
-      steps_nxt    = CW'(NUM_W);
-      quo_nxt      = i_num;
-      rem_nxt      = '0;
+      steps_nxt    = CW'(QUOTIENT_W);
+      quo_nxt      = i_num << (NUM_W - QUOTIENT_W);
+      rem_nxt      = (DEN_W + 1)'(i_num >> QUOTIENT_W);
       den_nxt      = i_den;
     end
   end
@@ -113,6 +147,7 @@ module pcp_divider #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_q     <= 1'b0;
+      second_q   <= 1'b0;
       fix_q      <= 1'b0;
       done_q     <= 1'b0;
       div_zero_q <= 1'b0;
@@ -122,6 +157,7 @@ module pcp_divider #(
       den_q      <= '0;
     end else begin
       busy_q     <= busy_nxt;
+      second_q   <= second_nxt;
       fix_q      <= fix_nxt;
       done_q     <= done_nxt;
       div_zero_q <= div_zero_nxt;
@@ -142,10 +178,18 @@ module pcp_divider #(
   if (NUM_W < 2 || DEN_W < 1) begin : g_bad_width
     $error("pcp_divider: NUM_W must be at least 2 and DEN_W at least 1");
   end
+  if (QUOTIENT_W < 1 || QUOTIENT_W > NUM_W || NUM_W - QUOTIENT_W > DEN_W) begin : g_bad_quotient
+    $error("pcp_divider: QUOTIENT_W must be 1 to NUM_W and leave at most DEN_W bits above it");
+  end
 
   a_no_start_when_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy)
   else $error("pcp_divider: start while busy");
+
+  a_short_quotient :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_start && QUOTIENT_W < NUM_W |-> i_den != '0 && (i_num >> QUOTIENT_W) < i_den)
+  else $error("pcp_divider: quotient wider than QUOTIENT_W");
 
   a_done_one_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done)

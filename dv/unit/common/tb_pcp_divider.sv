@@ -1,9 +1,13 @@
 module tb_pcp_divider #(
-    parameter int unsigned NUM_W  = 16,
-    parameter int unsigned DEN_W  = 11,
-    parameter int unsigned N_DIVS = 400
+    parameter int unsigned NUM_W = 16,
+    parameter int unsigned DEN_W = 11,
+    parameter int unsigned N_DIVS = 400,
+    parameter int unsigned QUOTIENT_W = NUM_W,
+    parameter bit SPLIT_STEP = 1'b0
 );
   import pcp_tb_pkg::*;
+
+  localparam int unsigned STEP_CLOCKS = SPLIT_STEP ? 2 : 1;
 
   logic clk, rst_n;
   logic start, busy, done, div_zero;
@@ -11,7 +15,7 @@ module tb_pcp_divider #(
   logic [DEN_W-1:0] den, rem;
 
   pcp_tb_clk #(
-      .MAX_CYCLES((N_DIVS + 20) * (NUM_W + 8))
+      .MAX_CYCLES((N_DIVS + 20) * (STEP_CLOCKS * QUOTIENT_W + 8))
   ) u_clk (
       .o_clk  (clk),
       .o_rst_n(rst_n)
@@ -19,7 +23,9 @@ module tb_pcp_divider #(
 
   pcp_divider #(
       .NUM_W(NUM_W),
-      .DEN_W(DEN_W)
+      .DEN_W(DEN_W),
+      .QUOTIENT_W(QUOTIENT_W),
+      .SPLIT_STEP(SPLIT_STEP)
   ) dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
@@ -51,7 +57,7 @@ module tb_pcp_divider #(
       latency++;
       @(negedge clk);
     end
-    check(latency == NUM_W + 1, $sformatf("latency %0d", latency));
+    check(latency == STEP_CLOCKS * QUOTIENT_W + 1, $sformatf("latency %0d", latency));
     if (d == 0) begin
       exp_q = '1;
       exp_r = DEN_W'(n);
@@ -75,11 +81,18 @@ module tb_pcp_divider #(
     @(posedge rst_n);
     @(negedge clk);
     check(!busy && !done && !div_zero && quo == '0 && rem == '0, "values after reset");
-    divide('0, '0);
-    divide('1, '0);
-    divide(NUM_W'(12345), '0);
-    divide('1, '1);
-    divide('1, DEN_W'(1));
+    if (QUOTIENT_W == NUM_W) begin
+      divide('0, '0);
+      divide('1, '0);
+      divide(NUM_W'(12345), '0);
+      divide('1, '1);
+      divide('1, DEN_W'(1));
+    end else begin
+      // a short quotient needs the numerator above QUOTIENT_W below the divisor
+      divide(NUM_W'('1) >> (NUM_W - QUOTIENT_W), DEN_W'(1));
+      divide((NUM_W'('1) >> (NUM_W - QUOTIENT_W - DEN_W)) - (NUM_W'(1) << QUOTIENT_W), '1);
+      divide(NUM_W'(DEN_W'('1) - 1'b1) << QUOTIENT_W, '1);
+    end
     divide('0, DEN_W'(7));
     divide(NUM_W'(7), DEN_W'(7));
     divide(NUM_W'(6), DEN_W'(7));
@@ -95,6 +108,10 @@ module tb_pcp_divider #(
         default: ;
       endcase
       if ($urandom_range(0, 3) != 0) d = DEN_W'($urandom());
+      if (QUOTIENT_W < NUM_W) begin
+        if (d == '0) d = DEN_W'(1);
+        n = ((NUM_W'(n >> QUOTIENT_W) % NUM_W'(d)) << QUOTIENT_W) | (n & ~(NUM_W'('1) << QUOTIENT_W));
+      end
       divide(n, d);
       repeat ($urandom_range(0, 2)) @(negedge clk);
     end

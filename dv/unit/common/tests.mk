@@ -44,6 +44,20 @@ common_divider_slope_TOP   := tb_pcp_divider
 common_divider_slope_SEED  := 4
 common_divider_slope_ARGS  := -G NUM_W=94 -G DEN_W=50 -G N_DIVS=200
 
+# the R-wave refinement's shape, a 9-bit quotient in steps of two clocks
+TESTS += common_divider_split
+common_divider_split_FILES := $(UC)/common.f
+common_divider_split_TOP   := tb_pcp_divider
+common_divider_split_SEED  := 6
+common_divider_split_ARGS  := -G NUM_W=47 -G DEN_W=38 -G QUOTIENT_W=9 -G N_DIVS=400 -G SPLIT_STEP=1
+
+# a short quotient in steps of one clock
+TESTS += common_divider_short
+common_divider_short_FILES := $(UC)/common.f
+common_divider_short_TOP   := tb_pcp_divider
+common_divider_short_SEED  := 7
+common_divider_short_ARGS  := -G NUM_W=20 -G DEN_W=12 -G QUOTIENT_W=8 -G N_DIVS=400
+
 TESTS += common_divider_one_bit
 common_divider_one_bit_FILES := $(UC)/common.f
 common_divider_one_bit_TOP   := tb_pcp_divider
