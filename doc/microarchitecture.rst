@@ -546,7 +546,7 @@ the median window in one clock and takes the median in the next, then runs the
 anti-alias filter and, on every fourth sample, the band-pass filter on one
 multiplier. Both filters are symmetric, so taps k and N-1-k are added before
 they are multiplied, which leaves 17 anti-alias and 30 band-pass steps. A step
-passes six registers:
+passes seven registers:
 
 .. table:: Filter multiply-accumulate pipeline
 
@@ -556,7 +556,8 @@ passes six registers:
    Taps       The two taps and the coefficient, selected by the step count
    Operand    The 25-bit tap sum, and the coefficient as two signed 9-bit
               digits (the high digit adds the sign bit of the low one)
-   Parts      The two 25x9 partial products
+   Quarters   Each digit times the low 12 and the high 13 bits of the tap sum
+   Parts      The two 25x9 partial products, each the sum of its two quarters
    Product    Their sum, 43 bits
    Low half   Bits 23 to 0 of the 48-bit sum and their carry
    High half  Bits 47 to 24, with the carry of the step before
@@ -567,7 +568,7 @@ output is the saturated sum shifted right by 17. The anti-alias output is
 registered, the first hum sum and the difference for the second are formed in
 the next two clocks, and the second hum sum in the clock after. In ``make
 test-one T=rwave_ncc_basic``, which prints them, a sample with a band value
-takes 69 clocks from input to record and the others 32. The delay lines are
+takes 71 clocks from input to record and the others 33. The delay lines are
 shift registers in flops: nine raw values, 33 median outputs, 59 decimated
 values (1,416 bits), 40 anti-alias outputs and 33 first hum sums (990 bits).
 

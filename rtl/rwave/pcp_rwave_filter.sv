@@ -21,6 +21,9 @@ module pcp_rwave_filter
   localparam int COEF_LOW_W = COEF_W / 2;
   localparam int COEF_HIGH_W = COEF_W - COEF_LOW_W;
   localparam int PART_W = PAIR_W + COEF_HIGH_W;
+  localparam int DATA_LOW_W = PAIR_W / 2;
+  localparam int DATA_HIGH_W = PAIR_W - DATA_LOW_W;
+  localparam int QUARTER_W = DATA_HIGH_W + COEF_HIGH_W;
   localparam int HALF_W = MAC_W / 2;
   localparam logic signed [VALUE_W:0] RAIL_HIGH = (VALUE_W + 1)'(2 ** (VALUE_W - 1) - 1);
   localparam logic signed [VALUE_W:0] RAIL_LOW = -(VALUE_W + 1)'(2 ** (VALUE_W - 1));
@@ -61,7 +64,8 @@ module pcp_rwave_filter
   logic rail;
   logic [MEDIAN_TAPS-1:0] is_median, is_median_r;
 
-  // mac pipeline: folded operand, two partial products, product, split sum
+  // mac pipeline: folded operand, four quarter products, two partial products,
+  // product, split sum
   logic [TAP_W-1:0] tap_r;
   logic issue_r;
   logic last_issue;
@@ -72,6 +76,9 @@ module pcp_rwave_filter
   logic signed [PAIR_W-1:0] op_data_r;
   logic signed [COEF_LOW_W-1:0] op_low_r;
   logic signed [COEF_HIGH_W-1:0] op_high_r;
+  logic quarter_valid_r, quarter_last_r;
+  logic signed [QUARTER_W-1:0] quarter_r[2][2];
+  logic signed [DATA_HIGH_W-1:0] data_low, data_high;
   logic part_valid_r, part_last_r;
   logic signed [PART_W-1:0] part_low_r, part_high_r;
   logic prod_valid_r, prod_last_r;
@@ -175,6 +182,8 @@ module pcp_rwave_filter
     endcase
   end
 
+  assign data_low = DATA_HIGH_W'(signed'({1'b0, op_data_r[DATA_LOW_W-1:0]}));
+  assign data_high = signed'(op_data_r[PAIR_W-1:DATA_LOW_W]);
   assign low_sum = acc_low_r + prod_r[HALF_W-1:0];
   assign acc = {acc_high_r, acc_low_r};
   assign mac_result = saturate_mac(acc);
@@ -183,30 +192,33 @@ module pcp_rwave_filter
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
-      state_r      <= ST_IDLE;
-      is_median_r  <= '0;
-      sample_r     <= '0;
-      phase_r      <= '0;
-      hum_sum_r    <= '0;
-      hum_delta_r  <= '0;
-      hum_pair_r   <= '0;
-      full_r       <= '0;
-      aa_out_r     <= '0;
-      band_r       <= '0;
-      band_valid_r <= 1'b0;
-      out_valid_r  <= 1'b0;
-      tap_r        <= '0;
-      issue_r      <= 1'b0;
-      tap_valid_r  <= 1'b0;
-      tap_last_r   <= 1'b0;
-      tap_near_r   <= '0;
-      tap_far_r    <= '0;
-      tap_coef_r   <= '0;
-      op_valid_r   <= 1'b0;
-      op_last_r    <= 1'b0;
-      op_data_r    <= '0;
-      op_low_r     <= '0;
-      op_high_r    <= '0;
+      state_r         <= ST_IDLE;
+      is_median_r     <= '0;
+      sample_r        <= '0;
+      phase_r         <= '0;
+      hum_sum_r       <= '0;
+      hum_delta_r     <= '0;
+      hum_pair_r      <= '0;
+      full_r          <= '0;
+      aa_out_r        <= '0;
+      band_r          <= '0;
+      band_valid_r    <= 1'b0;
+      out_valid_r     <= 1'b0;
+      tap_r           <= '0;
+      issue_r         <= 1'b0;
+      tap_valid_r     <= 1'b0;
+      tap_last_r      <= 1'b0;
+      tap_near_r      <= '0;
+      tap_far_r       <= '0;
+      tap_coef_r      <= '0;
+      op_valid_r      <= 1'b0;
+      op_last_r       <= 1'b0;
+      op_data_r       <= '0;
+      op_low_r        <= '0;
+      op_high_r       <= '0;
+      quarter_valid_r <= 1'b0;
+      quarter_last_r  <= 1'b0;
+      for (int i = 0; i < 2; i++) for (int k = 0; k < 2; k++) quarter_r[i][k] <= '0;
       part_valid_r <= 1'b0;
       part_last_r  <= 1'b0;
       part_low_r   <= '0;
@@ -265,25 +277,35 @@ module pcp_rwave_filter
         tap_last_r  <= 1'b0;
       end
 
-      op_valid_r   <= tap_valid_r;
-      op_last_r    <= tap_last_r;
-      op_data_r    <= PAIR_W'(tap_near_r) + PAIR_W'(tap_far_r);
-      op_low_r     <= tap_coef_r[COEF_LOW_W-1:0];
-      op_high_r    <= tap_coef_r[COEF_W-1:COEF_LOW_W] + COEF_HIGH_W'(tap_coef_r[COEF_LOW_W-1]);
+      op_valid_r      <= tap_valid_r;
+      op_last_r       <= tap_last_r;
+      op_data_r       <= PAIR_W'(tap_near_r) + PAIR_W'(tap_far_r);
+      op_low_r        <= tap_coef_r[COEF_LOW_W-1:0];
+      op_high_r       <= tap_coef_r[COEF_W-1:COEF_LOW_W] + COEF_HIGH_W'(tap_coef_r[COEF_LOW_W-1]);
+
+      // Each coefficient digit multiplies the two halves of the operand in a clock of
+      // its own, and the next clock joins them. The whole 25 by 9 bit product missed
+      // the clock inside pcp_top.
+      quarter_valid_r <= op_valid_r;
+      quarter_last_r  <= op_last_r;
+      quarter_r[0][0] <= data_low * op_low_r;
+      quarter_r[0][1] <= data_high * op_low_r;
+      quarter_r[1][0] <= data_low * op_high_r;
+      quarter_r[1][1] <= data_high * op_high_r;
 
       // partial products on two signed digits of the coefficient
-      part_valid_r <= op_valid_r;
-      part_last_r  <= op_last_r;
-      part_low_r   <= op_data_r * op_low_r;
-      part_high_r  <= op_data_r * op_high_r;
+      part_valid_r    <= quarter_valid_r;
+      part_last_r     <= quarter_last_r;
+      part_low_r      <= PART_W'(quarter_r[0][0]) + (PART_W'(quarter_r[0][1]) <<< DATA_LOW_W);
+      part_high_r     <= PART_W'(quarter_r[1][0]) + (PART_W'(quarter_r[1][1]) <<< DATA_LOW_W);
 
-      prod_valid_r <= part_valid_r;
-      prod_last_r  <= part_last_r;
-      prod_r       <= PRODUCT_W'(part_low_r) + (PRODUCT_W'(part_high_r) <<< COEF_LOW_W);
+      prod_valid_r    <= part_valid_r;
+      prod_last_r     <= part_last_r;
+      prod_r          <= PRODUCT_W'(part_low_r) + (PRODUCT_W'(part_high_r) <<< COEF_LOW_W);
 
       // sum in two halves, the low carry added to the high half a clock later
-      low_valid_r  <= prod_valid_r;
-      low_last_r   <= prod_last_r;
+      low_valid_r     <= prod_valid_r;
+      low_last_r      <= prod_last_r;
       if (prod_valid_r) begin
         acc_low_r   <= low_sum[HALF_W-1:0];
         carry_r     <= low_sum[HALF_W];
