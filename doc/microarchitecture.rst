@@ -533,8 +533,14 @@ and the classifier) each use an instance of the common sequential divider
 ``pcp_divider``. It takes one quotient bit per clock in non-restoring form,
 so a step is one adder of the divisor width plus two bits with no select
 after it, and a last clock corrects a negative remainder. A divide of an N-bit
-numerator takes N + 1 clocks from start to done. The clock fit's slope has a
-divider of its own, described with the clock fit.
+numerator takes N + 1 clocks from start to done. Two parameters shorten or
+split the work. With QUOTIENT_W below N, the numerator bits above QUOTIENT_W
+are loaded as the first partial remainder and only QUOTIENT_W steps are run.
+The caller must keep those bits below the divisor, which must not be zero.
+With SPLIT_STEP set, the carry-select block sums of a step are registered in
+its first clock and selected in its second. A divide then takes QUOTIENT_W
+steps of one or two clocks, plus one. The clock fit's slope has a divider of
+its own, described with the clock fit.
 
 R-wave filter and detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -589,8 +595,9 @@ refractory period, lead-off, counters) and four parts:
    ``pcp_rwave_refine``  History of the hum sums in ``pcp_ram_1p`` (512 x 64, one write and
                          one read per sample, two more reads per band record for the
                          baseline points), the 11-entry window and its copy taken at
-                         each band record, the parabola divider (47 by 38 bits) and the
-                         lag-times-period product as six 19x8 products, one a clock
+                         each band record, the parabola divider (9 quotient bits, a
+                         38-bit divisor, steps of two clocks) and the lag-times-period
+                         product as six 19x8 products, one a clock
    ``pcp_divider``       The declared peak's metric (41 by 24 bits)
    ===================== ===================================================================
 
@@ -625,13 +632,20 @@ refinement is idle and long before a declaration can refer to that record.
 Each entry is scaled by 384 in the clock after it is held, the rise times the
 entry's index is registered, and the two are added in halves over two clocks.
 Added in one clock, the 49-bit sum missed the clock in synthesis. The search
-and the parabola take the levels without their low 12 bits. With those bits
-the divider would need twelve more steps, and the R-wave would leave more than
-256 clocks after its declaring sample.
+and the parabola take the levels without their low 12 bits, which keeps the
+divisor at 38 bits.
+
+The vertex offset is limited to half a sample, and it reaches that limit
+exactly when the magnitude of ``newer - older`` is at least the curvature.
+One compare decides that case, which skips the divider. Otherwise the
+quotient has at most 9 bits, and the divider starts with the magnitude as its
+partial remainder and takes 9 steps of two clocks. The step of one clock
+missed the clock inside pcp_top, and steps of two clocks over all 47 bits would
+take the R-wave past 256 clocks after its declaring sample.
 
 In ``make test-one T=rwave_ncc_basic`` a band record is judged at most 106
-clocks after it arrives and an R-wave leaves at most 181 clocks after its band
-record (250 clocks after the declaring sample entered the filter), so the
+clocks after it arrives and an R-wave leaves at most 153 clocks after its band
+record (224 clocks after the declaring sample entered the filter), so the
 detector keeps up with a sample every 128 clocks. The window
 copy is needed because at that rate the next record shifts the window before
 the declaration is made. The template is the accumulated sum scaled by a

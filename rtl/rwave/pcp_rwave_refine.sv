@@ -29,6 +29,7 @@ module pcp_rwave_refine
   // (diff << (DELTA_FRAC - 1)) / curve, the same quotient on a narrower divider.
   localparam int NUM_W = POINT_W + DELTA_FRAC;
   localparam int DEN_W = POINT_W + 1;
+  localparam int QUOTIENT_W = DELTA_FRAC - 1;
   localparam int CHUNK_W = 8;
   localparam int CHUNKS = ECG_PERIOD_W / CHUNK_W;
   localparam int CHUNK_COUNT_W = $clog2(CHUNKS + 1);
@@ -51,6 +52,7 @@ module pcp_rwave_refine
     ST_SIDES,
     ST_CURVE,
     ST_DIVIDE,
+    ST_START,
     ST_WAIT,
     ST_LAG,
     ST_SPAN,
@@ -90,6 +92,8 @@ module pcp_rwave_refine
   logic signed [POINT_W+1:0] diff_r;
   logic signed [POINT_W+2:0] curve_r;
   logic negative_r;
+  logic [POINT_W+1:0] magnitude_r;
+  logic saturated_r;
   time_t stamp_r;
   logic [ECG_PERIOD_W-1:0] period_r;
   logic [LAG_W-1:0] lag_r;
@@ -227,17 +231,22 @@ module pcp_rwave_refine
     end
   end
 
-  // divider for the parabola vertex
-  assign div_start = (state_r == ST_DIVIDE) && (curve_r > 0);
+  // The offset reaches half a sample exactly when |diff| >= curve, and is then
+  // limited to it without a divide. Below that the quotient has 9 bits, so the
+  // divider starts with |diff| as its partial remainder and takes 9 steps of
+  // two clocks each.
+  assign div_start = (state_r == ST_START) && (curve_r > 0) && !saturated_r;
 
   pcp_divider #(
-      .NUM_W(NUM_W),
-      .DEN_W(DEN_W)
+      .NUM_W     (NUM_W),
+      .DEN_W     (DEN_W),
+      .QUOTIENT_W(QUOTIENT_W),
+      .SPLIT_STEP(1'b1)
   ) u_divider (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_start    (div_start),
-      .i_num      (NUM_W'(diff_magnitude) << (DELTA_FRAC - 1)),
+      .i_num      (NUM_W'(magnitude_r) << QUOTIENT_W),
       .i_den      (DEN_W'(curve_r)),
       .o_busy     (div_busy),
       .o_done     (div_done),
@@ -247,8 +256,7 @@ module pcp_rwave_refine
   );
 
   assign diff_magnitude = diff_r[POINT_W+1] ? unsigned'(-diff_r) : unsigned'(diff_r);
-  assign delta = (div_quotient > DELTA_LIMIT) ? (DELTA_FRAC + 1)'(DELTA_LIMIT) :
-      (DELTA_FRAC + 1)'(div_quotient);
+  assign delta = saturated_r ? (DELTA_FRAC + 1)'(DELTA_LIMIT) : (DELTA_FRAC + 1)'(div_quotient);
   assign unused_bits = ^{ram_rdata[HISTORY_W-1:HUM_PAIR_W], div_busy, div_zero, div_remainder,
                         span_low_r[SPAN_SHIFT-2:0]};
 
@@ -270,6 +278,8 @@ module pcp_rwave_refine
       diff_r        <= '0;
       curve_r       <= '0;
       negative_r    <= 1'b0;
+      magnitude_r   <= '0;
+      saturated_r   <= 1'b0;
       stamp_r       <= '0;
       period_r      <= '0;
       lag_r         <= '0;
@@ -332,12 +342,17 @@ module pcp_rwave_refine
           state_r <= ST_CURVE;
         end
         ST_CURVE: begin
-          curve_r <= ((POINT_W + 3)'(best_value_r) <<< 1) - (POINT_W + 3)'(sides_r);
-          state_r <= ST_DIVIDE;
+          curve_r     <= ((POINT_W + 3)'(best_value_r) <<< 1) - (POINT_W + 3)'(sides_r);
+          magnitude_r <= diff_magnitude;
+          state_r     <= ST_DIVIDE;
         end
         ST_DIVIDE: begin
-          negative_r <= diff_r[POINT_W+1];
-          state_r <= (curve_r > 0) ? ST_WAIT : ST_LAG;
+          negative_r  <= diff_r[POINT_W+1];
+          saturated_r <= (POINT_W + 3)'(magnitude_r) >= unsigned'(curve_r);
+          state_r     <= ST_START;
+        end
+        ST_START: begin
+          state_r <= (curve_r > 0 && !saturated_r) ? ST_WAIT : ST_LAG;
         end
         ST_WAIT: begin
           if (div_done) state_r <= ST_LAG;
