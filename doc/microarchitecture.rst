@@ -687,8 +687,9 @@ held low through reset gives no edge. A two-stage delay line of local time
 gives the time of the edge that the synchronizer saw two clocks earlier.
 
 The front end has three parts. A control state machine runs OFF, START, RUN,
-DRAIN and STOP. The SPI engine sends one frame at a time from a 24-bit shift
-register and a half-period counter loaded with SPI_DIV at the frame start. The
+DRAIN and STOP. The SPI engine (``pcp_ecg_spi``) sends one frame at a time
+from a 24-bit shift register and a half-period counter loaded with SPI_DIV at
+the frame start. The
 timeline assigns indices. It holds one pending arrival, the next index and the
 deadline in 48.16. In each clock it either gives the index to the pending
 arrival (timed, or an overrun while a DATA frame is busy) or declares it

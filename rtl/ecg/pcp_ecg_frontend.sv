@@ -40,7 +40,6 @@ module pcp_ecg_frontend
 
   localparam int ENTRY_W = $bits(slot_entry_t);
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int BIT_COUNT_W = $clog2(SPI_FRAME_W + 1);
   localparam logic signed [ECG_SAMPLE_W+1:0] RAIL_HIGH = (ECG_SAMPLE_W + 2)'(2 ** (ECG_SAMPLE_W - 1) - 1);
   localparam logic signed [ECG_SAMPLE_W+1:0] RAIL_LOW = -(ECG_SAMPLE_W + 2)'(2 ** (ECG_SAMPLE_W - 1));
   localparam int DEADLINE_LOW_W = FIX_W / 2;
@@ -57,21 +56,6 @@ module pcp_ecg_frontend
     C_STOP_GAP
   } control_state_e;
 
-  typedef enum logic [2:0] {
-    SPI_IDLE,
-    SPI_LEAD,
-    SPI_HIGH,
-    SPI_LOW,
-    SPI_TRAIL,
-    SPI_GAP
-  } spi_state_e;
-
-  typedef enum logic [1:0] {
-    FRAME_NONE,
-    FRAME_COMMAND,
-    FRAME_DATA
-  } frame_request_e;
-
   // data ready and local time at the arrival edge
   logic drdy_sync;
   logic drdy_prev_r;
@@ -85,21 +69,12 @@ module pcp_ecg_frontend
   logic armed;
 
   // spi engine
-  spi_state_e spi_state_r;
   frame_request_e frame_request;
   logic [SPI_COMMAND_W-1:0] command;
-  logic [SPI_DIV_W-1:0] div_r;
-  logic [SPI_DIV_W-1:0] half_r;
-  logic [BIT_COUNT_W-1:0] bits_r;
-  logic [SPI_FRAME_W-1:0] tx_r;
-  logic [SPI_FRAME_W-1:0] rx_r;
-  logic data_frame_r;
-  logic cs_n_r;
-  logic sclk_r;
-  logic mosi_r;
-  logic half_end;
+  logic spi_idle;
   logic frame_done;
   logic data_done;
+  logic [SPI_FRAME_W-1:0] spi_rx;
 
   // timeline
   fit_line_t line_r;
@@ -236,13 +211,13 @@ module pcp_ecg_frontend
       restart_r <= 1'b0;
       case (control_r)
         C_OFF: begin
-          if (i_enable && spi_state_r == SPI_IDLE) begin
+          if (i_enable && spi_idle) begin
             restart_r <= 1'b1;
             control_r <= C_START_REQUEST;
           end
         end
         C_START_REQUEST: begin
-          if (spi_state_r == SPI_IDLE) begin
+          if (spi_idle) begin
             control_r <= C_START;
           end
         end
@@ -262,7 +237,7 @@ module pcp_ecg_frontend
           end
         end
         C_STOP_REQUEST: begin
-          if (spi_state_r == SPI_IDLE) begin
+          if (spi_idle) begin
             control_r <= C_STOP;
           end
         end
@@ -272,7 +247,7 @@ module pcp_ecg_frontend
           end
         end
         C_STOP_GAP: begin
-          if (spi_state_r == SPI_IDLE) begin
+          if (spi_idle) begin
             control_r <= C_OFF;
           end
         end
@@ -282,81 +257,21 @@ module pcp_ecg_frontend
   end
 
   // spi engine
-  assign half_end   = (half_r == SPI_DIV_W'(1));
-  assign frame_done = (spi_state_r == SPI_TRAIL) && half_end;
-  assign data_done  = frame_done && data_frame_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      spi_state_r  <= SPI_IDLE;
-      div_r        <= SPI_DIV_W'(1);
-      half_r       <= '0;
-      bits_r       <= '0;
-      tx_r         <= '0;
-      rx_r         <= '0;
-      data_frame_r <= 1'b0;
-      cs_n_r       <= 1'b1;
-      sclk_r       <= 1'b0;
-      mosi_r       <= 1'b0;
-    end else begin
-      if (spi_state_r != SPI_IDLE) begin
-        half_r <= half_end ? div_r : half_r - 1'b1;
-      end
-      case (spi_state_r)
-        SPI_IDLE: begin
-          if (frame_request != FRAME_NONE) begin
-            div_r        <= i_spi_div;
-            half_r       <= i_spi_div;
-            data_frame_r <= (frame_request == FRAME_DATA);
-            cs_n_r       <= 1'b0;
-            if (frame_request == FRAME_DATA) begin
-              bits_r <= BIT_COUNT_W'(SPI_FRAME_W);
-              tx_r   <= '0;
-              mosi_r <= 1'b0;
-            end else begin
-              bits_r <= BIT_COUNT_W'(SPI_COMMAND_W);
-              tx_r   <= {command, (SPI_FRAME_W - SPI_COMMAND_W)'(0)};
-              mosi_r <= command[SPI_COMMAND_W-1];
-            end
-            spi_state_r <= SPI_LEAD;
-          end
-        end
-        SPI_LEAD, SPI_LOW: begin
-          if (half_end) begin
-            sclk_r      <= 1'b1;
-            rx_r        <= {rx_r[SPI_FRAME_W-2:0], i_miso};
-            spi_state_r <= SPI_HIGH;
-          end
-        end
-        SPI_HIGH: begin
-          if (half_end) begin
-            sclk_r <= 1'b0;
-            bits_r <= bits_r - 1'b1;
-            if (bits_r == BIT_COUNT_W'(1)) begin
-              mosi_r      <= 1'b0;
-              spi_state_r <= SPI_TRAIL;
-            end else begin
-              tx_r        <= {tx_r[SPI_FRAME_W-2:0], 1'b0};
-              mosi_r      <= tx_r[SPI_FRAME_W-2];
-              spi_state_r <= SPI_LOW;
-            end
-          end
-        end
-        SPI_TRAIL: begin
-          if (half_end) begin
-            cs_n_r      <= 1'b1;
-            spi_state_r <= SPI_GAP;
-          end
-        end
-        SPI_GAP: begin
-          if (half_end) begin
-            spi_state_r <= SPI_IDLE;
-          end
-        end
-        default: spi_state_r <= SPI_IDLE;
-      endcase
-    end
-  end
+  pcp_ecg_spi u_spi (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_spi_div      (i_spi_div),
+      .i_frame_request(frame_request),
+      .i_command      (command),
+      .o_idle         (spi_idle),
+      .o_frame_done   (frame_done),
+      .o_data_done    (data_done),
+      .o_rx           (spi_rx),
+      .o_sclk         (o_sclk),
+      .o_cs_n         (o_cs_n),
+      .o_mosi         (o_mosi),
+      .i_miso         (i_miso)
+  );
 
   // timeline: every index is taken by an arrival or declared missing at its deadline
   // The deadline of index k is E(k-1) + 1.5 P on the latest fit line, kept in 48.16.
@@ -482,7 +397,7 @@ module pcp_ecg_frontend
         data_busy_r    <= 1'b1;
         data_request_r <= 1'b1;
       end else begin
-        if (spi_state_r == SPI_IDLE && frame_request == FRAME_DATA) begin
+        if (spi_idle && frame_request == FRAME_DATA) begin
           data_request_r <= 1'b0;
         end
         if (data_done) begin
@@ -576,7 +491,7 @@ module pcp_ecg_frontend
 
       if (data_done) begin
         data_ready_r <= 1'b1;
-        data_r       <= rx_r;
+        data_r       <= spi_rx;
       end else if (emit_timed) begin
         data_ready_r <= 1'b0;
       end
@@ -632,9 +547,6 @@ module pcp_ecg_frontend
     end
   end
 
-  assign o_sclk          = sclk_r;
-  assign o_cs_n          = cs_n_r;
-  assign o_mosi          = mosi_r;
   assign o_raw           = raw_r;
   assign o_raw_valid     = raw_valid_r;
   assign o_restart       = restart_r;
@@ -660,19 +572,10 @@ module pcp_ecg_frontend
       catch_distance < ECG_INDEX_W'(2 ** CATCH_UP_W))
   else $error("pcp_ecg_frontend: fit line too far behind the sample index");
 
-  a_sclk_inside_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sclk_r |-> !cs_n_r)
-  else $error("pcp_ecg_frontend: SCLK high outside a frame");
-
   a_one_data_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       data_done |-> !data_ready_r || emit_timed)
   else $error("pcp_ecg_frontend: sample read before the previous one left");
-
-  a_div_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      spi_state_r == SPI_IDLE && frame_request != FRAME_NONE |-> i_spi_div != '0)
-  else $error("pcp_ecg_frontend: frame started with SPI_DIV zero");
 
   a_index_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) raw_valid_r && $past(

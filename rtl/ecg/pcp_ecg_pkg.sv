@@ -85,6 +85,13 @@ package pcp_ecg_pkg;
         {1'b0, b[chunk*FIX_CHUNK_W+:FIX_CHUNK_W]} + (FIX_CHUNK_W + 1)'(carry);
   endfunction
 
+  // frame the front end asks of the adc link
+  typedef enum logic [1:0] {
+    FRAME_NONE,
+    FRAME_COMMAND,
+    FRAME_DATA
+  } frame_request_e;
+
   typedef enum logic [1:0] {
     KIND_TIMED   = 2'd0,
     KIND_OVERRUN = 2'd1,
