@@ -56,11 +56,12 @@ back its frontier (``i_frontier``), which the ingress uses when it rejoins.
 rejoin time in that clock.
 
 The merge keeps one pending stale and one pending recovery marker per sector
-(``stale_pend_r``, ``recover_pend_r``). To keep a sector to one marker at a
-time, it returns ``o_marker_busy`` for each sector, high from the clock in
-which ``i_stale`` rises or ``i_rejoin`` pulses until the marker has been loaded
-into the output lanes. While it is high the ingress makes no stale declaration,
-and a stale sector holds TREADY low instead of rejoining. The busy bit includes
+(``stale_pend_r``, ``recover_pend_r`` of ``pcp_merge_markers``). To keep a
+sector to one marker at a time, it returns ``o_marker_busy`` for each sector,
+high from the clock in which ``i_stale`` rises or ``i_rejoin`` pulses until
+the marker has been loaded into the output lanes. While it is high the ingress
+makes no stale declaration, and a stale sector holds TREADY low instead of
+rejoining. The busy bit includes
 the event's own first clock because the pending bit is set a clock later. A
 stalled merge output therefore backpressures a rejoining sector for as long as
 the stall lasts, and a silent sector whose recovery marker is still pending

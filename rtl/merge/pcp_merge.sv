@@ -183,17 +183,8 @@ module pcp_merge
   logic [SECTOR_W-1:0] loss_sector;
   logic [1:0] loss_cause;
 
-  logic [MAX_SECTORS-1:0] stale_prev_r;
-  logic [MAX_SECTORS-1:0] stale_pend_r;
-  logic [MAX_SECTORS-1:0] recover_pend_r;
-  logic [MAX_SECTORS-1:0] recover_first_r;
-  logic [MAX_SECTORS-1:0] recover_ahead;
-  time_t [MAX_SECTORS-1:0] stale_stamp_r;
-  time_t [MAX_SECTORS-1:0] recover_stamp_r;
-  logic [MAX_SECTORS-1:0] stale_rise;
-  logic marker_pick_valid;
-  logic marker_pick_recover;
-  sector_t marker_pick;
+  logic marker_valid;
+  item_t marker_token;
 
   logic token_valid;
   item_t token;
@@ -236,36 +227,24 @@ module pcp_merge
   assign loss_sector = loss_pick[LOSS_INDEX_W-1:2];
   assign loss_cause  = loss_pick[1:0];
 
-  // stale and recovery markers, stale first
-  assign stale_rise  = stale_pad & ~stale_prev_r & ~rejoin_pad;
-
-  // A sector holds its next stale declaration or rejoin while this is set, so
-  // it never has more than one marker in the merge. The event in its first
-  // clock counts too, because the pending bit is set a clock later.
-  always_comb begin
-    for (int s = 0; s < N_SECTORS; s++) begin
-      o_marker_busy[s] = stale_pend_r[s] || recover_pend_r[s] || stale_rise[s] || rejoin_pad[s];
-    end
-  end
-
-  // a sector's markers leave in the order they happened
-  assign recover_ahead = recover_pend_r & (~stale_pend_r | recover_first_r);
-
-  always_comb begin
-    marker_pick_valid = 1'b0;
-    marker_pick_recover = 1'b0;
-    marker_pick = '0;
-    for (int s = MAX_SECTORS - 1; s >= 0; s--) begin
-      if (stale_pend_r[s] || recover_pend_r[s]) begin
-        marker_pick_valid = 1'b1;
-        marker_pick_recover = recover_ahead[s];
-        marker_pick = sector_t'(s);
-      end
-    end
-  end
+  // stale and recovery markers
+  pcp_merge_markers #(
+      .N_SECTORS(N_SECTORS)
+  ) u_markers (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_stale   (stale_pad),
+      .i_rejoin  (rejoin_pad),
+      .i_horizon (horizon_pad),
+      .i_frontier(frontier_r),
+      .o_busy    (o_marker_busy),
+      .o_valid   (marker_valid),
+      .o_token   (marker_token),
+      .i_take    (marker_take)
+  );
 
   always_comb begin
-    token_valid = loss_pick_valid || marker_pick_valid;
+    token_valid = loss_pick_valid || marker_valid;
     if (loss_pick_valid) begin
       token = token_item(
         ITEM_LOSS,
@@ -277,10 +256,8 @@ module pcp_merge
         loss_pad[loss_sector][loss_cause],
         1'b0
       );
-    end else if (marker_pick_recover) begin
-      token = token_item(ITEM_RECOVER, recover_stamp_r[marker_pick], marker_pick, 4'd0, '0, 1'b0);
     end else begin
-      token = token_item(ITEM_STALE, stale_stamp_r[marker_pick], marker_pick, 4'd0, '0, 1'b0);
+      token = marker_token;
     end
   end
 
@@ -360,52 +337,6 @@ module pcp_merge
     items_r <= items_nxt;
     if (mark_take) begin
       walk_stamp_r <= mark_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stale_prev_r <= '0;
-      stale_pend_r <= '0;
-      recover_pend_r <= '0;
-      recover_first_r <= '0;
-    end else begin
-      stale_prev_r <= stale_pad & ~rejoin_pad;
-      for (int s = 0; s < MAX_SECTORS; s++) begin
-        if (stale_rise[s]) begin
-          stale_pend_r[s] <= 1'b1;
-        end else if (marker_take && !marker_pick_recover && marker_pick == sector_t'(s)) begin
-          stale_pend_r[s] <= 1'b0;
-        end
-        if (stale_rise[s]) begin
-          recover_first_r[s] <= recover_pend_r[s] &&
-              !(marker_take && marker_pick_recover && marker_pick == sector_t'(s));
-        end else if (rejoin_pad[s]) begin
-          recover_first_r[s] <= 1'b0;
-        end
-        if (rejoin_pad[s]) begin
-          recover_pend_r[s] <= 1'b1;
-        end else if (marker_take && marker_pick_recover && marker_pick == sector_t'(s)) begin
-          recover_pend_r[s] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < MAX_SECTORS; s++) begin
-      // absent sectors hold zero so that no stamp bit is left undriven
-      if (s >= N_SECTORS) begin
-        stale_stamp_r[s]   <= '0;
-        recover_stamp_r[s] <= '0;
-      end else begin
-        if (stale_rise[s]) begin
-          stale_stamp_r[s] <= frontier_r;
-        end
-        if (rejoin_pad[s]) begin
-          recover_stamp_r[s] <= horizon_pad[s];
-        end
-      end
     end
   end
 
@@ -700,11 +631,6 @@ module pcp_merge
       $past(frontier_r), frontier_r
   ))
   else $error("pcp_merge: frontier moved backward");
-
-  a_marker_overrun :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (stale_rise & stale_pend_r) == '0 && (rejoin_pad & recover_pend_r) == '0)
-  else $error("pcp_merge: marker event while the previous one is still pending");
 
   a_rejoin_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) time_at_or_before(

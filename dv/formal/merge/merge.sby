@@ -10,7 +10,7 @@ multiclock off
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS pcp_pkg.sv pcp_merge_pkg.sv pcp_merge_queue.sv pcp_merge_leaf.sv pcp_merge_node.sv pcp_merge.sv pcp_merge_env.sv pcp_merge_formal.sv --top pcp_merge_formal
+read_slang -D SYNTHESIS pcp_pkg.sv pcp_merge_pkg.sv pcp_merge_queue.sv pcp_merge_leaf.sv pcp_merge_node.sv pcp_merge_markers.sv pcp_merge.sv pcp_merge_env.sv pcp_merge_formal.sv --top pcp_merge_formal
 prep -top pcp_merge_formal
 
 [files]
@@ -19,6 +19,7 @@ prep -top pcp_merge_formal
 ../../../rtl/merge/pcp_merge_queue.sv
 ../../../rtl/merge/pcp_merge_leaf.sv
 ../../../rtl/merge/pcp_merge_node.sv
+../../../rtl/merge/pcp_merge_markers.sv
 ../../../rtl/merge/pcp_merge.sv
 pcp_merge_env.sv
 pcp_merge_formal.sv
