@@ -553,7 +553,7 @@ the median window in one clock and takes the median in the next, then runs the
 anti-alias filter and, on every fourth sample, the band-pass filter on one
 multiplier. Both filters are symmetric, so taps k and N-1-k are added before
 they are multiplied, which leaves 17 anti-alias and 30 band-pass steps. A step
-passes seven registers:
+passes eight registers:
 
 .. table:: Filter multiply-accumulate pipeline
 
@@ -565,7 +565,9 @@ passes seven registers:
               digits (the high digit adds the sign bit of the low one)
    Quarters   Each digit times the low 12 and the high 13 bits of the tap sum
    Parts      The two 25x9 partial products, each the sum of its two quarters
-   Product    Their sum, 43 bits
+   Join       Bits 23 to 0 of their 43-bit sum and its carry, and the upper
+              bits of both partial products
+   Product    The 43-bit sum, its upper bits added with the carry
    Low half   Bits 23 to 0 of the 48-bit sum and their carry
    High half  Bits 47 to 24, with the carry of the step before
    ========== ================================================================
@@ -575,7 +577,7 @@ output is the saturated sum shifted right by 17. The anti-alias output is
 registered, the first hum sum and the difference for the second are formed in
 the next two clocks, and the second hum sum in the clock after. In ``make
 test-one T=rwave_ncc_basic``, which prints them, a sample with a band value
-takes 71 clocks from input to record and the others 33. The delay lines are
+takes 73 clocks from input to record and the others 34. The delay lines are
 shift registers in flops: nine raw values, 33 median outputs, 59 decimated
 values (1,416 bits), 40 anti-alias outputs and 33 first hum sums (990 bits).
 

@@ -65,7 +65,7 @@ module pcp_rwave_filter
   logic [MEDIAN_TAPS-1:0] is_median, is_median_r;
 
   // mac pipeline: folded operand, four quarter products, two partial products,
-  // product, split sum
+  // product in halves, split sum
   logic [TAP_W-1:0] tap_r;
   logic issue_r;
   logic last_issue;
@@ -81,6 +81,11 @@ module pcp_rwave_filter
   logic signed [DATA_HIGH_W-1:0] data_low, data_high;
   logic part_valid_r, part_last_r;
   logic signed [PART_W-1:0] part_low_r, part_high_r;
+  logic join_valid_r, join_last_r;
+  logic [HALF_W-1:0] join_low_r;
+  logic join_carry_r;
+  logic signed [PRODUCT_W-HALF_W-1:0] join_part_low_r, join_part_high_r;
+  logic [HALF_W:0] join_low;
   logic prod_valid_r, prod_last_r;
   logic signed [PRODUCT_W-1:0] prod_r;
   logic low_valid_r, low_last_r;
@@ -184,6 +189,8 @@ module pcp_rwave_filter
 
   assign data_low = DATA_HIGH_W'(signed'({1'b0, op_data_r[DATA_LOW_W-1:0]}));
   assign data_high = signed'(op_data_r[PAIR_W-1:DATA_LOW_W]);
+  assign join_low = {1'b0, part_low_r[HALF_W-1:0]} +
+      {1'b0, part_high_r[HALF_W-COEF_LOW_W-1:0], COEF_LOW_W'(0)};
   assign low_sum = acc_low_r + prod_r[HALF_W-1:0];
   assign acc = {acc_high_r, acc_low_r};
   assign mac_result = saturate_mac(acc);
@@ -219,21 +226,27 @@ module pcp_rwave_filter
       quarter_valid_r <= 1'b0;
       quarter_last_r  <= 1'b0;
       for (int i = 0; i < 2; i++) for (int k = 0; k < 2; k++) quarter_r[i][k] <= '0;
-      part_valid_r <= 1'b0;
-      part_last_r  <= 1'b0;
-      part_low_r   <= '0;
-      part_high_r  <= '0;
-      prod_valid_r <= 1'b0;
-      prod_last_r  <= 1'b0;
-      prod_r       <= '0;
-      low_valid_r  <= 1'b0;
-      low_last_r   <= 1'b0;
-      acc_low_r    <= '0;
-      acc_high_r   <= '0;
-      high_part_r  <= '0;
-      carry_r      <= 1'b0;
-      acc_done_r   <= 1'b0;
-      held_r       <= '0;
+      part_valid_r     <= 1'b0;
+      part_last_r      <= 1'b0;
+      part_low_r       <= '0;
+      part_high_r      <= '0;
+      join_valid_r     <= 1'b0;
+      join_last_r      <= 1'b0;
+      join_low_r       <= '0;
+      join_carry_r     <= 1'b0;
+      join_part_low_r  <= '0;
+      join_part_high_r <= '0;
+      prod_valid_r     <= 1'b0;
+      prod_last_r      <= 1'b0;
+      prod_r           <= '0;
+      low_valid_r      <= 1'b0;
+      low_last_r       <= 1'b0;
+      acc_low_r        <= '0;
+      acc_high_r       <= '0;
+      high_part_r      <= '0;
+      carry_r          <= 1'b0;
+      acc_done_r       <= 1'b0;
+      held_r           <= '0;
       for (int i = 0; i < MEDIAN_TAPS; i++) raw_line_r[i] <= '0;
       for (int i = 0; i < AA_TAPS; i++) aa_line_r[i] <= '0;
       for (int i = 0; i < BP_TAPS; i++) bp_line_r[i] <= '0;
@@ -277,35 +290,46 @@ module pcp_rwave_filter
         tap_last_r  <= 1'b0;
       end
 
-      op_valid_r      <= tap_valid_r;
-      op_last_r       <= tap_last_r;
-      op_data_r       <= PAIR_W'(tap_near_r) + PAIR_W'(tap_far_r);
-      op_low_r        <= tap_coef_r[COEF_LOW_W-1:0];
-      op_high_r       <= tap_coef_r[COEF_W-1:COEF_LOW_W] + COEF_HIGH_W'(tap_coef_r[COEF_LOW_W-1]);
+      op_valid_r <= tap_valid_r;
+      op_last_r <= tap_last_r;
+      op_data_r <= PAIR_W'(tap_near_r) + PAIR_W'(tap_far_r);
+      op_low_r <= tap_coef_r[COEF_LOW_W-1:0];
+      op_high_r <= tap_coef_r[COEF_W-1:COEF_LOW_W] + COEF_HIGH_W'(tap_coef_r[COEF_LOW_W-1]);
 
       // Each coefficient digit multiplies the two halves of the operand in a clock of
       // its own, and the next clock joins them. The whole 25 by 9 bit product missed
       // the clock inside pcp_top.
       quarter_valid_r <= op_valid_r;
-      quarter_last_r  <= op_last_r;
+      quarter_last_r <= op_last_r;
       quarter_r[0][0] <= data_low * op_low_r;
       quarter_r[0][1] <= data_high * op_low_r;
       quarter_r[1][0] <= data_low * op_high_r;
       quarter_r[1][1] <= data_high * op_high_r;
 
       // partial products on two signed digits of the coefficient
-      part_valid_r    <= quarter_valid_r;
-      part_last_r     <= quarter_last_r;
-      part_low_r      <= PART_W'(quarter_r[0][0]) + (PART_W'(quarter_r[0][1]) <<< DATA_LOW_W);
-      part_high_r     <= PART_W'(quarter_r[1][0]) + (PART_W'(quarter_r[1][1]) <<< DATA_LOW_W);
+      part_valid_r <= quarter_valid_r;
+      part_last_r <= quarter_last_r;
+      part_low_r <= PART_W'(quarter_r[0][0]) + (PART_W'(quarter_r[0][1]) <<< DATA_LOW_W);
+      part_high_r <= PART_W'(quarter_r[1][0]) + (PART_W'(quarter_r[1][1]) <<< DATA_LOW_W);
 
-      prod_valid_r    <= part_valid_r;
-      prod_last_r     <= part_last_r;
-      prod_r          <= PRODUCT_W'(part_low_r) + (PRODUCT_W'(part_high_r) <<< COEF_LOW_W);
+      // The product is joined in halves, the high half a clock after the low one
+      // and with its carry. The whole 43-bit sum missed the clock inside pcp_top.
+      join_valid_r <= part_valid_r;
+      join_last_r <= part_last_r;
+      join_low_r <= join_low[HALF_W-1:0];
+      join_carry_r <= join_low[HALF_W];
+      join_part_low_r <= (PRODUCT_W - HALF_W)'(part_low_r >>> HALF_W);
+      join_part_high_r <= (PRODUCT_W - HALF_W)'(part_high_r >>> (HALF_W - COEF_LOW_W));
+
+      prod_valid_r <= join_valid_r;
+      prod_last_r <= join_last_r;
+      prod_r <= {
+        join_part_low_r + join_part_high_r + (PRODUCT_W - HALF_W)'(join_carry_r), join_low_r
+      };
 
       // sum in two halves, the low carry added to the high half a clock later
-      low_valid_r     <= prod_valid_r;
-      low_last_r      <= prod_last_r;
+      low_valid_r <= prod_valid_r;
+      low_last_r <= prod_last_r;
       if (prod_valid_r) begin
         acc_low_r   <= low_sum[HALF_W-1:0];
         carry_r     <= low_sum[HALF_W];
