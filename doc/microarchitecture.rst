@@ -594,7 +594,7 @@ refractory period, lead-off, counters) and four parts:
                          sample (two squares and the cross sum), 64 for the template energy
    ``pcp_rwave_metric``  Threshold, strong-metric and candidate comparisons on 24-bit
                          mantissas with exponents, six products on one multiplier in 5
-                         clocks each, 32 clocks in all
+                         clocks each, 33 clocks in all
    ``pcp_rwave_refine``  History of the hum sums in ``pcp_ram_1p`` (512 x 64, one write and
                          one read per sample, two more reads per band record for the
                          baseline points), the 11-entry window and its copy taken at

@@ -25,6 +25,7 @@ module pcp_rwave_metric
   localparam int PART_W = MANT_W + DIGIT_W;
   localparam int PAIR_W = PART_W + DIGIT_W;
   localparam int THRESHOLD_FRAC = 16;
+  localparam int CROSS_LOW_W = CROSS_W / 2;
 
   typedef enum logic [2:0] {
     STEP_OPERAND,
@@ -36,6 +37,7 @@ module pcp_rwave_metric
 
   typedef enum logic [3:0] {
     ST_IDLE,
+    ST_MAGNITUDE,
     ST_NORMALIZE,
     ST_SQUARE,
     ST_PRODUCT,
@@ -52,6 +54,8 @@ module pcp_rwave_metric
   logic [PART_W-1:0] part_low_r, part_mid_r, part_high_r;
   logic [PAIR_W-1:0] pair_r;
   logic [CROSS_W-1:0] magnitude_r;
+  logic [CROSS_W-CROSS_LOW_W-1:0] cross_high_r;
+  logic magnitude_carry_r;
   logic [WINDOW_ENERGY_W-1:0] energy_r;
   logic [WINDOW_ENERGY_W-1:0] template_energy_r;
   logic [WINDOW_ENERGY_W-1:0] threshold_r;
@@ -154,6 +158,8 @@ module pcp_rwave_metric
       part_high_r       <= '0;
       pair_r            <= '0;
       magnitude_r       <= '0;
+      cross_high_r      <= '0;
+      magnitude_carry_r <= 1'b0;
       energy_r          <= '0;
       template_energy_r <= '0;
       threshold_r       <= '0;
@@ -179,13 +185,21 @@ module pcp_rwave_metric
       done_r <= 1'b0;
       if (state_r == ST_IDLE) begin
         if (i_start) begin
-          positive_r        <= !i_cross[CROSS_W-1] && (i_cross != '0);
-          magnitude_r       <= i_cross[CROSS_W-1] ? CROSS_W'(-i_cross) : CROSS_W'(i_cross);
-          energy_r          <= i_energy;
+          // the magnitude in halves, the high half a clock after the low one
+          positive_r <= !i_cross[CROSS_W-1] && (i_cross != '0);
+          {magnitude_carry_r, magnitude_r[CROSS_LOW_W-1:0]} <= i_cross[CROSS_W-1] ?
+              {1'b0, ~i_cross[CROSS_LOW_W-1:0]} + (CROSS_LOW_W + 1)'(1) :
+              {1'b0, i_cross[CROSS_LOW_W-1:0]};
+          cross_high_r <= i_cross[CROSS_W-1:CROSS_LOW_W];
+          energy_r <= i_energy;
           template_energy_r <= WINDOW_ENERGY_W'(i_template_energy);
-          threshold_r       <= WINDOW_ENERGY_W'(i_threshold);
-          state_r           <= ST_NORMALIZE;
+          threshold_r <= WINDOW_ENERGY_W'(i_threshold);
+          state_r <= ST_MAGNITUDE;
         end
+      end else if (state_r == ST_MAGNITUDE) begin
+        magnitude_r[CROSS_W-1:CROSS_LOW_W] <= cross_high_r[CROSS_W-CROSS_LOW_W-1] ?
+            ~cross_high_r + (CROSS_W - CROSS_LOW_W)'(magnitude_carry_r) : cross_high_r;
+        state_r <= ST_NORMALIZE;
       end else if (state_r == ST_NORMALIZE) begin
         cross_mag_r   <= normalize_cross(magnitude_r);
         energy_mag_r  <= normalize_energy(energy_r, 0);
