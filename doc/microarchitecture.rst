@@ -630,13 +630,16 @@ judging.
 The refinement reads the two baseline points of each band record in the two
 clocks after its window entry, 14 and 398 entries behind the write address
 (which has moved on by one), and forms their rise a clock later. The levels of
-the held window are formed within six clocks of each band record, while the
+the held window are formed within seven clocks of each band record, while the
 refinement is idle and long before a declaration can refer to that record.
 Each entry is scaled by 384 in the clock after it is held, the rise times the
 entry's index is registered, and the two are added in halves over two clocks.
-Added in one clock, the 49-bit sum missed the clock in synthesis. The search
-and the parabola take the levels without their low 12 bits, which keeps the
-divisor at 38 bits.
+Added in one clock, the 49-bit sum missed the clock in synthesis. The rise
+times the index is formed in the same way, on the two halves of the rise, and
+joined a clock later. The search and the parabola take the levels without
+their low 12 bits, which keeps the divisor at 38 bits. The neighbours'
+difference and sum, the curvature and the magnitude of the difference are
+each added in halves over two clocks.
 
 The vertex offset is limited to half a sample, and it reaches that limit
 exactly when the magnitude of ``newer - older`` is at least the curvature.
@@ -646,9 +649,9 @@ partial remainder and takes 9 steps of two clocks. The step of one clock
 missed the clock inside pcp_top, and steps of two clocks over all 47 bits would
 take the R-wave past 256 clocks after its declaring sample.
 
-In ``make test-one T=rwave_ncc_basic`` a band record is judged at most 106
-clocks after it arrives and an R-wave leaves at most 153 clocks after its band
-record (224 clocks after the declaring sample entered the filter), so the
+In ``make test-one T=rwave_ncc_basic`` a band record is judged at most 107
+clocks after it arrives and an R-wave leaves at most 156 clocks after its band
+record (229 clocks after the declaring sample entered the filter), so the
 detector keeps up with a sample every 128 clocks. The window
 copy is needed because at that rate the next record shifts the window before
 the declaration is made. The template is the accumulated sum scaled by a

@@ -30,6 +30,7 @@ module pcp_rwave_refine
   localparam int NUM_W = POINT_W + DELTA_FRAC;
   localparam int DEN_W = POINT_W + 1;
   localparam int QUOTIENT_W = DELTA_FRAC - 1;
+  localparam int POINT_LOW_W = POINT_W / 2;
   localparam int CHUNK_W = 8;
   localparam int CHUNKS = ECG_PERIOD_W / CHUNK_W;
   localparam int CHUNK_COUNT_W = $clog2(CHUNKS + 1);
@@ -50,7 +51,9 @@ module pcp_rwave_refine
     ST_SEARCH,
     ST_POINTS,
     ST_SIDES,
+    ST_SIDES_HIGH,
     ST_CURVE,
+    ST_CURVE_HIGH,
     ST_DIVIDE,
     ST_START,
     ST_WAIT,
@@ -77,7 +80,9 @@ module pcp_rwave_refine
   logic rise_valid_r;
   logic signed [RISE_W-1:0] rise_r;
   logic signed [LEVEL_W-1:0] trend_r[WINDOW_LEN];
-  logic trend_step_r, sum_low_r, sum_high_r;
+  logic [LEVEL_LOW_W+INDEX_W-1:0] trend_low_r[WINDOW_LEN];
+  logic signed [LEVEL_W-LEVEL_LOW_W-1:0] trend_high_r[WINDOW_LEN];
+  logic trend_step_r, trend_join_r, sum_low_r, sum_high_r;
   logic [WINDOW_LEN-1:0] carry_r;
   logic [LEVEL_LOW_W:0] low_sum[WINDOW_LEN];
 
@@ -93,6 +98,9 @@ module pcp_rwave_refine
   logic signed [POINT_W+2:0] curve_r;
   logic negative_r;
   logic [POINT_W+1:0] magnitude_r;
+  logic diff_carry_r, sides_carry_r, curve_carry_r, magnitude_carry_r;
+  logic high_above_r, high_equal_r, low_at_least_r;
+  logic saturated;
   logic saturated_r;
   time_t stamp_r;
   logic [ECG_PERIOD_W-1:0] period_r;
@@ -116,7 +124,6 @@ module pcp_rwave_refine
   logic [NUM_W-1:0] div_quotient;
   logic [DEN_W-1:0] div_remainder;
   logic [DELTA_FRAC:0] delta;
-  logic [POINT_W+1:0] diff_magnitude;
   logic unused_bits;
 
   assign ram_en = i_rst_n && (write_r || read_r || band_data_r || new_data_r);
@@ -159,10 +166,13 @@ module pcp_rwave_refine
       far_old_r    <= '0;
       rise_valid_r <= 1'b0;
       trend_step_r <= 1'b0;
+      trend_join_r <= 1'b0;
       sum_low_r    <= 1'b0;
       sum_high_r   <= 1'b0;
       rise_r       <= '0;
       for (int i = 0; i < WINDOW_LEN; i++) trend_r[i] <= '0;
+      for (int i = 0; i < WINDOW_LEN; i++) trend_low_r[i] <= '0;
+      for (int i = 0; i < WINDOW_LEN; i++) trend_high_r[i] <= '0;
       for (int i = 0; i < WINDOW_LEN; i++) window_r[i] <= '0;
       for (int i = 0; i < WINDOW_LEN; i++) held_r[i] <= '0;
     end else begin
@@ -176,7 +186,8 @@ module pcp_rwave_refine
       old_data_r   <= new_data_r;
       rise_valid_r <= old_data_r;
       trend_step_r <= rise_valid_r;
-      sum_low_r    <= trend_step_r;
+      trend_join_r <= trend_step_r;
+      sum_low_r    <= trend_join_r;
       sum_high_r   <= sum_low_r;
       if (i_record) full_r <= i_full;
       if (read_r) write_addr_r <= write_addr_r + 1'b1;
@@ -202,9 +213,19 @@ module pcp_rwave_refine
       end
       if (rise_valid_r) rise_r <= RISE_W'(far_new_r) - RISE_W'(far_old_r);
 
-      // entry i lies i samples before entry 0, so it takes i times the rise; the products
-      // are ready long before a declaration reads them
-      for (int i = 0; i < WINDOW_LEN; i++) trend_r[i] <= LEVEL_W'(i) * LEVEL_W'(rise_r);
+      // Entry i lies i samples before entry 0, so it takes i times the rise. The
+      // product is formed on the two halves of the rise and joined a clock later,
+      // because the whole 49-bit product missed the clock inside pcp_top.
+      for (int i = 0; i < WINDOW_LEN; i++) begin
+        trend_low_r[i] <= (LEVEL_LOW_W + INDEX_W)'(i) *
+            (LEVEL_LOW_W + INDEX_W)'(rise_r[LEVEL_LOW_W-1:0]);
+        trend_high_r[i] <= (LEVEL_W - LEVEL_LOW_W)'(i) *
+            (LEVEL_W - LEVEL_LOW_W)'(rise_r >>> LEVEL_LOW_W);
+        trend_r[i] <= {
+          trend_high_r[i] + (LEVEL_W - LEVEL_LOW_W)'(trend_low_r[i][LEVEL_LOW_W+:INDEX_W]),
+          trend_low_r[i][LEVEL_LOW_W-1:0]
+        };
+      end
     end
   end
 
@@ -235,7 +256,8 @@ module pcp_rwave_refine
   // limited to it without a divide. Below that the quotient has 9 bits, so the
   // divider starts with |diff| as its partial remainder and takes 9 steps of
   // two clocks each.
-  assign div_start = (state_r == ST_START) && (curve_r > 0) && !saturated_r;
+  assign saturated = high_above_r || (high_equal_r && low_at_least_r);
+  assign div_start = (state_r == ST_START) && (curve_r > 0) && !saturated;
 
   pcp_divider #(
       .NUM_W     (NUM_W),
@@ -255,7 +277,6 @@ module pcp_rwave_refine
       .o_div_zero (div_zero)
   );
 
-  assign diff_magnitude = diff_r[POINT_W+1] ? unsigned'(-diff_r) : unsigned'(diff_r);
   assign delta = saturated_r ? (DELTA_FRAC + 1)'(DELTA_LIMIT) : (DELTA_FRAC + 1)'(div_quotient);
   assign unused_bits = ^{ram_rdata[HISTORY_W-1:HUM_PAIR_W], div_busy, div_zero, div_remainder,
                         span_low_r[SPAN_SHIFT-2:0]};
@@ -271,28 +292,35 @@ module pcp_rwave_refine
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
-      state_r       <= ST_IDLE;
-      index_r       <= '0;
-      best_r        <= '0;
-      best_value_r  <= '0;
-      diff_r        <= '0;
-      curve_r       <= '0;
-      negative_r    <= 1'b0;
-      magnitude_r   <= '0;
-      saturated_r   <= 1'b0;
-      stamp_r       <= '0;
-      period_r      <= '0;
-      lag_r         <= '0;
-      newer_r       <= '0;
-      older_r       <= '0;
-      sides_r       <= '0;
-      chunk_r       <= '0;
-      upper_r       <= '0;
-      span_low_r    <= '0;
-      time_borrow_r <= 1'b0;
-      done_r        <= 1'b0;
-      time_r        <= '0;
-      carry_r       <= '0;
+      state_r           <= ST_IDLE;
+      index_r           <= '0;
+      best_r            <= '0;
+      best_value_r      <= '0;
+      diff_r            <= '0;
+      curve_r           <= '0;
+      negative_r        <= 1'b0;
+      magnitude_r       <= '0;
+      diff_carry_r      <= 1'b0;
+      sides_carry_r     <= 1'b0;
+      curve_carry_r     <= 1'b0;
+      magnitude_carry_r <= 1'b0;
+      high_above_r      <= 1'b0;
+      high_equal_r      <= 1'b0;
+      low_at_least_r    <= 1'b0;
+      saturated_r       <= 1'b0;
+      stamp_r           <= '0;
+      period_r          <= '0;
+      lag_r             <= '0;
+      newer_r           <= '0;
+      older_r           <= '0;
+      sides_r           <= '0;
+      chunk_r           <= '0;
+      upper_r           <= '0;
+      span_low_r        <= '0;
+      time_borrow_r     <= 1'b0;
+      done_r            <= 1'b0;
+      time_r            <= '0;
+      carry_r           <= '0;
       for (int i = 0; i < WINDOW_LEN; i++) point_r[i] <= '0;
     end else begin
       done_r <= 1'b0;
@@ -336,23 +364,55 @@ module pcp_rwave_refine
           older_r <= point_older;
           state_r <= ST_SIDES;
         end
+        // newer - older and newer + older, then 2 peak - sides and |newer - older|,
+        // each in halves with the high half a clock after the low one
         ST_SIDES: begin
-          diff_r  <= (POINT_W + 2)'(newer_r) - (POINT_W + 2)'(older_r);
-          sides_r <= (POINT_W + 1)'(newer_r) + (POINT_W + 1)'(older_r);
+          {diff_carry_r, diff_r[POINT_LOW_W-1:0]} <= {1'b0, newer_r[POINT_LOW_W-1:0]} +
+              {1'b0, ~older_r[POINT_LOW_W-1:0]} + (POINT_LOW_W + 1)'(1);
+          {sides_carry_r, sides_r[POINT_LOW_W-1:0]} <= {1'b0, newer_r[POINT_LOW_W-1:0]} +
+              {1'b0, older_r[POINT_LOW_W-1:0]};
+          state_r <= ST_SIDES_HIGH;
+        end
+        ST_SIDES_HIGH: begin
+          diff_r[POINT_W+1:POINT_LOW_W] <= (POINT_W + 2 - POINT_LOW_W)'(newer_r >>> POINT_LOW_W) +
+              ~(POINT_W + 2 - POINT_LOW_W)'(older_r >>> POINT_LOW_W) +
+              (POINT_W + 2 - POINT_LOW_W)'(diff_carry_r);
+          sides_r[POINT_W:POINT_LOW_W] <= (POINT_W + 1 - POINT_LOW_W)'(newer_r >>> POINT_LOW_W) +
+              (POINT_W + 1 - POINT_LOW_W)'(older_r >>> POINT_LOW_W) +
+              (POINT_W + 1 - POINT_LOW_W)'(sides_carry_r);
           state_r <= ST_CURVE;
         end
         ST_CURVE: begin
-          curve_r     <= ((POINT_W + 3)'(best_value_r) <<< 1) - (POINT_W + 3)'(sides_r);
-          magnitude_r <= diff_magnitude;
-          state_r     <= ST_DIVIDE;
+          {curve_carry_r, curve_r[POINT_LOW_W-1:0]} <=
+              {1'b0, best_value_r[POINT_LOW_W-2:0], 1'b0} + {1'b0, ~sides_r[POINT_LOW_W-1:0]} +
+              (POINT_LOW_W + 1)'(1);
+          {magnitude_carry_r, magnitude_r[POINT_LOW_W-1:0]} <= diff_r[POINT_W+1] ?
+              {1'b0, ~diff_r[POINT_LOW_W-1:0]} + (POINT_LOW_W + 1)'(1) :
+              {1'b0, diff_r[POINT_LOW_W-1:0]};
+          state_r <= ST_CURVE_HIGH;
+        end
+        ST_CURVE_HIGH: begin
+          curve_r[POINT_W+2:POINT_LOW_W] <=
+              (POINT_W + 3 - POINT_LOW_W)'(best_value_r >>> (POINT_LOW_W - 1)) +
+              ~(POINT_W + 3 - POINT_LOW_W)'(sides_r >>> POINT_LOW_W) +
+              (POINT_W + 3 - POINT_LOW_W)'(curve_carry_r);
+          magnitude_r[POINT_W+1:POINT_LOW_W] <= diff_r[POINT_W+1] ?
+              ~diff_r[POINT_W+1:POINT_LOW_W] + (POINT_W + 2 - POINT_LOW_W)'(magnitude_carry_r) :
+              diff_r[POINT_W+1:POINT_LOW_W];
+          state_r <= ST_DIVIDE;
         end
         ST_DIVIDE: begin
-          negative_r  <= diff_r[POINT_W+1];
-          saturated_r <= (POINT_W + 3)'(magnitude_r) >= unsigned'(curve_r);
-          state_r     <= ST_START;
+          negative_r <= diff_r[POINT_W+1];
+          high_above_r   <= (POINT_W + 3 - POINT_LOW_W)'(magnitude_r >> POINT_LOW_W) >
+              unsigned'(curve_r[POINT_W+2:POINT_LOW_W]);
+          high_equal_r   <= (POINT_W + 3 - POINT_LOW_W)'(magnitude_r >> POINT_LOW_W) ==
+              unsigned'(curve_r[POINT_W+2:POINT_LOW_W]);
+          low_at_least_r <= magnitude_r[POINT_LOW_W-1:0] >= unsigned'(curve_r[POINT_LOW_W-1:0]);
+          state_r <= ST_START;
         end
         ST_START: begin
-          state_r <= (curve_r > 0 && !saturated_r) ? ST_WAIT : ST_LAG;
+          saturated_r <= saturated;
+          state_r     <= (curve_r > 0 && !saturated) ? ST_WAIT : ST_LAG;
         end
         ST_WAIT: begin
           if (div_done) state_r <= ST_LAG;
@@ -413,7 +473,8 @@ module pcp_rwave_refine
   assign o_busy = (state_r != ST_IDLE);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
-      (new_data_r || old_data_r || rise_valid_r || trend_step_r || sum_low_r || sum_high_r) |->
+      (new_data_r || old_data_r || rise_valid_r || trend_step_r || trend_join_r || sum_low_r ||
+       sum_high_r) |->
       state_r == ST_IDLE && !i_start)
   else $error("pcp_rwave_refine: window levels formed while a refinement runs");
 
