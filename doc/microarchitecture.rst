@@ -539,8 +539,9 @@ split the work. With QUOTIENT_W below N, the numerator bits above QUOTIENT_W
 are loaded as the first partial remainder and only QUOTIENT_W steps are run.
 The caller must keep those bits below the divisor, which must not be zero.
 With SPLIT_STEP set, the carry-select block sums of a step are registered in
-its first clock and selected in its second. A divide then takes QUOTIENT_W
-steps of one or two clocks, plus one. The clock fit's slope has a divider of
+its first clock and selected in its second, and the correction takes the same
+adder over two clocks. A divide then takes QUOTIENT_W + 1 steps of one or two
+clocks. The clock fit's slope has a divider of
 its own, described with the clock fit.
 
 R-wave filter and detector
@@ -650,8 +651,8 @@ missed the clock inside pcp_top, and steps of two clocks over all 47 bits would
 take the R-wave past 256 clocks after its declaring sample.
 
 In ``make test-one T=rwave_ncc_basic`` a band record is judged at most 107
-clocks after it arrives and an R-wave leaves at most 156 clocks after its band
-record (229 clocks after the declaring sample entered the filter), so the
+clocks after it arrives and an R-wave leaves at most 157 clocks after its band
+record (230 clocks after the declaring sample entered the filter), so the
 detector keeps up with a sample every 128 clocks. The window
 copy is needed because at that rate the next record shifts the window before
 the declaration is made. The template is the accumulated sum scaled by a

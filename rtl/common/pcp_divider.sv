@@ -54,7 +54,10 @@ module pcp_divider #(
   // difference, so its sign gives the same quotient bit, and one last clock
   // adds the divisor to a negative remainder.
   assign rem_negative = rem_q[DEN_W];
-  assign shifted = {rem_q, quo_q[NUM_W-1]};
+  // With SPLIT_STEP the last correction uses the same adder over two clocks, on
+  // the remainder unshifted. The operand and carry in of a negative remainder
+  // are already the divisor and zero.
+  assign shifted = (SPLIT_STEP && fix_q) ? {rem_q[DEN_W], rem_q} : {rem_q, quo_q[NUM_W-1]};
   assign operand = rem_negative ? {2'b00, den_q} : ~{2'b00, den_q};
 
   // carry select in blocks of BLOCK_W bits, so the longest chain is one
@@ -103,7 +106,7 @@ module pcp_divider #(
 
   assign sum = sum_pad[SUM_W-1:0];
 
-  assign fixed_rem = rem_q + {1'b0, den_q};
+  assign fixed_rem = SPLIT_STEP ? sum[DEN_W:0] : rem_q + {1'b0, den_q};
 
   always_comb begin
     busy_nxt     = busy_q;
@@ -115,7 +118,10 @@ module pcp_divider #(
     quo_nxt      = quo_q;
     rem_nxt      = rem_q;
     den_nxt      = den_q;
-    if (fix_q) begin
+    if (fix_q && SPLIT_STEP && !second_q) begin
+      fix_nxt    = 1'b1;
+      second_nxt = 1'b1;
+    end else if (fix_q) begin
       if (rem_negative) begin
         rem_nxt = fixed_rem;
       end

@@ -57,7 +57,7 @@ module tb_pcp_divider #(
       latency++;
       @(negedge clk);
     end
-    check(latency == STEP_CLOCKS * QUOTIENT_W + 1, $sformatf("latency %0d", latency));
+    check(latency == STEP_CLOCKS * (QUOTIENT_W + 1), $sformatf("latency %0d", latency));
     if (d == 0) begin
       exp_q = '1;
       exp_r = DEN_W'(n);
