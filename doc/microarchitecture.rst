@@ -707,12 +707,15 @@ each index between the line's index and the next one (at most 15, by
 assertion). The timeline waits meanwhile, so no arrival is judged against a
 stale deadline.
 
-The deadline is held in two 32-bit halves, and the high half takes the carry
-of the low half one clock later. The timeline also waits for the step of the
-last decision and for that carry, so no compare of the 48-bit times runs into
-an adder. A decision therefore takes three clocks, far below the 128 clocks
-of a sample. The counters count from registered events, one clock after the
-sample leaves or the lead goes off.
+The deadline is held in three parts of 32, 16 and 16 bits, and each part
+takes the carry of the part below one clock later. The timeline also waits
+for the step of the last decision and for those carries, so no compare of the
+48-bit times runs into an adder. A decision therefore takes three clocks, or
+four when the middle part carries, far below the 128 clocks of a sample. The
+distance from a new line's index to the next index, which sets the number of
+steps, is formed in two 16-bit halves over the clock of the update and the
+clock after it. The counters count from registered events, one clock after
+the sample leaves or the lead goes off.
 
 Assigned indices wait in a four-entry ``pcp_fifo`` for the value of their DATA
 frame. An untimed entry leaves at once with the last value, and a timed one

@@ -43,7 +43,10 @@ module pcp_ecg_frontend
   localparam logic signed [ECG_SAMPLE_W+1:0] RAIL_HIGH = (ECG_SAMPLE_W + 2)'(2 ** (ECG_SAMPLE_W - 1) - 1);
   localparam logic signed [ECG_SAMPLE_W+1:0] RAIL_LOW = -(ECG_SAMPLE_W + 2)'(2 ** (ECG_SAMPLE_W - 1));
   localparam int DEADLINE_LOW_W = FIX_W / 2;
-  localparam int DEADLINE_HIGH_W = FIX_W - DEADLINE_LOW_W;
+  localparam int DEADLINE_MID_W = (FIX_W - DEADLINE_LOW_W) / 2;
+  localparam int DEADLINE_TOP_W = FIX_W - DEADLINE_LOW_W - DEADLINE_MID_W;
+  localparam int DEADLINE_TOP_AT = DEADLINE_LOW_W + DEADLINE_MID_W;
+  localparam int INDEX_LOW_W = ECG_INDEX_W / 2;
 
   typedef enum logic [2:0] {
     C_OFF,
@@ -83,19 +86,27 @@ module pcp_ecg_frontend
   logic pending_r;
   time_t pending_time_r;
   logic [DEADLINE_LOW_W-1:0] deadline_low_r;
-  logic [DEADLINE_HIGH_W-1:0] deadline_high_r;
+  logic [DEADLINE_MID_W-1:0] deadline_mid_r;
+  logic [DEADLINE_TOP_W-1:0] deadline_top_r;
+  logic deadline_mid_carry_r;
   logic deadline_carry_r;
   logic [DEADLINE_LOW_W:0] deadline_low_sum;
-  logic [DEADLINE_HIGH_W-1:0] deadline_high_sum;
-  logic [DEADLINE_HIGH_W-1:0] deadline_high_carried;
+  logic [DEADLINE_MID_W:0] deadline_mid_sum;
+  logic [DEADLINE_MID_W:0] deadline_mid_carried;
+  logic [DEADLINE_TOP_W-1:0] deadline_top_sum;
+  logic [DEADLINE_TOP_W-1:0] deadline_top_carried;
   logic deadline_step;
   logic push_step_r;
   logic deadline_ok_r;
   logic catching_r;
   logic [CATCH_UP_W-1:0] catch_up_r;
   logic [ECG_PERIOD_W-1:0] period_r;
-  logic [ECG_INDEX_W-1:0] catch_distance;
-  logic [ECG_INDEX_W-1:0] catch_distance_r;
+  logic [INDEX_LOW_W+1:0] catch_low;
+  logic [INDEX_LOW_W-1:0] catch_low_r;
+  logic [1:0] catch_carry_r;
+  logic [ECG_INDEX_W-INDEX_LOW_W-1:0] catch_index_high_r;
+  logic [ECG_INDEX_W-INDEX_LOW_W-1:0] catch_line_high_r;
+  logic [ECG_INDEX_W-INDEX_LOW_W-1:0] catch_high;
   logic catch_start_r;
   time_t deadline_time;
   logic pending_late;
@@ -277,9 +288,10 @@ module pcp_ecg_frontend
   // The deadline of index k is E(k-1) + 1.5 P on the latest fit line, kept in 48.16.
   // After a line update it is rebuilt by stepping P from the line's own index, one
   // step per clock, and decisions wait meanwhile so that no arrival is judged early.
-  // The deadline is added in two halves, the high half a clock behind the low one, and
-  // an index's step and the next index are added a clock after its decision. Decisions
-  // wait for the step and its carry, so that no compare runs into an adder.
+  // The deadline is added in three parts of 32, 16 and 16 bits, each a clock behind
+  // the one below, and an index's step and the next index are added a clock after its
+  // decision. Decisions wait for the step and its carries, so that no compare runs
+  // into an adder.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       line_r        <= '0;
@@ -292,10 +304,19 @@ module pcp_ecg_frontend
     end
   end
 
-  assign deadline_time = {deadline_high_r, deadline_low_r[DEADLINE_LOW_W-1:ECG_PERIOD_FRAC_W]};
-  assign catch_distance = next_index_r + ECG_INDEX_W'(push_step_r) - line_r.index;
+  assign deadline_time = {
+    deadline_top_r, deadline_mid_r, deadline_low_r[DEADLINE_LOW_W-1:ECG_PERIOD_FRAC_W]
+  };
+  // The distance from the line's index to the next index is taken in halves.
+  // The low half and its carry (up to two, with the pending step) are
+  // registered at the line update and the high half is added a clock later.
+  assign catch_low = (INDEX_LOW_W + 2)'(next_index_r[INDEX_LOW_W-1:0]) +
+      (INDEX_LOW_W + 2)'(push_step_r) + {2'b00, ~line_r.index[INDEX_LOW_W-1:0]} +
+      (INDEX_LOW_W + 2)'(1);
+  assign catch_high = catch_index_high_r + ~catch_line_high_r +
+      (ECG_INDEX_W - INDEX_LOW_W)'(catch_carry_r);
   assign deciding = armed && !catching_r && !line_update_r && !catch_start_r && !push_step_r &&
-      !deadline_carry_r;
+      !deadline_carry_r && !deadline_mid_carry_r;
   assign pending_late = pending_r && deadline_ok_r && time_after(pending_time_r, deadline_time);
   assign deadline_passed = deadline_ok_r && time_after(arrival_time, deadline_time);
   assign take_arrival = deciding && pending_r && !pending_late;
@@ -314,49 +335,64 @@ module pcp_ecg_frontend
 
   assign queue_push = take_arrival || take_missing;
 
-  // deadline halves
+  // deadline in three parts, each taking the carry of the one below a clock later
   assign deadline_step = catching_r ? (catch_up_r != '0) : push_step_r;
   assign deadline_low_sum = {1'b0, deadline_low_r} + {1'b0, period_r[DEADLINE_LOW_W-1:0]};
-  assign deadline_high_sum = deadline_high_r + DEADLINE_HIGH_W'(period_r >> DEADLINE_LOW_W) +
-      DEADLINE_HIGH_W'(deadline_carry_r);
-  assign deadline_high_carried = deadline_high_r + DEADLINE_HIGH_W'(deadline_carry_r);
+  assign deadline_mid_sum = (DEADLINE_MID_W + 1)'(deadline_mid_r) +
+      (DEADLINE_MID_W + 1)'(period_r[DEADLINE_LOW_W+:DEADLINE_MID_W]) +
+      (DEADLINE_MID_W + 1)'(deadline_carry_r);
+  assign deadline_mid_carried = (DEADLINE_MID_W + 1)'(deadline_mid_r) +
+      (DEADLINE_MID_W + 1)'(deadline_carry_r);
+  assign deadline_top_sum = deadline_top_r + DEADLINE_TOP_W'(period_r >> DEADLINE_TOP_AT) +
+      DEADLINE_TOP_W'(deadline_mid_carry_r);
+  assign deadline_top_carried = deadline_top_r + DEADLINE_TOP_W'(deadline_mid_carry_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      deadline_low_r   <= '0;
-      deadline_high_r  <= '0;
-      deadline_carry_r <= 1'b0;
-      push_step_r      <= 1'b0;
+      deadline_low_r       <= '0;
+      deadline_mid_r       <= '0;
+      deadline_top_r       <= '0;
+      deadline_carry_r     <= 1'b0;
+      deadline_mid_carry_r <= 1'b0;
+      push_step_r          <= 1'b0;
     end else if (line_update_r && !restart_r) begin
       push_step_r <= 1'b0;
       {deadline_carry_r, deadline_low_r} <= {1'b0, line_r.time_fixed[DEADLINE_LOW_W-1:0]} +
           (DEADLINE_LOW_W + 1)'(line_r.period[DEADLINE_LOW_W:1]);
-      deadline_high_r <= line_r.time_fixed[FIX_W-1:DEADLINE_LOW_W] +
-          DEADLINE_HIGH_W'(line_r.period >> (DEADLINE_LOW_W + 1));
+      {deadline_mid_carry_r, deadline_mid_r} <=
+          (DEADLINE_MID_W + 1)'(line_r.time_fixed[DEADLINE_LOW_W+:DEADLINE_MID_W]) +
+          (DEADLINE_MID_W + 1)'(DEADLINE_MID_W'(line_r.period >> (DEADLINE_LOW_W + 1)));
+      deadline_top_r <= line_r.time_fixed[FIX_W-1:DEADLINE_TOP_AT] +
+          DEADLINE_TOP_W'(line_r.period >> (DEADLINE_TOP_AT + 1));
     end else if (deadline_step) begin
       push_step_r <= 1'b0;
       {deadline_carry_r, deadline_low_r} <= deadline_low_sum;
-      deadline_high_r <= deadline_high_sum;
+      {deadline_mid_carry_r, deadline_mid_r} <= deadline_mid_sum;
+      deadline_top_r <= deadline_top_sum;
     end else begin
-      push_step_r      <= queue_push;
-      deadline_carry_r <= 1'b0;
-      deadline_high_r  <= deadline_high_carried;
+      push_step_r                            <= queue_push;
+      deadline_carry_r                       <= 1'b0;
+      {deadline_mid_carry_r, deadline_mid_r} <= deadline_mid_carried;
+      deadline_top_r                         <= deadline_top_carried;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      next_index_r     <= '0;
-      catch_distance_r <= '0;
-      catch_start_r    <= 1'b0;
-      pending_r        <= 1'b0;
-      pending_time_r   <= '0;
-      deadline_ok_r    <= 1'b0;
-      catching_r       <= 1'b0;
-      catch_up_r       <= '0;
-      period_r         <= '0;
-      data_busy_r      <= 1'b0;
-      data_request_r   <= 1'b0;
+      next_index_r       <= '0;
+      catch_low_r        <= '0;
+      catch_carry_r      <= '0;
+      catch_index_high_r <= '0;
+      catch_line_high_r  <= '0;
+      catch_start_r      <= 1'b0;
+      pending_r          <= 1'b0;
+      pending_time_r     <= '0;
+      deadline_ok_r      <= 1'b0;
+      catching_r         <= 1'b0;
+      catch_up_r         <= '0;
+      period_r           <= '0;
+      data_busy_r        <= 1'b0;
+      data_request_r     <= 1'b0;
     end else begin
       catch_start_r <= 1'b0;
       if (restart_r) begin
@@ -364,15 +400,18 @@ module pcp_ecg_frontend
         deadline_ok_r <= 1'b0;
         catching_r    <= 1'b0;
       end else if (line_update_r) begin
-        deadline_ok_r    <= 1'b0;
-        catching_r       <= 1'b0;
-        catch_start_r    <= 1'b1;
-        catch_distance_r <= catch_distance;
-        period_r         <= line_r.period;
+        deadline_ok_r      <= 1'b0;
+        catching_r         <= 1'b0;
+        catch_start_r      <= 1'b1;
+        catch_low_r        <= catch_low[INDEX_LOW_W-1:0];
+        catch_carry_r      <= catch_low[INDEX_LOW_W+1:INDEX_LOW_W];
+        catch_index_high_r <= next_index_r[ECG_INDEX_W-1:INDEX_LOW_W];
+        catch_line_high_r  <= line_r.index[ECG_INDEX_W-1:INDEX_LOW_W];
+        period_r           <= line_r.period;
       end else if (catch_start_r) begin
         catching_r <= line_r.valid;
-        catch_up_r    <= (catch_distance_r >= ECG_INDEX_W'(2 ** CATCH_UP_W)) ? '1 :
-            catch_distance_r[CATCH_UP_W-1:0];
+        catch_up_r <= (catch_high != '0 || catch_low_r[INDEX_LOW_W-1:CATCH_UP_W] != '0) ? '1 :
+            catch_low_r[CATCH_UP_W-1:0];
       end else if (catching_r) begin
         if (catch_up_r == '0) begin
           catching_r    <= 1'b0;
@@ -565,6 +604,22 @@ module pcp_ecg_frontend
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       armed && drdy_fall |-> !pending_r || take_arrival)
   else $error("pcp_ecg_frontend: arrival before the previous one was placed");
+
+  logic [ECG_INDEX_W-1:0] catch_distance;
+  logic [ECG_INDEX_W-1:0] catch_expected_r;
+
+  assign catch_distance = next_index_r + ECG_INDEX_W'(push_step_r) - line_r.index;
+
+  always_ff @(posedge i_clk) begin
+    if (line_update_r) catch_expected_r <= catch_distance;
+  end
+
+  a_catch_up_halves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      catch_start_r && !restart_r && !line_update_r |=>
+      catch_up_r == ((catch_expected_r >= ECG_INDEX_W'(2 ** CATCH_UP_W)) ? '1 :
+      catch_expected_r[CATCH_UP_W-1:0]))
+  else $error("pcp_ecg_frontend: catch-up count differs from the index distance");
 
   a_catch_up_short :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
