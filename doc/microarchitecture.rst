@@ -594,8 +594,8 @@ refractory period, lead-off, counters) and four parts:
                          (1,728 bits), exact energy, one multiplier; 66 products per band
                          sample (two squares and the cross sum), 64 for the template energy
    ``pcp_rwave_metric``  Threshold, strong-metric and candidate comparisons on 24-bit
-                         mantissas with exponents, six products on one multiplier in 5
-                         clocks each, 33 clocks in all
+                         mantissas with exponents, six products on one multiplier in 6
+                         clocks each, 39 clocks in all
    ``pcp_rwave_refine``  History of the hum sums in ``pcp_ram_1p`` (512 x 64, one write and
                          one read per sample, two more reads per band record for the
                          baseline points), the 11-entry window and its copy taken at
@@ -606,8 +606,10 @@ refractory period, lead-off, counters) and four parts:
    ===================== ===================================================================
 
 The multipliers of the correlation and the metric form a 24x24 product from
-three 24x8 partial products in one clock (the top digit signed in the
-correlation), add two of them in the next and the third in the clock after.
+three 24x8 partial products (the top digit signed in the correlation). Each
+partial product is formed as two 12x8 products in one clock and joined in
+the next, and two partial products are added in the clock after that and the
+third in the clock after.
 The correlation then adds each product to its energy or cross sum in halves of
 27 and 28 bits, the high half a clock after the low one, and subtracts the
 square that leaves the window as its complement with a carry in.
@@ -650,9 +652,9 @@ partial remainder and takes 9 steps of two clocks. The step of one clock
 missed the clock inside pcp_top, and steps of two clocks over all 47 bits would
 take the R-wave past 256 clocks after its declaring sample.
 
-In ``make test-one T=rwave_ncc_basic`` a band record is judged at most 107
-clocks after it arrives and an R-wave leaves at most 157 clocks after its band
-record (230 clocks after the declaring sample entered the filter), so the
+In ``make test-one T=rwave_ncc_basic`` a band record is judged at most 114
+clocks after it arrives and an R-wave leaves at most 164 clocks after its band
+record (237 clocks after the declaring sample entered the filter), so the
 detector keeps up with a sample every 128 clocks. The window
 copy is needed because at that rate the next record shifts the window before
 the declaration is made. The template is the accumulated sum scaled by a

@@ -24,11 +24,14 @@ module pcp_rwave_metric
   localparam int DIGIT_W = MANT_W / 3;
   localparam int PART_W = MANT_W + DIGIT_W;
   localparam int PAIR_W = PART_W + DIGIT_W;
+  localparam int HALF_W = MANT_W / 2;
+  localparam int QUARTER_W = MANT_W - HALF_W + DIGIT_W;
   localparam int THRESHOLD_FRAC = 16;
   localparam int CROSS_LOW_W = CROSS_W / 2;
 
   typedef enum logic [2:0] {
     STEP_OPERAND,
+    STEP_QUARTER,
     STEP_PART,
     STEP_PAIR,
     STEP_PRODUCT,
@@ -51,6 +54,7 @@ module pcp_rwave_metric
   state_t state_r;
   step_t  step_r;
   logic [MANT_W-1:0] op_a_r, op_b_r;
+  logic [QUARTER_W-1:0] quarter_r[3][2];
   logic [PART_W-1:0] part_low_r, part_mid_r, part_high_r;
   logic [PAIR_W-1:0] pair_r;
   logic [CROSS_W-1:0] magnitude_r;
@@ -107,8 +111,9 @@ module pcp_rwave_metric
   endfunction
 
 
-  // one 24x24 product per five clocks: operands, three 24x8 partial products, two
-  // sums, then the normalized result
+  // One 24x24 product per six clocks: operands, six 12x8 quarter products, three
+  // 24x8 partial products, two sums, then the normalized result. A 24x8 product in
+  // one clock missed the clock inside pcp_top.
   always_comb begin
     mul_a = cross_mag_r;
     mul_b = cross_mag_r;
@@ -180,7 +185,8 @@ module pcp_rwave_metric
       done_r            <= 1'b0;
       prod_r            <= '0;
       prod_expo_r       <= '0;
-      prod_zero_r       <= 1'b1;
+      for (int d = 0; d < 3; d++) for (int h = 0; h < 2; h++) quarter_r[d][h] <= '0;
+      prod_zero_r <= 1'b1;
     end else begin
       done_r <= 1'b0;
       if (state_r == ST_IDLE) begin
@@ -218,11 +224,17 @@ module pcp_rwave_metric
         op_b_r      <= mul_b.mant;
         prod_expo_r <= mul_a.expo + mul_b.expo;
         prod_zero_r <= (mul_a.mant == '0) || (mul_b.mant == '0);
-        step_r      <= STEP_PART;
+        step_r      <= STEP_QUARTER;
+      end else if (step_r == STEP_QUARTER) begin
+        for (int d = 0; d < 3; d++) begin
+          quarter_r[d][0] <= op_a_r[HALF_W-1:0] * op_b_r[d*DIGIT_W+:DIGIT_W];
+          quarter_r[d][1] <= op_a_r[MANT_W-1:HALF_W] * op_b_r[d*DIGIT_W+:DIGIT_W];
+        end
+        step_r <= STEP_PART;
       end else if (step_r == STEP_PART) begin
-        part_low_r  <= op_a_r * op_b_r[DIGIT_W-1:0];
-        part_mid_r  <= op_a_r * op_b_r[2*DIGIT_W-1:DIGIT_W];
-        part_high_r <= op_a_r * op_b_r[MANT_W-1:2*DIGIT_W];
+        part_low_r  <= PART_W'(quarter_r[0][0]) + (PART_W'(quarter_r[0][1]) << HALF_W);
+        part_mid_r  <= PART_W'(quarter_r[1][0]) + (PART_W'(quarter_r[1][1]) << HALF_W);
+        part_high_r <= PART_W'(quarter_r[2][0]) + (PART_W'(quarter_r[2][1]) << HALF_W);
         step_r      <= STEP_PAIR;
       end else if (step_r == STEP_PAIR) begin
         pair_r <= PAIR_W'(part_low_r) + (PAIR_W'(part_mid_r) << DIGIT_W);

@@ -26,6 +26,8 @@ module pcp_rwave_ncc
   localparam int DIGIT_W = VALUE_W / 3;
   localparam int PART_W = VALUE_W + DIGIT_W + 1;
   localparam int PAIR_W = PART_W + DIGIT_W;
+  localparam int HALF_W = VALUE_W / 2;
+  localparam int QUARTER_W = HALF_W + DIGIT_W + 2;
   localparam int SUM_W = MUL_W + 8;
   localparam int SUM_HALF_W = SUM_W / 2;
   localparam int ENERGY_HALF_W = WINDOW_ENERGY_W / 2;
@@ -60,11 +62,17 @@ module pcp_rwave_ncc
   logic template_done_r;
   logic shift_pending_r;
 
-  // multiplier pipeline: operands, partial products, product, split sums
+  // multiplier pipeline: operands, quarter products, partial products, product,
+  // split sums
   logic op_valid_r, op_last_r;
   kind_t op_kind_r;
   logic signed [VALUE_W-1:0] op_a_r;
   logic signed [VALUE_W-1:0] op_b_r;
+  logic quarter_valid_r, quarter_last_r;
+  kind_t quarter_kind_r;
+  logic signed [QUARTER_W-1:0] quarter_r[3][2];
+  logic signed [HALF_W:0] op_a_low, op_a_high;
+  logic signed [DIGIT_W:0] digit[3];
   logic part_valid_r, part_last_r;
   kind_t part_kind_r;
   logic signed [PART_W-1:0] part_low_r, part_mid_r;
@@ -146,28 +154,32 @@ module pcp_rwave_ncc
       op_kind_r         <= KIND_CROSS;
       op_a_r            <= '0;
       op_b_r            <= '0;
-      part_valid_r      <= 1'b0;
-      part_last_r       <= 1'b0;
-      part_kind_r       <= KIND_CROSS;
-      part_low_r        <= '0;
-      part_mid_r        <= '0;
-      part_high_r       <= '0;
-      pair_valid_r      <= 1'b0;
-      pair_last_r       <= 1'b0;
-      pair_kind_r       <= KIND_CROSS;
-      pair_r            <= '0;
-      pair_high_r       <= '0;
-      prod_valid_r      <= 1'b0;
-      prod_last_r       <= 1'b0;
-      prod_kind_r       <= KIND_CROSS;
-      prod_r            <= '0;
-      low_valid_r       <= 1'b0;
-      low_last_r        <= 1'b0;
-      low_kind_r        <= KIND_CROSS;
-      sum_low_r         <= '0;
-      sum_high_r        <= '0;
-      high_part_r       <= '0;
-      carry_r           <= 1'b0;
+      quarter_valid_r   <= 1'b0;
+      quarter_last_r    <= 1'b0;
+      quarter_kind_r    <= KIND_CROSS;
+      for (int d = 0; d < 3; d++) for (int h = 0; h < 2; h++) quarter_r[d][h] <= '0;
+      part_valid_r <= 1'b0;
+      part_last_r  <= 1'b0;
+      part_kind_r  <= KIND_CROSS;
+      part_low_r   <= '0;
+      part_mid_r   <= '0;
+      part_high_r  <= '0;
+      pair_valid_r <= 1'b0;
+      pair_last_r  <= 1'b0;
+      pair_kind_r  <= KIND_CROSS;
+      pair_r       <= '0;
+      pair_high_r  <= '0;
+      prod_valid_r <= 1'b0;
+      prod_last_r  <= 1'b0;
+      prod_kind_r  <= KIND_CROSS;
+      prod_r       <= '0;
+      low_valid_r  <= 1'b0;
+      low_last_r   <= 1'b0;
+      low_kind_r   <= KIND_CROSS;
+      sum_low_r    <= '0;
+      sum_high_r   <= '0;
+      high_part_r  <= '0;
+      carry_r      <= 1'b0;
     end else begin
       done_r          <= 1'b0;
       template_done_r <= 1'b0;
@@ -240,13 +252,23 @@ module pcp_rwave_ncc
         if (issue_last) mode_r <= MODE_IDLE;
       end
 
-      // partial products on three 8-bit digits, the top one signed, and their sums
-      part_valid_r <= op_valid_r;
-      part_last_r  <= op_last_r;
-      part_kind_r  <= op_kind_r;
-      part_low_r   <= op_a_r * signed'({1'b0, op_b_r[DIGIT_W-1:0]});
-      part_mid_r   <= op_a_r * signed'({1'b0, op_b_r[2*DIGIT_W-1:DIGIT_W]});
-      part_high_r  <= op_a_r * signed'(op_b_r[VALUE_W-1:2*DIGIT_W]);
+      // Partial products on three 8-bit digits, the top one signed, each formed on
+      // the two halves of the other operand and joined a clock later. The whole
+      // 24 by 8 bit product missed the clock inside pcp_top.
+      quarter_valid_r <= op_valid_r;
+      quarter_last_r  <= op_last_r;
+      quarter_kind_r  <= op_kind_r;
+      for (int d = 0; d < 3; d++) begin
+        quarter_r[d][0] <= op_a_low * digit[d];
+        quarter_r[d][1] <= op_a_high * digit[d];
+      end
+
+      part_valid_r <= quarter_valid_r;
+      part_last_r  <= quarter_last_r;
+      part_kind_r  <= quarter_kind_r;
+      part_low_r   <= PART_W'(quarter_r[0][0]) + (PART_W'(quarter_r[0][1]) <<< HALF_W);
+      part_mid_r   <= PART_W'(quarter_r[1][0]) + (PART_W'(quarter_r[1][1]) <<< HALF_W);
+      part_high_r  <= (PART_W - 1)'(quarter_r[2][0]) + ((PART_W - 1)'(quarter_r[2][1]) <<< HALF_W);
 
       pair_valid_r <= part_valid_r;
       pair_last_r  <= part_last_r;
@@ -293,6 +315,12 @@ module pcp_rwave_ncc
       end
     end
   end
+
+  assign op_a_low = signed'({1'b0, op_a_r[HALF_W-1:0]});
+  assign op_a_high = (HALF_W + 1)'(signed'(op_a_r[VALUE_W-1:HALF_W]));
+  assign digit[0] = signed'({1'b0, op_b_r[DIGIT_W-1:0]});
+  assign digit[1] = signed'({1'b0, op_b_r[2*DIGIT_W-1:DIGIT_W]});
+  assign digit[2] = (DIGIT_W + 1)'(signed'(op_b_r[VALUE_W-1:2*DIGIT_W]));
 
   // the leaving square enters as its complement with a carry in
   assign energy_term = (prod_kind_r == KIND_SQUARE_OLD) ? ~WINDOW_ENERGY_W'(unsigned'(prod_r)) :
