@@ -194,7 +194,7 @@ module pcp_divider #(
 
   a_short_quotient :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_start && QUOTIENT_W < NUM_W |-> i_den != '0 && (i_num >> QUOTIENT_W) < i_den)
+                   i_start && QUOTIENT_W < NUM_W |-> i_den != '0 && (i_num >> QUOTIENT_W) < NUM_W'(i_den))
   else $error("pcp_divider: quotient wider than QUOTIENT_W");
 
   a_done_one_pulse :

@@ -279,7 +279,7 @@ module pcp_rwave_refine
 
   assign delta = saturated_r ? (DELTA_FRAC + 1)'(DELTA_LIMIT) : (DELTA_FRAC + 1)'(div_quotient);
   assign unused_bits = ^{ram_rdata[HISTORY_W-1:HUM_PAIR_W], div_busy, div_zero, div_remainder,
-                        span_low_r[SPAN_SHIFT-2:0]};
+                        div_quotient[NUM_W-1:DELTA_FRAC+1], span_low_r[SPAN_SHIFT-2:0]};
 
   // each chunk product adds to the upper bits, and the lowest 8 shift out
   assign chunk_sum = (UPPER_W + CHUNK_W)'(upper_r) + (UPPER_W + CHUNK_W)'(chunk_prod_r);
