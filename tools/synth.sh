@@ -78,14 +78,16 @@ awk "$unit"'
   }
   END { for (u in count) printf "%d\t%s\t%s\n", count[u], u, worst[u] }' "$out/failing.rpt" | sort -rn > "$out/failing_units.tsv"
 
-# figures by unit: cells and area of each kept module (modules.rpt), its
-# instances in the top module of the netlist, its endpoints, and its worst path
+# figures by unit: cells, registers (flip-flop and latch cells) and area of
+# each kept module (modules.rpt), its instances in the top module of the
+# netlist, its endpoints, and its worst path
 awk -v top="$top" "$unit"'
-  FILENAME == ARGV[1] && /^=== / { module = $2; next }
+  FILENAME == ARGV[1] && /^=== / { module = $2; block = $2; regs[block] = 0; next }
+  FILENAME == ARGV[1] && $3 ~ /^sg13g2_(df|sdf|dl)/ && block != "" { regs[block] += $1; next }
   FILENAME == ARGV[1] && $NF == "cells" && module != "" { cells[module] = $1; area[module] = $2; module = ""; next }
   FILENAME == ARGV[2] && $1 == "module" { name = $2; sub(/\(.*/, "", name); inside = (name == top); next }
   FILENAME == ARGV[2] && inside && /^  [^ ]+ [^ ]+ +\($/ && ($1 in cells) {
-    u = unit($2 "/x/y"); count[u]++; unit_cells[u] += cells[$1]; unit_area[u] += area[$1]; next
+    u = unit($2 "/x/y"); count[u]++; unit_cells[u] += cells[$1]; unit_regs[u] += regs[$1]; unit_area[u] += area[$1]; next
   }
   FILENAME == ARGV[3] && /^Endpoint / {
     pin = $2; sub(/,$/, "", pin); u = unit(pin); ends[u]++; if ($4 + 0 < 0) failing[u]++; next
@@ -94,9 +96,9 @@ awk -v top="$top" "$unit"'
     u = $6; if (!(u in slack) || $2 + 0 < slack[u] + 0) { slack[u] = $2; depth[u] = $3; from[u] = $5; to[u] = $7 }
   }
   END {
-    unit_cells["(top)"] = cells[top]; unit_area["(top)"] = area[top]; count["(top)"] = 1
+    unit_cells["(top)"] = cells[top]; unit_regs["(top)"] = regs[top]; unit_area["(top)"] = area[top]; count["(top)"] = 1
     for (u in ends) if (!(u in count)) count[u] = 0
-    for (u in count) printf "%s\t%d\t%s\t%s\t%d\t%d\t%s\t%s\t%s\t%s\n", u, count[u], unit_cells[u] + 0, sprintf("%.0f", unit_area[u]), ends[u], failing[u], slack[u], depth[u], from[u], to[u]
+    for (u in count) printf "%s\t%d\t%s\t%s\t%s\t%d\t%d\t%s\t%s\t%s\t%s\n", u, count[u], unit_cells[u] + 0, unit_regs[u] + 0, sprintf("%.0f", unit_area[u]), ends[u], failing[u], slack[u], depth[u], from[u], to[u]
   }' "$out/modules.rpt" "$out/$top.v" "$out/endpoints.rpt" "$out/unit_paths.tsv" | sort > "$out/units.tsv"
 test -s "$out/units.tsv" || fail "no unit figures"
 
@@ -121,7 +123,7 @@ if grep -q 'FLOW-042' "$out/synth.log"; then verdict="out of reach, relaxed by s
   printf 'failing\tend unit\tworst slack\tworst end\tits start\n'
   cat "$out/failing_units.tsv"
   echo
-  printf 'unit\tinstances\tcells\tarea\tendpoints\tfailing\tworst slack\tdepth\tstart\tend\n'
+  printf 'unit\tinstances\tcells\tregisters\tarea\tendpoints\tfailing\tworst slack\tdepth\tstart\tend\n'
   cat "$out/units.tsv"
 } > "$out/summary.txt"
 

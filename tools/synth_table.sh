@@ -9,17 +9,17 @@ set -uo pipefail
 mode=$1 dir=$2 listed=" $3 "
 shift 3
 
-row='%-24s %5s %9s %11s %9s %7s %9s %5s  %s\n'
+row='%-24s %5s %9s %9s %11s %9s %7s %9s %5s  %s\n'
 
 if [[ $mode == --units ]]; then
   {
     if [[ ! -s $dir/units.tsv ]]; then
       echo "no figures by unit: $(tail -n 1 "$dir/status" 2>/dev/null || echo 'no status')"
     else
-      printf "$row" unit count cells "area um2" endpoints failing slack depth "worst path"
-      while IFS=$'\t' read -r unit count cells area ends failing slack depth from to; do
+      printf "$row" unit count cells registers "area um2" endpoints failing slack depth "worst path"
+      while IFS=$'\t' read -r unit count cells regs area ends failing slack depth from to; do
         [[ $unit == "(top)" ]] && from="" to=""
-        printf "$row" "$unit" "$count" "$cells" "$area" "$ends" "$failing" "${slack:--}" "${depth:--}" \
+        printf "$row" "$unit" "$count" "$cells" "$regs" "$area" "$ends" "$failing" "${slack:--}" "${depth:--}" \
           "${from:+$from -> $to}"
       done < "$dir/units.tsv"
     fi
@@ -33,17 +33,18 @@ fi
 [[ $mode == --alone ]] || { echo "usage: $0 --units DIR BOXED | --alone DIR KNOWN UNIT..." >&2; exit 2; }
 {
   failed=0
-  printf "%-6s $row" "" unit "" cells "area um2" endpoints failing slack depth "worst path"
+  printf "%-6s $row" "" unit "" cells registers "area um2" endpoints failing slack depth "worst path"
   for unit in "$@"; do
     run=$dir/$unit
     state=$(head -n 1 "$run/status" 2>/dev/null || echo "no result")
     if [[ $state == met || $state == missed ]]; then
       cells=$(awk '$1 == "cells" { print $2 }' "$run/results.rpt")
+      regs=$(awk '$1 == "registers" { print $2 }' "$run/results.rpt")
       area=$(awk '$1 == "area" { printf "%.0f", $2 }' "$run/results.rpt")
       ends=$(grep -c '^Endpoint ' "$run/endpoints.rpt")
       failing=$(grep -c '^Endpoint .*, slack -' "$run/failing.rpt")
       IFS=$'\t' read -r _ slack depth _ from _ to < "$run/worst_paths.tsv"
-      line=$(printf "$row" "$unit" "" "$cells" "$area" "$ends" "$failing" "$slack" "$depth" "$from -> $to")
+      line=$(printf "$row" "$unit" "" "$cells" "$regs" "$area" "$ends" "$failing" "$slack" "$depth" "$from -> $to")
     else
       line=$(printf '%-24s %s' "$unit" "$state: $(tail -n +2 "$run/status" 2>/dev/null | head -n 1)")
     fi
