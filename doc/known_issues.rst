@@ -49,24 +49,19 @@ Failing tests and unmet targets
        into several clocks, with the list state fed back, before the unit
        can meet the clock.
    * - Timing at 64 MHz
-     - ``make synth`` takes the whole default build (1,295,289 cells,
-       28.18 mm²) but misses the clock by 5.456 ns on 1,253 of 178,617
-       endpoints. The worst path is a step of the clock fit's slope divider.
-       Because that path misses by far, synthesis stops working towards the
-       clock on the whole design, and the coincidence unit (-1.05 ns, 1,206
-       endpoints), the R-wave detector (-1.15 ns), the R-wave filter
-       (-0.94 ns) and the ECG front end (-0.58 ns) miss as well, although the
-       R-wave units and the front end meet the clock alone (``make
-       synth-units``, default build). Every other unit meets the clock in the
-       whole design. The slope divider has since been given steps of two
-       clocks, and the default build has not been synthesized whole again.
-       After that change ``make synth BUILDS=small`` missed the clock by
-       1.70 ns on 497 of 122,214 endpoints, with the clock fit at +1.03 ns.
-       The misses were in the coincidence unit (-1.70 ns, 471 endpoints), the
-       divider of the R-wave peak refinement (-0.98 ns, 22 endpoints) and
-       the R-wave filter (-0.11 ns, 4 endpoints). These coincidence figures
-       are from before the unit was rebuilt, and ``make synth`` has not been
-       run on the rebuilt unit.
+     - ``make synth BUILDS=small`` misses the clock by 15.36 ns on 32,552 of
+       111,820 endpoints, every one of them in the coincidence unit, whose
+       stages still take one clock each (entry above). Because that unit
+       misses by far, synthesis relaxes the whole run, and every other unit
+       meets the clock inside pcp_top all the same, the clock fit with the
+       least margin (+0.23 ns). The default build was last synthesized whole
+       before the latest changes to the R-wave units, the ECG front end and
+       the APB read data. It missed by 15.75 ns, and besides the coincidence
+       unit the R-wave detector (-1.90 ns), the R-wave filter (-1.07 ns), the
+       ECG front end (-0.31 ns) and PRDATA (-0.10 ns) missed. Those paths
+       were shortened and the changed units meet the clock alone (``make
+       synth-units``), but the default build has not been synthesized whole
+       on them. The figures are in ``syn/README.rst``.
    * - Pairing proof of the coincidence unit
      - ``make formal-coinc`` is a bounded check of 25 clocks and does not
        reach that depth in a usable time, so it fails and is left out of

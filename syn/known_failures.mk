@@ -7,10 +7,3 @@
 # best opener in one clock, and the prompt match does the same for its list.
 # The stages are not yet cut into several clocks; see the known issues.
 SYNTH_KNOWN_FAIL += pcp_coinc
-
-# pcp_ingress alone misses the clock on commit_limit_r, the commit time plus
-# OFFSET_SPAN, a 48-bit sum that starts at the i_tm_commit_time port after the
-# 30 % input budget (by 0.56 ns in the default build). In pcp_top that port is
-# driven by a register of the configuration unit and the path meets the clock
-# (make synth).
-SYNTH_KNOWN_FAIL += pcp_ingress
