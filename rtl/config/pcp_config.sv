@@ -115,7 +115,7 @@ module pcp_config
   logic table_legal;
   logic table_done;
   logic table_wait;
-  logic read_complete;
+  logic bus_complete;
   logic [SECTOR_INDEX_W-1:0] table_sector;
   logic [LOCAL_ID_W-1:0] table_crystal;
   cal_t table_rdata;
@@ -575,34 +575,30 @@ module pcp_config
       .i_gate_counts    (i_gate_counts)
   );
 
-  // PREADY and PSLVERR, low while reset is asserted
+  // PREADY and PSLVERR are low while reset is asserted. PRDATA is not gated by
+  // reset, which only the clock in which reset is asserted could show, because
+  // the path from the reset port to PRDATA missed the clock inside pcp_top.
+  assign bus_complete = i_apb_psel && i_apb_penable && held_r && !table_wait;
+
   always_comb begin
     o_apb_pready  = i_rst_n && held_r && !table_wait;
     o_apb_pslverr = 1'b0;
-    if (complete) begin
+    o_apb_prdata  = '0;
+    if (bus_complete) begin
       if (table_hit) begin
         o_apb_pslverr = !table_legal;
+        if (table_legal && !i_apb_pwrite) begin
+          o_apb_prdata[CAL_W-1:0] = table_data_r;
+        end
       end else if (i_apb_pwrite) begin
         o_apb_pslverr = !write_legal;
       end else begin
         o_apb_pslverr = !read_mapped;
+        o_apb_prdata  = read_mapped ? read_data : '0;
       end
     end
-  end
-
-  // PRDATA is not gated by reset, which only the clock in which reset is
-  // asserted could show. The path from the reset port to PRDATA missed the
-  // clock inside pcp_top.
-  assign read_complete = i_apb_psel && i_apb_penable && held_r && !table_wait && !i_apb_pwrite;
-
-  always_comb begin
-    o_apb_prdata = '0;
-    if (read_complete) begin
-      if (table_hit) begin
-        if (table_legal) o_apb_prdata[CAL_W-1:0] = table_data_r;
-      end else if (read_mapped) begin
-        o_apb_prdata = read_data;
-      end
+    if (!i_rst_n) begin
+      o_apb_pslverr = 1'b0;
     end
   end
 
