@@ -47,6 +47,7 @@ module pcp_divider #(
   logic [SUM_W-1:0] sum;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [DEN_W:0] fixed_rem;
+  logic [DEN_W:0] num_high;
 
   // Non-restoring steps: a negative partial remainder adds the divisor back
   // in the next step instead of being restored in this one, so no select
@@ -108,6 +109,13 @@ module pcp_divider #(
 
   assign fixed_rem = SPLIT_STEP ? sum[DEN_W:0] : rem_q + {1'b0, den_q};
 
+  // numerator bits above a short quotient
+  if (QUOTIENT_W < NUM_W) begin : g_short
+    assign num_high = (DEN_W + 1)'(i_num[NUM_W-1:QUOTIENT_W]);
+  end else begin : g_full
+    assign num_high = '0;
+  end
+
   always_comb begin
     busy_nxt     = busy_q;
     second_nxt   = 1'b0;
@@ -145,7 +153,7 @@ module pcp_divider #(
       div_zero_nxt = (i_den == '0);
       steps_nxt    = CW'(QUOTIENT_W);
       quo_nxt      = i_num << (NUM_W - QUOTIENT_W);
-      rem_nxt      = (DEN_W + 1)'(i_num >> QUOTIENT_W);
+      rem_nxt      = num_high;
       den_nxt      = i_den;
     end
   end
@@ -194,7 +202,7 @@ module pcp_divider #(
 
   a_short_quotient :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_start && QUOTIENT_W < NUM_W |-> i_den != '0 && (i_num >> QUOTIENT_W) < NUM_W'(i_den))
+                   i_start && QUOTIENT_W < NUM_W |-> i_den != '0 && num_high < {1'b0, i_den})
   else $error("pcp_divider: quotient wider than QUOTIENT_W");
 
   a_done_one_pulse :
