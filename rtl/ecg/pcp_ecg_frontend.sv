@@ -93,7 +93,6 @@ module pcp_ecg_frontend
   logic [DEADLINE_LOW_W:0] deadline_low_sum;
   logic [DEADLINE_MID_W:0] deadline_mid_sum;
   logic [DEADLINE_MID_W:0] deadline_mid_carried;
-  logic [DEADLINE_TOP_W-1:0] deadline_top_sum;
   logic [DEADLINE_TOP_W-1:0] deadline_top_carried;
   logic deadline_step;
   logic push_step_r;
@@ -343,8 +342,6 @@ module pcp_ecg_frontend
       (DEADLINE_MID_W + 1)'(deadline_carry_r);
   assign deadline_mid_carried = (DEADLINE_MID_W + 1)'(deadline_mid_r) +
       (DEADLINE_MID_W + 1)'(deadline_carry_r);
-  assign deadline_top_sum = deadline_top_r + DEADLINE_TOP_W'(period_r >> DEADLINE_TOP_AT) +
-      DEADLINE_TOP_W'(deadline_mid_carry_r);
   assign deadline_top_carried = deadline_top_r + DEADLINE_TOP_W'(deadline_mid_carry_r);
 
   always_ff @(posedge i_clk) begin
@@ -362,13 +359,12 @@ module pcp_ecg_frontend
       {deadline_mid_carry_r, deadline_mid_r} <=
           (DEADLINE_MID_W + 1)'(line_r.time_fixed[DEADLINE_LOW_W+:DEADLINE_MID_W]) +
           (DEADLINE_MID_W + 1)'(DEADLINE_MID_W'(line_r.period >> (DEADLINE_LOW_W + 1)));
-      deadline_top_r <= line_r.time_fixed[FIX_W-1:DEADLINE_TOP_AT] +
-          DEADLINE_TOP_W'(line_r.period >> (DEADLINE_TOP_AT + 1));
+      deadline_top_r <= line_r.time_fixed[FIX_W-1:DEADLINE_TOP_AT];
     end else if (deadline_step) begin
       push_step_r <= 1'b0;
       {deadline_carry_r, deadline_low_r} <= deadline_low_sum;
       {deadline_mid_carry_r, deadline_mid_r} <= deadline_mid_sum;
-      deadline_top_r <= deadline_top_sum;
+      deadline_top_r <= deadline_top_carried;
     end else begin
       push_step_r                            <= queue_push;
       deadline_carry_r                       <= 1'b0;
@@ -595,6 +591,11 @@ module pcp_ecg_frontend
   assign o_counts        = counts_r;
 
   // assertions
+  // the period reaches no further than the middle part of the deadline
+  if (ECG_PERIOD_W > DEADLINE_TOP_AT) begin : g_period_width
+    $error("pcp_ecg_frontend: the period reaches the top part of the deadline");
+  end
+
 `ifndef SYNTHESIS
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> !queue_full)
