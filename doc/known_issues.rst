@@ -54,14 +54,14 @@ Failing tests and unmet targets
        stages still take one clock each (entry above). Because that unit
        misses by far, synthesis relaxes the whole run, and every other unit
        meets the clock inside pcp_top all the same, the clock fit with the
-       least margin (+0.23 ns). The default build was last synthesized whole
-       before the latest changes to the R-wave units, the ECG front end and
-       the APB read data. It missed by 15.75 ns, and besides the coincidence
-       unit the R-wave detector (-1.90 ns), the R-wave filter (-1.07 ns), the
-       ECG front end (-0.31 ns) and PRDATA (-0.10 ns) missed. Those paths
-       were shortened and the changed units meet the clock alone (``make
-       synth-units``), but the default build has not been synthesized whole
-       on them. The figures are in ``syn/README.rst``.
+       least margin (+0.23 ns). ``make synth`` of the default build misses
+       by 15.38 ns on 32,938 of 173,434 endpoints. Besides the coincidence
+       unit, two endpoints of the ingress miss by 0.44 ns, on the path from
+       stage 2 through the calibration select and the gain product into
+       stage 3, and one of the beat classifier by 0.002 ns, on its 48-bit
+       work sum. Both paths meet the clock in the small build and with the
+       unit alone, and they have not been shortened. The figures are in
+       ``syn/README.rst``.
    * - Pairing proof of the coincidence unit
      - ``make formal-coinc`` is a bounded check of 25 clocks and does not
        reach that depth in a usable time, so it fails and is left out of
