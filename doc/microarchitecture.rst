@@ -56,11 +56,12 @@ back its frontier (``i_frontier``), which the ingress uses when it rejoins.
 rejoin time in that clock.
 
 The merge keeps one pending stale and one pending recovery marker per sector
-(``stale_pend_r``, ``recover_pend_r``). To keep a sector to one marker at a
-time, it returns ``o_marker_busy`` for each sector, high from the clock in
-which ``i_stale`` rises or ``i_rejoin`` pulses until the marker has been loaded
-into the output lanes. While it is high the ingress makes no stale declaration,
-and a stale sector holds TREADY low instead of rejoining. The busy bit includes
+(``stale_pend_r``, ``recover_pend_r`` of ``pcp_merge_markers``). To keep a
+sector to one marker at a time, it returns ``o_marker_busy`` for each sector,
+high from the clock in which ``i_stale`` rises or ``i_rejoin`` pulses until
+the marker has been loaded into the output lanes. While it is high the ingress
+makes no stale declaration, and a stale sector holds TREADY low instead of
+rejoining. The busy bit includes
 the event's own first clock because the pending bit is set a clock later. A
 stalled merge output therefore backpressures a rejoining sector for as long as
 the stall lasts, and a silent sector whose recovery marker is still pending
@@ -664,8 +665,15 @@ and the classifier) each use an instance of the common sequential divider
 ``pcp_divider``. It takes one quotient bit per clock in non-restoring form,
 so a step is one adder of the divisor width plus two bits with no select
 after it, and a last clock corrects a negative remainder. A divide of an N-bit
-numerator takes N + 1 clocks from start to done. The clock fit's slope has a
-divider of its own, described with the clock fit.
+numerator takes N + 1 clocks from start to done. Two parameters shorten or
+split the work. With QUOTIENT_W below N, the numerator bits above QUOTIENT_W
+are loaded as the first partial remainder and only QUOTIENT_W steps are run.
+The caller must keep those bits below the divisor, which must not be zero.
+With SPLIT_STEP set, the carry-select block sums of a step are registered in
+its first clock and selected in its second, and the correction takes the same
+adder over two clocks. A divide then takes QUOTIENT_W + 1 steps of one or two
+clocks. The clock fit's slope has a divider of
+its own, described with the clock fit.
 
 R-wave filter and detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -677,7 +685,7 @@ the median window in one clock and takes the median in the next, then runs the
 anti-alias filter and, on every fourth sample, the band-pass filter on one
 multiplier. Both filters are symmetric, so taps k and N-1-k are added before
 they are multiplied, which leaves 17 anti-alias and 30 band-pass steps. A step
-passes six registers:
+passes eight registers:
 
 .. table:: Filter multiply-accumulate pipeline
 
@@ -687,8 +695,11 @@ passes six registers:
    Taps       The two taps and the coefficient, selected by the step count
    Operand    The 25-bit tap sum, and the coefficient as two signed 9-bit
               digits (the high digit adds the sign bit of the low one)
-   Parts      The two 25x9 partial products
-   Product    Their sum, 43 bits
+   Quarters   Each digit times the low 12 and the high 13 bits of the tap sum
+   Parts      The two 25x9 partial products, each the sum of its two quarters
+   Join       Bits 23 to 0 of their 43-bit sum and its carry, and the upper
+              bits of both partial products
+   Product    The 43-bit sum, its upper bits added with the carry
    Low half   Bits 23 to 0 of the 48-bit sum and their carry
    High half  Bits 47 to 24, with the carry of the step before
    ========== ================================================================
@@ -698,7 +709,7 @@ output is the saturated sum shifted right by 17. The anti-alias output is
 registered, the first hum sum and the difference for the second are formed in
 the next two clocks, and the second hum sum in the clock after. In ``make
 test-one T=rwave_ncc_basic``, which prints them, a sample with a band value
-takes 69 clocks from input to record and the others 32. The delay lines are
+takes 73 clocks from input to record and the others 34. The delay lines are
 shift registers in flops: nine raw values, 33 median outputs, 59 decimated
 values (1,416 bits), 40 anti-alias outputs and 33 first hum sums (990 bits).
 
@@ -714,19 +725,22 @@ refractory period, lead-off, counters) and four parts:
                          (1,728 bits), exact energy, one multiplier; 66 products per band
                          sample (two squares and the cross sum), 64 for the template energy
    ``pcp_rwave_metric``  Threshold, strong-metric and candidate comparisons on 24-bit
-                         mantissas with exponents, six products on one multiplier in 5
-                         clocks each, 32 clocks in all
+                         mantissas with exponents, six products on one multiplier in 6
+                         clocks each, 39 clocks in all
    ``pcp_rwave_refine``  History of the hum sums in ``pcp_ram_1p`` (512 x 64, one write and
                          one read per sample, two more reads per band record for the
                          baseline points), the 11-entry window and its copy taken at
-                         each band record, the parabola divider (47 by 38 bits) and the
-                         lag-times-period product as six 19x8 products, one a clock
+                         each band record, the parabola divider (9 quotient bits, a
+                         38-bit divisor, steps of two clocks) and the lag-times-period
+                         product as six 19x8 products, one a clock
    ``pcp_divider``       The declared peak's metric (41 by 24 bits)
    ===================== ===================================================================
 
 The multipliers of the correlation and the metric form a 24x24 product from
-three 24x8 partial products in one clock (the top digit signed in the
-correlation), add two of them in the next and the third in the clock after.
+three 24x8 partial products (the top digit signed in the correlation). Each
+partial product is formed as two 12x8 products in one clock and joined in
+the next, and two partial products are added in the clock after that and the
+third in the clock after.
 The correlation then adds each product to its energy or cross sum in halves of
 27 and 28 bits, the high half a clock after the low one, and subtracts the
 square that leaves the window as its complement with a carry in.
@@ -750,18 +764,28 @@ judging.
 The refinement reads the two baseline points of each band record in the two
 clocks after its window entry, 14 and 398 entries behind the write address
 (which has moved on by one), and forms their rise a clock later. The levels of
-the held window are formed within six clocks of each band record, while the
+the held window are formed within seven clocks of each band record, while the
 refinement is idle and long before a declaration can refer to that record.
 Each entry is scaled by 384 in the clock after it is held, the rise times the
 entry's index is registered, and the two are added in halves over two clocks.
-Added in one clock, the 49-bit sum missed the clock in synthesis. The search
-and the parabola take the levels without their low 12 bits. With those bits
-the divider would need twelve more steps, and the R-wave would leave more than
-256 clocks after its declaring sample.
+Added in one clock, the 49-bit sum missed the clock in synthesis. The rise
+times the index is formed in the same way, on the two halves of the rise, and
+joined a clock later. The search and the parabola take the levels without
+their low 12 bits, which keeps the divisor at 38 bits. The neighbours'
+difference and sum, the curvature and the magnitude of the difference are
+each added in halves over two clocks.
 
-In ``make test-one T=rwave_ncc_basic`` a band record is judged at most 106
-clocks after it arrives and an R-wave leaves at most 181 clocks after its band
-record (250 clocks after the declaring sample entered the filter), so the
+The vertex offset is limited to half a sample, and it reaches that limit
+exactly when the magnitude of ``newer - older`` is at least the curvature.
+One compare decides that case, which skips the divider. Otherwise the
+quotient has at most 9 bits, and the divider starts with the magnitude as its
+partial remainder and takes 9 steps of two clocks. The step of one clock
+missed the clock inside pcp_top, and steps of two clocks over all 47 bits would
+take the R-wave past 256 clocks after its declaring sample.
+
+In ``make test-one T=rwave_ncc_basic`` a band record is judged at most 114
+clocks after it arrives and an R-wave leaves at most 164 clocks after its band
+record (237 clocks after the declaring sample entered the filter), so the
 detector keeps up with a sample every 128 clocks. The window
 copy is needed because at that rate the next record shifts the window before
 the declaration is made. The template is the accumulated sum scaled by a
@@ -803,8 +827,9 @@ held low through reset gives no edge. A two-stage delay line of local time
 gives the time of the edge that the synchronizer saw two clocks earlier.
 
 The front end has three parts. A control state machine runs OFF, START, RUN,
-DRAIN and STOP. The SPI engine sends one frame at a time from a 24-bit shift
-register and a half-period counter loaded with SPI_DIV at the frame start. The
+DRAIN and STOP. The SPI engine (``pcp_ecg_spi``) sends one frame at a time
+from a 24-bit shift register and a half-period counter loaded with SPI_DIV at
+the frame start. The
 timeline assigns indices. It holds one pending arrival, the next index and the
 deadline in 48.16. In each clock it either gives the index to the pending
 arrival (timed, or an overrun while a DATA frame is busy) or declares it
@@ -815,12 +840,15 @@ each index between the line's index and the next one (at most 15, by
 assertion). The timeline waits meanwhile, so no arrival is judged against a
 stale deadline.
 
-The deadline is held in two 32-bit halves, and the high half takes the carry
-of the low half one clock later. The timeline also waits for the step of the
-last decision and for that carry, so no compare of the 48-bit times runs into
-an adder. A decision therefore takes three clocks, far below the 128 clocks
-of a sample. The counters count from registered events, one clock after the
-sample leaves or the lead goes off.
+The deadline is held in three parts of 32, 16 and 16 bits, and each part
+takes the carry of the part below one clock later. The timeline also waits
+for the step of the last decision and for those carries, so no compare of the
+48-bit times runs into an adder. A decision therefore takes three clocks, or
+four when the middle part carries, far below the 128 clocks of a sample. The
+distance from a new line's index to the next index, which sets the number of
+steps, is formed in two 16-bit halves over the clock of the update and the
+clock after it. The counters count from registered events, one clock after
+the sample leaves or the lead goes off.
 
 Assigned indices wait in a four-entry ``pcp_fifo`` for the value of their DATA
 frame. An untimed entry leaves at once with the last value, and a timed one

@@ -40,11 +40,13 @@ module pcp_ecg_frontend
 
   localparam int ENTRY_W = $bits(slot_entry_t);
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int BIT_COUNT_W = $clog2(SPI_FRAME_W + 1);
   localparam logic signed [ECG_SAMPLE_W+1:0] RAIL_HIGH = (ECG_SAMPLE_W + 2)'(2 ** (ECG_SAMPLE_W - 1) - 1);
   localparam logic signed [ECG_SAMPLE_W+1:0] RAIL_LOW = -(ECG_SAMPLE_W + 2)'(2 ** (ECG_SAMPLE_W - 1));
   localparam int DEADLINE_LOW_W = FIX_W / 2;
-  localparam int DEADLINE_HIGH_W = FIX_W - DEADLINE_LOW_W;
+  localparam int DEADLINE_MID_W = (FIX_W - DEADLINE_LOW_W) / 2;
+  localparam int DEADLINE_TOP_W = FIX_W - DEADLINE_LOW_W - DEADLINE_MID_W;
+  localparam int DEADLINE_TOP_AT = DEADLINE_LOW_W + DEADLINE_MID_W;
+  localparam int INDEX_LOW_W = ECG_INDEX_W / 2;
 
   typedef enum logic [2:0] {
     C_OFF,
@@ -56,21 +58,6 @@ module pcp_ecg_frontend
     C_STOP,
     C_STOP_GAP
   } control_state_e;
-
-  typedef enum logic [2:0] {
-    SPI_IDLE,
-    SPI_LEAD,
-    SPI_HIGH,
-    SPI_LOW,
-    SPI_TRAIL,
-    SPI_GAP
-  } spi_state_e;
-
-  typedef enum logic [1:0] {
-    FRAME_NONE,
-    FRAME_COMMAND,
-    FRAME_DATA
-  } frame_request_e;
 
   // data ready and local time at the arrival edge
   logic drdy_sync;
@@ -85,21 +72,12 @@ module pcp_ecg_frontend
   logic armed;
 
   // spi engine
-  spi_state_e spi_state_r;
   frame_request_e frame_request;
   logic [SPI_COMMAND_W-1:0] command;
-  logic [SPI_DIV_W-1:0] div_r;
-  logic [SPI_DIV_W-1:0] half_r;
-  logic [BIT_COUNT_W-1:0] bits_r;
-  logic [SPI_FRAME_W-1:0] tx_r;
-  logic [SPI_FRAME_W-1:0] rx_r;
-  logic data_frame_r;
-  logic cs_n_r;
-  logic sclk_r;
-  logic mosi_r;
-  logic half_end;
+  logic spi_idle;
   logic frame_done;
   logic data_done;
+  logic [SPI_FRAME_W-1:0] spi_rx;
 
   // timeline
   fit_line_t line_r;
@@ -108,19 +86,26 @@ module pcp_ecg_frontend
   logic pending_r;
   time_t pending_time_r;
   logic [DEADLINE_LOW_W-1:0] deadline_low_r;
-  logic [DEADLINE_HIGH_W-1:0] deadline_high_r;
+  logic [DEADLINE_MID_W-1:0] deadline_mid_r;
+  logic [DEADLINE_TOP_W-1:0] deadline_top_r;
+  logic deadline_mid_carry_r;
   logic deadline_carry_r;
   logic [DEADLINE_LOW_W:0] deadline_low_sum;
-  logic [DEADLINE_HIGH_W-1:0] deadline_high_sum;
-  logic [DEADLINE_HIGH_W-1:0] deadline_high_carried;
+  logic [DEADLINE_MID_W:0] deadline_mid_sum;
+  logic [DEADLINE_MID_W:0] deadline_mid_carried;
+  logic [DEADLINE_TOP_W-1:0] deadline_top_carried;
   logic deadline_step;
   logic push_step_r;
   logic deadline_ok_r;
   logic catching_r;
   logic [CATCH_UP_W-1:0] catch_up_r;
   logic [ECG_PERIOD_W-1:0] period_r;
-  logic [ECG_INDEX_W-1:0] catch_distance;
-  logic [ECG_INDEX_W-1:0] catch_distance_r;
+  logic [INDEX_LOW_W+1:0] catch_low;
+  logic [INDEX_LOW_W-1:0] catch_low_r;
+  logic [1:0] catch_carry_r;
+  logic [ECG_INDEX_W-INDEX_LOW_W-1:0] catch_index_high_r;
+  logic [ECG_INDEX_W-INDEX_LOW_W-1:0] catch_line_high_r;
+  logic [ECG_INDEX_W-INDEX_LOW_W-1:0] catch_high;
   logic catch_start_r;
   time_t deadline_time;
   logic pending_late;
@@ -236,13 +221,13 @@ module pcp_ecg_frontend
       restart_r <= 1'b0;
       case (control_r)
         C_OFF: begin
-          if (i_enable && spi_state_r == SPI_IDLE) begin
+          if (i_enable && spi_idle) begin
             restart_r <= 1'b1;
             control_r <= C_START_REQUEST;
           end
         end
         C_START_REQUEST: begin
-          if (spi_state_r == SPI_IDLE) begin
+          if (spi_idle) begin
             control_r <= C_START;
           end
         end
@@ -262,7 +247,7 @@ module pcp_ecg_frontend
           end
         end
         C_STOP_REQUEST: begin
-          if (spi_state_r == SPI_IDLE) begin
+          if (spi_idle) begin
             control_r <= C_STOP;
           end
         end
@@ -272,7 +257,7 @@ module pcp_ecg_frontend
           end
         end
         C_STOP_GAP: begin
-          if (spi_state_r == SPI_IDLE) begin
+          if (spi_idle) begin
             control_r <= C_OFF;
           end
         end
@@ -282,89 +267,30 @@ module pcp_ecg_frontend
   end
 
   // spi engine
-  assign half_end   = (half_r == SPI_DIV_W'(1));
-  assign frame_done = (spi_state_r == SPI_TRAIL) && half_end;
-  assign data_done  = frame_done && data_frame_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      spi_state_r  <= SPI_IDLE;
-      div_r        <= SPI_DIV_W'(1);
-      half_r       <= '0;
-      bits_r       <= '0;
-      tx_r         <= '0;
-      rx_r         <= '0;
-      data_frame_r <= 1'b0;
-      cs_n_r       <= 1'b1;
-      sclk_r       <= 1'b0;
-      mosi_r       <= 1'b0;
-    end else begin
-      if (spi_state_r != SPI_IDLE) begin
-        half_r <= half_end ? div_r : half_r - 1'b1;
-      end
-      case (spi_state_r)
-        SPI_IDLE: begin
-          if (frame_request != FRAME_NONE) begin
-            div_r        <= i_spi_div;
-            half_r       <= i_spi_div;
-            data_frame_r <= (frame_request == FRAME_DATA);
-            cs_n_r       <= 1'b0;
-            if (frame_request == FRAME_DATA) begin
-              bits_r <= BIT_COUNT_W'(SPI_FRAME_W);
-              tx_r   <= '0;
-              mosi_r <= 1'b0;
-            end else begin
-              bits_r <= BIT_COUNT_W'(SPI_COMMAND_W);
-              tx_r   <= {command, (SPI_FRAME_W - SPI_COMMAND_W)'(0)};
-              mosi_r <= command[SPI_COMMAND_W-1];
-            end
-            spi_state_r <= SPI_LEAD;
-          end
-        end
-        SPI_LEAD, SPI_LOW: begin
-          if (half_end) begin
-            sclk_r      <= 1'b1;
-            rx_r        <= {rx_r[SPI_FRAME_W-2:0], i_miso};
-            spi_state_r <= SPI_HIGH;
-          end
-        end
-        SPI_HIGH: begin
-          if (half_end) begin
-            sclk_r <= 1'b0;
-            bits_r <= bits_r - 1'b1;
-            if (bits_r == BIT_COUNT_W'(1)) begin
-              mosi_r      <= 1'b0;
-              spi_state_r <= SPI_TRAIL;
-            end else begin
-              tx_r        <= {tx_r[SPI_FRAME_W-2:0], 1'b0};
-              mosi_r      <= tx_r[SPI_FRAME_W-2];
-              spi_state_r <= SPI_LOW;
-            end
-          end
-        end
-        SPI_TRAIL: begin
-          if (half_end) begin
-            cs_n_r      <= 1'b1;
-            spi_state_r <= SPI_GAP;
-          end
-        end
-        SPI_GAP: begin
-          if (half_end) begin
-            spi_state_r <= SPI_IDLE;
-          end
-        end
-        default: spi_state_r <= SPI_IDLE;
-      endcase
-    end
-  end
+  pcp_ecg_spi u_spi (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_spi_div      (i_spi_div),
+      .i_frame_request(frame_request),
+      .i_command      (command),
+      .o_idle         (spi_idle),
+      .o_frame_done   (frame_done),
+      .o_data_done    (data_done),
+      .o_rx           (spi_rx),
+      .o_sclk         (o_sclk),
+      .o_cs_n         (o_cs_n),
+      .o_mosi         (o_mosi),
+      .i_miso         (i_miso)
+  );
 
   // timeline: every index is taken by an arrival or declared missing at its deadline
   // The deadline of index k is E(k-1) + 1.5 P on the latest fit line, kept in 48.16.
   // After a line update it is rebuilt by stepping P from the line's own index, one
   // step per clock, and decisions wait meanwhile so that no arrival is judged early.
-  // The deadline is added in two halves, the high half a clock behind the low one, and
-  // an index's step and the next index are added a clock after its decision. Decisions
-  // wait for the step and its carry, so that no compare runs into an adder.
+  // The deadline is added in three parts of 32, 16 and 16 bits, each a clock behind
+  // the one below, and an index's step and the next index are added a clock after its
+  // decision. Decisions wait for the step and its carries, so that no compare runs
+  // into an adder.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       line_r        <= '0;
@@ -377,10 +303,19 @@ module pcp_ecg_frontend
     end
   end
 
-  assign deadline_time = {deadline_high_r, deadline_low_r[DEADLINE_LOW_W-1:ECG_PERIOD_FRAC_W]};
-  assign catch_distance = next_index_r + ECG_INDEX_W'(push_step_r) - line_r.index;
+  assign deadline_time = {
+    deadline_top_r, deadline_mid_r, deadline_low_r[DEADLINE_LOW_W-1:ECG_PERIOD_FRAC_W]
+  };
+  // The distance from the line's index to the next index is taken in halves.
+  // The low half and its carry (up to two, with the pending step) are
+  // registered at the line update and the high half is added a clock later.
+  assign catch_low = (INDEX_LOW_W + 2)'(next_index_r[INDEX_LOW_W-1:0]) +
+      (INDEX_LOW_W + 2)'(push_step_r) + {2'b00, ~line_r.index[INDEX_LOW_W-1:0]} +
+      (INDEX_LOW_W + 2)'(1);
+  assign catch_high = catch_index_high_r + ~catch_line_high_r +
+      (ECG_INDEX_W - INDEX_LOW_W)'(catch_carry_r);
   assign deciding = armed && !catching_r && !line_update_r && !catch_start_r && !push_step_r &&
-      !deadline_carry_r;
+      !deadline_carry_r && !deadline_mid_carry_r;
   assign pending_late = pending_r && deadline_ok_r && time_after(pending_time_r, deadline_time);
   assign deadline_passed = deadline_ok_r && time_after(arrival_time, deadline_time);
   assign take_arrival = deciding && pending_r && !pending_late;
@@ -399,49 +334,61 @@ module pcp_ecg_frontend
 
   assign queue_push = take_arrival || take_missing;
 
-  // deadline halves
+  // deadline in three parts, each taking the carry of the one below a clock later
   assign deadline_step = catching_r ? (catch_up_r != '0) : push_step_r;
   assign deadline_low_sum = {1'b0, deadline_low_r} + {1'b0, period_r[DEADLINE_LOW_W-1:0]};
-  assign deadline_high_sum = deadline_high_r + DEADLINE_HIGH_W'(period_r >> DEADLINE_LOW_W) +
-      DEADLINE_HIGH_W'(deadline_carry_r);
-  assign deadline_high_carried = deadline_high_r + DEADLINE_HIGH_W'(deadline_carry_r);
+  assign deadline_mid_sum = (DEADLINE_MID_W + 1)'(deadline_mid_r) +
+      (DEADLINE_MID_W + 1)'(period_r[DEADLINE_LOW_W+:DEADLINE_MID_W]) +
+      (DEADLINE_MID_W + 1)'(deadline_carry_r);
+  assign deadline_mid_carried = (DEADLINE_MID_W + 1)'(deadline_mid_r) +
+      (DEADLINE_MID_W + 1)'(deadline_carry_r);
+  assign deadline_top_carried = deadline_top_r + DEADLINE_TOP_W'(deadline_mid_carry_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      deadline_low_r   <= '0;
-      deadline_high_r  <= '0;
-      deadline_carry_r <= 1'b0;
-      push_step_r      <= 1'b0;
+      deadline_low_r       <= '0;
+      deadline_mid_r       <= '0;
+      deadline_top_r       <= '0;
+      deadline_carry_r     <= 1'b0;
+      deadline_mid_carry_r <= 1'b0;
+      push_step_r          <= 1'b0;
     end else if (line_update_r && !restart_r) begin
       push_step_r <= 1'b0;
       {deadline_carry_r, deadline_low_r} <= {1'b0, line_r.time_fixed[DEADLINE_LOW_W-1:0]} +
           (DEADLINE_LOW_W + 1)'(line_r.period[DEADLINE_LOW_W:1]);
-      deadline_high_r <= line_r.time_fixed[FIX_W-1:DEADLINE_LOW_W] +
-          DEADLINE_HIGH_W'(line_r.period >> (DEADLINE_LOW_W + 1));
+      {deadline_mid_carry_r, deadline_mid_r} <=
+          (DEADLINE_MID_W + 1)'(line_r.time_fixed[DEADLINE_LOW_W+:DEADLINE_MID_W]) +
+          (DEADLINE_MID_W + 1)'(DEADLINE_MID_W'(line_r.period >> (DEADLINE_LOW_W + 1)));
+      deadline_top_r <= line_r.time_fixed[FIX_W-1:DEADLINE_TOP_AT];
     end else if (deadline_step) begin
       push_step_r <= 1'b0;
       {deadline_carry_r, deadline_low_r} <= deadline_low_sum;
-      deadline_high_r <= deadline_high_sum;
+      {deadline_mid_carry_r, deadline_mid_r} <= deadline_mid_sum;
+      deadline_top_r <= deadline_top_carried;
     end else begin
-      push_step_r      <= queue_push;
-      deadline_carry_r <= 1'b0;
-      deadline_high_r  <= deadline_high_carried;
+      push_step_r                            <= queue_push;
+      deadline_carry_r                       <= 1'b0;
+      {deadline_mid_carry_r, deadline_mid_r} <= deadline_mid_carried;
+      deadline_top_r                         <= deadline_top_carried;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      next_index_r     <= '0;
-      catch_distance_r <= '0;
-      catch_start_r    <= 1'b0;
-      pending_r        <= 1'b0;
-      pending_time_r   <= '0;
-      deadline_ok_r    <= 1'b0;
-      catching_r       <= 1'b0;
-      catch_up_r       <= '0;
-      period_r         <= '0;
-      data_busy_r      <= 1'b0;
-      data_request_r   <= 1'b0;
+      next_index_r       <= '0;
+      catch_low_r        <= '0;
+      catch_carry_r      <= '0;
+      catch_index_high_r <= '0;
+      catch_line_high_r  <= '0;
+      catch_start_r      <= 1'b0;
+      pending_r          <= 1'b0;
+      pending_time_r     <= '0;
+      deadline_ok_r      <= 1'b0;
+      catching_r         <= 1'b0;
+      catch_up_r         <= '0;
+      period_r           <= '0;
+      data_busy_r        <= 1'b0;
+      data_request_r     <= 1'b0;
     end else begin
       catch_start_r <= 1'b0;
       if (restart_r) begin
@@ -449,15 +396,18 @@ module pcp_ecg_frontend
         deadline_ok_r <= 1'b0;
         catching_r    <= 1'b0;
       end else if (line_update_r) begin
-        deadline_ok_r    <= 1'b0;
-        catching_r       <= 1'b0;
-        catch_start_r    <= 1'b1;
-        catch_distance_r <= catch_distance;
-        period_r         <= line_r.period;
+        deadline_ok_r      <= 1'b0;
+        catching_r         <= 1'b0;
+        catch_start_r      <= 1'b1;
+        catch_low_r        <= catch_low[INDEX_LOW_W-1:0];
+        catch_carry_r      <= catch_low[INDEX_LOW_W+1:INDEX_LOW_W];
+        catch_index_high_r <= next_index_r[ECG_INDEX_W-1:INDEX_LOW_W];
+        catch_line_high_r  <= line_r.index[ECG_INDEX_W-1:INDEX_LOW_W];
+        period_r           <= line_r.period;
       end else if (catch_start_r) begin
         catching_r <= line_r.valid;
-        catch_up_r    <= (catch_distance_r >= ECG_INDEX_W'(2 ** CATCH_UP_W)) ? '1 :
-            catch_distance_r[CATCH_UP_W-1:0];
+        catch_up_r <= (catch_high != '0 || catch_low_r[INDEX_LOW_W-1:CATCH_UP_W] != '0) ? '1 :
+            catch_low_r[CATCH_UP_W-1:0];
       end else if (catching_r) begin
         if (catch_up_r == '0) begin
           catching_r    <= 1'b0;
@@ -482,7 +432,7 @@ module pcp_ecg_frontend
         data_busy_r    <= 1'b1;
         data_request_r <= 1'b1;
       end else begin
-        if (spi_state_r == SPI_IDLE && frame_request == FRAME_DATA) begin
+        if (spi_idle && frame_request == FRAME_DATA) begin
           data_request_r <= 1'b0;
         end
         if (data_done) begin
@@ -576,7 +526,7 @@ module pcp_ecg_frontend
 
       if (data_done) begin
         data_ready_r <= 1'b1;
-        data_r       <= rx_r;
+        data_r       <= spi_rx;
       end else if (emit_timed) begin
         data_ready_r <= 1'b0;
       end
@@ -632,9 +582,6 @@ module pcp_ecg_frontend
     end
   end
 
-  assign o_sclk          = sclk_r;
-  assign o_cs_n          = cs_n_r;
-  assign o_mosi          = mosi_r;
   assign o_raw           = raw_r;
   assign o_raw_valid     = raw_valid_r;
   assign o_restart       = restart_r;
@@ -644,6 +591,11 @@ module pcp_ecg_frontend
   assign o_counts        = counts_r;
 
   // assertions
+  // the period reaches no further than the middle part of the deadline
+  if (ECG_PERIOD_W > DEADLINE_TOP_AT) begin : g_period_width
+    $error("pcp_ecg_frontend: the period reaches the top part of the deadline");
+  end
+
 `ifndef SYNTHESIS
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> !queue_full)
@@ -654,25 +606,32 @@ module pcp_ecg_frontend
       armed && drdy_fall |-> !pending_r || take_arrival)
   else $error("pcp_ecg_frontend: arrival before the previous one was placed");
 
+  logic [ECG_INDEX_W-1:0] catch_distance;
+  logic [ECG_INDEX_W-1:0] catch_expected_r;
+
+  assign catch_distance = next_index_r + ECG_INDEX_W'(push_step_r) - line_r.index;
+
+  always_ff @(posedge i_clk) begin
+    if (line_update_r) catch_expected_r <= catch_distance;
+  end
+
+  a_catch_up_halves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      catch_start_r && !restart_r && !line_update_r |=>
+      catch_up_r == ((catch_expected_r >= ECG_INDEX_W'(2 ** CATCH_UP_W)) ? '1 :
+      catch_expected_r[CATCH_UP_W-1:0]))
+  else $error("pcp_ecg_frontend: catch-up count differs from the index distance");
+
   a_catch_up_short :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       line_update_r && line_r.valid && !restart_r |->
       catch_distance < ECG_INDEX_W'(2 ** CATCH_UP_W))
   else $error("pcp_ecg_frontend: fit line too far behind the sample index");
 
-  a_sclk_inside_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sclk_r |-> !cs_n_r)
-  else $error("pcp_ecg_frontend: SCLK high outside a frame");
-
   a_one_data_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       data_done |-> !data_ready_r || emit_timed)
   else $error("pcp_ecg_frontend: sample read before the previous one left");
-
-  a_div_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      spi_state_r == SPI_IDLE && frame_request != FRAME_NONE |-> i_spi_div != '0)
-  else $error("pcp_ecg_frontend: frame started with SPI_DIV zero");
 
   a_index_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) raw_valid_r && $past(
