@@ -9,6 +9,67 @@ of their folder. ``make test`` runs those registered in ``TESTS`` and is part
 of ``make ci``. Those registered in ``LONG_RUN`` run in ``make long``, which
 must pass before every release.
 
+Runs of make ci and make long
+-----------------------------
+
+``make ci`` must take under 30 minutes on 8 cores and under 90 minutes on 2,
+which is about 150 processor minutes in all, with no single job over 25
+minutes. It prints the processor time of each step at its end, from the
+``.cpu`` file that each run leaves. It keeps at least one test of every unit
+and of every top-level feature, top_throughput, one reconfiguration under load
+(top_reconfig_load), one top-level ECG run (top_ecg_beats_1) and one detection
+seed (ecg_detect_1). The tests below run in ``make long`` instead. The
+processor minutes are those of one ``make test-one`` run on a loaded 8-core
+machine, or the figure given beside the test in its ``tests.mk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Tests
+     - Processor minutes
+     - Reason
+   * - top_wrap, top_wrap_window
+     - 11.1, 9.6
+     - They walk through all 1,125,899 time marks before the 48-bit wrap.
+   * - top_commit_tm_full
+     -
+     - top_reconfig_load commits both classes on 16 sectors in ``make ci``.
+   * - top_reconfig_load_2 to top_reconfig_load_4
+     - 6.6 to 9.9
+     - At least 32 commits of each class and every gate count in each seed.
+       top_reconfig_load asks for 8 of each class in ``make ci``.
+   * - top_ecg_frontend, top_ecg_clockfit, top_ecg_beats_2 to
+       top_ecg_beats_4, top_ecg_refractory
+     - 5.4 to 16.0
+     - A second of ECG time costs about 2.2 processor minutes.
+       top_ecg_beats_1 runs the whole ECG path in ``make ci``.
+   * - top_ecg_leadoff_long
+     - 38
+     - The lead-off alone must last 7.8 million clocks.
+   * - top_ecg_reconfig, top_ecg_reconfig_lead
+     - about 15 each
+     - Beat-source switches under commits of both classes over 26 beats.
+   * - top_random_2 to top_random_5
+     - 2.7 (top_random_2)
+     - top_random runs on seed 1 under both simulators, and the four builds
+       of the sweep run the same traffic.
+   * - top_default_build
+     - 2.0
+     - top_sweep_16s_2048c_g32 runs the same traffic, longer, on the same
+       16-sector, 2,048-crystal build.
+   * - top_commit_tm_2
+     - 2.4
+     - top_commit_tm runs on seed 1.
+   * - top_adaptive_band
+     - 6.1
+     - top_reconfig_load checks verdicts of the adaptive band against the
+       model at the top level, and beat_adaptive_band and
+       beat_adaptive_band_2 test the band in the classifier.
+   * - ecg_detect_2 to ecg_detect_8
+     - 0.9 (ecg_detect_2)
+     - ecg_detect_1 scores the detector in ``make ci``.
+
 Coverage
 --------
 

@@ -16,19 +16,23 @@ top_random_TOP := tb_top
 top_random_SEED := 1
 top_random_ARGS := +test=top_random $(TOP_SMALL) +max_cycles=400000
 
-TESTS += top_random_2
+# make ci runs top_random on seed 1 in both simulators and the same traffic on
+# the four builds of the sweep, so seeds 2 to 5 run in make long
+LONG_RUN += top_random_2
 top_random_2_FILES := $(TOP_DV)/tb_top.f
 top_random_2_TOP := tb_top
 top_random_2_SEED := 2
 top_random_2_ARGS := +test=top_random $(TOP_SMALL) +max_cycles=400000
 
-TESTS += top_random_3
+LONG_RUN += top_random_3
 top_random_3_FILES := $(TOP_DV)/tb_top.f
 top_random_3_TOP := tb_top
 top_random_3_SEED := 3
 top_random_3_ARGS := +test=top_random $(TOP_SMALL) +max_cycles=400000
 
-TESTS += top_default_build
+# top_sweep_16s_2048c_g32 runs the same random traffic, longer, on the same
+# 16-sector, 2,048-crystal build in make ci
+LONG_RUN += top_default_build
 top_default_build_FILES := $(TOP_DV)/tb_top.f
 top_default_build_TOP := tb_top
 top_default_build_SEED := 1
@@ -143,19 +147,20 @@ top_dma_pause_TOP := tb_top
 top_dma_pause_SEED := 1
 top_dma_pause_ARGS := +test=top_dma_pause $(TOP_SMALL) +max_cycles=300000
 
-TESTS += top_commit_tm_2
+# make ci has top_commit_tm on seed 1
+LONG_RUN += top_commit_tm_2
 top_commit_tm_2_FILES := $(TOP_DV)/tb_top.f
 top_commit_tm_2_TOP := tb_top
 top_commit_tm_2_SEED := 2
 top_commit_tm_2_ARGS := +test=top_commit_tm $(TOP_SMALL) +max_cycles=400000
 
-TESTS += top_random_4
+LONG_RUN += top_random_4
 top_random_4_FILES := $(TOP_DV)/tb_top.f
 top_random_4_TOP := tb_top
 top_random_4_SEED := 4
 top_random_4_ARGS := +test=top_random $(TOP_SMALL) +max_cycles=400000
 
-TESTS += top_random_5
+LONG_RUN += top_random_5
 top_random_5_FILES := $(TOP_DV)/tb_top.f
 top_random_5_TOP := tb_top
 top_random_5_SEED := 5
@@ -243,7 +248,10 @@ top_refractory_trigger_TOP := tb_top
 top_refractory_trigger_SEED := 1
 top_refractory_trigger_ARGS := +test=top_refractory_trigger $(TOP_SMALL) +max_cycles=400000 +beat_counters
 
-TESTS += top_adaptive_band
+# In make ci, top_reconfig_load has verdicts of the adaptive band checked against
+# the model and beat_adaptive_band and beat_adaptive_band_2 test the band in the
+# classifier. This run costs 6 processor minutes.
+LONG_RUN += top_adaptive_band
 top_adaptive_band_FILES := $(TOP_DV)/tb_top.f
 top_adaptive_band_TOP := tb_top
 top_adaptive_band_SEED := 1
