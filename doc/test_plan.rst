@@ -87,7 +87,9 @@ over all instances of its module.
 The unit tests in ``COVER_TESTS`` are those of the ECG front end and clock
 fit, the R-wave detector (rwave_refractory and rwave_leadoff), the beat
 classifier (beat_missed, beat_adaptive_band and beat_leadoff), the DMA
-writer, the configuration block and the ingress. The top-level testbench
+writer, the configuration block, the ingress and the merge
+(merge_unused_leaves_4 and merge_rejoin_race, which share the 4-sector build
+of the merge testbench). The top-level testbench
 does not drive the ECG pins, so the ECG and R-wave figures come from the unit
 testbenches alone.
 
@@ -218,6 +220,13 @@ top_sweep_16s_2048c_g32, top_table_access and top_smoke).
    * - All
      - 5,456 of 5,621 (97.1 %)
      - 1,381 of 1,478 (93.4 %)
+
+These runs did not include the two merge unit tests. On their own, on the
+present design, merge_unused_leaves_4 and merge_rejoin_race hit 340 of the
+merge's 350 lines (97.1 %) and 95 of its 98 branches (96.9 %), read by
+``dv/coverage/report.py`` from their Verilator data. Since the merge figures
+of ``make coverage`` are the union of all runs, they can only be higher. The
+whole of ``make coverage`` has not been run again since the two were added.
 
 The two exclusions left out 86 points. Of the 45 cover points, 41 were hit
 and 4 are known misses (c_hold_closed, c_wrap_open_prompt,
