@@ -182,10 +182,18 @@ Weaknesses
        9.9, coverage 6.9 (its unit builds and runs), lint 6.7 and elab 0.5.
        The top-level Verilator build failed to compile in that run and its
        time is not in the sum. Built alone it takes about 14 processor
-       minutes and its three runs about 3, so the whole is about 173
-       processor minutes, over the budget, and a 2-core machine would take
-       about 90 minutes or more. The largest parts of ``make test`` are the
-       16-sector top-level runs and the eight detection seeds.
+       minutes and its three runs about 3, so the whole was about 173
+       processor minutes. Since then the tests in the long-run table of the
+       test plan have moved to ``make long``. Their single runs (``make
+       test-one`` and ``make long``) took 29.9 processor minutes, and the two
+       merge unit tests added to the coverage runs take 4.1 (their build
+       with g++ and their runs). From these figures ``make ci`` should take
+       about 147 processor minutes, which is still above the 140 that leaves
+       room for the coincidence unit's pairing proof. It has not been run
+       whole since. The largest parts left are the top-level Verilator build
+       and top_random under it, top_ecg_beats_1 (about 13) and
+       top_reconfig_load (8.6), and in ``make mutants`` the surviving rows,
+       which run every test of their row.
    * - Time of ``make test-verilator``
      - The testbench is built without C++ optimization. Without coverage
        counters the 4-sector build took 14.4 processor minutes and the runs
