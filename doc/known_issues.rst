@@ -193,7 +193,13 @@ Weaknesses
        whole since. The largest parts left are the top-level Verilator build
        and top_random under it, top_ecg_beats_1 (about 13) and
        top_reconfig_load (8.6), and in ``make mutants`` the surviving rows,
-       which run every test of their row.
+       which run every test of their row. Verilator's own front end on the
+       top-level bench had used 6.5 processor minutes without finishing when
+       it was stopped on a loaded machine, so the C++ compiler sets only part
+       of that build's time. clang 14 compiled the merge testbench in 2.0
+       processor minutes against 4.0 with g++, with the same logs and
+       coverage, but the top-level bench has not been compiled with it, and
+       the builds still use g++.
    * - Time of ``make test-verilator``
      - The testbench is built without C++ optimization. Without coverage
        counters the 4-sector build took 14.4 processor minutes and the runs
