@@ -198,8 +198,9 @@ Weaknesses
        it was stopped on a loaded machine, so the C++ compiler sets only part
        of that build's time. clang 14 compiled the merge testbench in 2.0
        processor minutes against 4.0 with g++, with the same logs and
-       coverage, but the top-level bench has not been compiled with it, and
-       the builds still use g++.
+       coverage, but it spent over 9 processor minutes on a single C++ file
+       of each of the configuration and ingress testbenches without
+       finishing, so the builds stay with g++.
    * - Time of ``make test-verilator``
      - The testbench is built without C++ optimization. Without coverage
        counters the 4-sector build took 14.4 processor minutes and the runs
