@@ -166,10 +166,25 @@ Weaknesses
        9.9, coverage 6.9 (its unit builds and runs), lint 6.7 and elab 0.5.
        The top-level Verilator build failed to compile in that run and its
        time is not in the sum. Built alone it takes about 14 processor
-       minutes and its three runs about 3, so the whole is about 173
-       processor minutes, over the budget, and a 2-core machine would take
-       about 90 minutes or more. The largest parts of ``make test`` are the
-       16-sector top-level runs and the eight detection seeds.
+       minutes and its three runs about 3, so the whole was about 173
+       processor minutes. Since then the tests in the long-run table of the
+       test plan have moved to ``make long``. Their single runs (``make
+       test-one`` and ``make long``) took 29.9 processor minutes, and the two
+       merge unit tests added to the coverage runs take 4.1 (their build
+       with g++ and their runs). From these figures ``make ci`` should take
+       about 147 processor minutes, which is still above the 140 that leaves
+       room for the coincidence unit's pairing proof. It has not been run
+       whole since. The largest parts left are the top-level Verilator build
+       and top_random under it, top_ecg_beats_1 (about 13) and
+       top_reconfig_load (8.6), and in ``make mutants`` the surviving rows,
+       which run every test of their row. Verilator's own front end on the
+       top-level bench had used 6.5 processor minutes without finishing when
+       it was stopped on a loaded machine, so the C++ compiler sets only part
+       of that build's time. clang 14 compiled the merge testbench in 2.0
+       processor minutes against 4.0 with g++, with the same logs and
+       coverage, but it spent over 9 processor minutes on a single C++ file
+       of each of the configuration and ingress testbenches without
+       finishing, so the builds stay with g++.
    * - Time of ``make test-verilator``
      - The testbench is built without C++ optimization. Without coverage
        counters the 4-sector build took 14.4 processor minutes and the runs
@@ -191,28 +206,27 @@ Weaknesses
        beat_gate_codes and beat_queue_overflow (15 and 11 items never came
        out of the gate tagger). The random streams there differ from those
        of ``make test``, where all four pass, and none of the failures was
-       traced. The merge testbench builds and its runs pass there, but its
-       build took 4.5 processor minutes. The testbenches of the trigger, the
+       traced. The merge testbench is built at 4 sectors for
+       merge_unused_leaves_4 and merge_rejoin_race, and the 16-sector build
+       that its other tests use is not. The testbenches of the trigger, the
        RR history, the formatter, the coincidence unit and its review tests,
        the common blocks, tb_pcp_header_check and tb_pcp_top_config were not
        built with coverage. Of these, the history and formatter testbenches
        passed Verilator's lint, and the trigger and coincidence testbenches
        stopped it on a zero delay and on widths in the coincidence model,
        which the waivers now cover.
-   * - Coverage below target in two units
+   * - Coverage below target in the coincidence unit
      - With the runs of ``make coverage`` on the merged design the
        coincidence unit has 95.6 % of its lines and 88.1 % of its branches
-       hit, and the merge 90.6 % and 85.7 %, against 90 % of each. The merge
-       unit testbench lifted the merge to 98.3 % and 96.9 % before the marker
-       fix when its 11 runs were added, but its build takes 4.5 processor
-       minutes, so it is not in ``COVER_TESTS``. The coincidence unit
-       testbench (tb_pcp_coinc) was built once with coverage, by
-       ``make run-cov-coinc_sliding_window COVER_TESTS=coinc_sliding_window
-       VL_JOBS=1``: the C++ compiler
-       was killed on one file, at about 4.5 GB, after 18 processor minutes
-       of the build, so no unit test of the coincidence unit runs under
-       coverage. The uncovered arms are listed in
-       ``build/coverage/misses.txt``.
+       hit, against 90 % of each. The coincidence unit testbench
+       (tb_pcp_coinc) was built once with coverage, by ``make
+       run-cov-coinc_sliding_window COVER_TESTS=coinc_sliding_window
+       VL_JOBS=1``, and the C++ compiler was killed on one file, at about
+       4.5 GB, after 18 processor minutes of the build, so no unit test of
+       the coincidence unit runs under coverage. The uncovered arms are
+       listed in ``build/coverage/misses.txt``. The merge was at 85.7 % of
+       its branches in that run, and its two unit tests in ``COVER_TESTS``
+       have since been added (see the test plan).
    * - Cover points not hit in ``make ci``
      - Three points of ``dv/top/tb_top_cover.sv`` are hit by no top-level run
        of ``make ci`` and are listed in ``COVER_KNOWN_MISS``.
