@@ -413,7 +413,7 @@ module pcp_coinc_delay
 
       if (!stop) begin
         o_pop = o_pop + 1'b1;
-        if (lane.single || lane.dropped) begin
+        if (lane.single) begin
           last_set  = 1'b1;
           last_time = lane.entry.stamp;
         end
