@@ -282,21 +282,16 @@ the copy. Every test passes on the RTL itself.
        and the candidate queue has room, as if no partner buffer lay between
        them.
      - coinc_cr02_queue_deadlock
-     - Passes. The test runs under ALL, where every record is decided as soon
-       as it reaches the head, so a full queue always drains. The same stream
-       under BEST stops after 3 pairs.
+     - Fails: the input stops for 4,000 clocks with the output ready, with 22
+       of 1,616 items taken and no item out.
    * - CR-03
      - The decision takes its proven time from the newest single offered at
        the input, before the delayed match.
      - coinc_cr03_final_state
      - Fails, but only on the assertion in ``pcp_coinc_decide`` that a
-       decided record reads final state. The checks of the testbench pass.
-       An opener's delayed multiplicity reaches its slot only when its window
-       closes, so an early decision reads 0 and drops (a, c), which the model
-       also drops when c' lies in the window. In the control cases the merge
-       horizon closes the window before c' and x arrive. A copy of the
-       testbench that holds the horizon 5000 LSBs lower fails its checks on
-       63 missing pairs and passes on the RTL.
+       decided record reads final state. The checks of the testbench pass,
+       because an early decision reads a delayed multiplicity of 0 and drops
+       (a, c), which the model also drops when c' lies in the window.
    * - CR-04
      - The delayed match takes one single a clock, as one access a clock to
        the delay line would allow.

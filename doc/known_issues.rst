@@ -16,15 +16,15 @@ Features not built
    * - Feature
      - State
    * - Coincidence pipeline of the plan
-     - The stages and arrays of the plan are built, with three differences.
-       A record is decided once the final bits of its two singles are set,
-       not by a proven time against its key plus the widest W, and the
-       decision reads the narrow state straight from the flops of the ring
-       and the delay-line slots rather than through a registered read. The
-       enumeration and the decision select among the 80 delay-line slots.
-       The arrays add up to 40,496 bits against the plan's 20,000 or so,
-       because the delay lines keep full start times and the partner buffer
-       keeps every prompt partner's sequence number.
+     - The stages and arrays of the plan are built, with two differences.
+       The decision reads the narrow state of its two singles into registers
+       in the clock it takes them and gives its verdicts in the next, with no
+       bypass of same-clock writes, because every write that makes a state
+       final lands before the proven time passes the record's key plus the
+       widest W. The arrays add up to 35,372 bits against the plan's 20,000
+       or so, because the partner buffer, the candidate queue, the epoch hold
+       and the output queue keep complete arrivals, records and items, and
+       the delay-line slots are 80 of 50 bits.
    * - Place and route
      - Not run yet.
 
@@ -38,20 +38,24 @@ Failing tests and unmet targets
    * - Test or target
      - Reason
    * - Coincidence unit at 64 MHz
-     - The rebuilt unit misses the clock by far. Alone (``make synth-units
-       SYNTH_UNITS=pcp_coinc BUILDS=small``) it gives 401,195 cells, 5.37
-       mm\ :sup:`2` and a worst slack of -17.27 ns on 33,132 of 41,615
-       endpoints, 202 cells deep, from the valid bits of the open delayed
-       windows through the delayed match to the partner buffer. The delayed match takes both lanes
-       in one clock, each with the compares against 20 open windows, the rank
-       of the kept windows, their order and the best opener, and the prompt
-       match does the same for the open prompt list. Both stages must be cut
-       into several clocks, with the list state fed back, before the unit
-       can meet the clock.
+     - The unit misses the clock after its match stages were cut into
+       several clocks. Alone (``make synth-units SYNTH_UNITS=pcp_coinc
+       BUILDS=small``) it gives 372,574 cells, 5.03 mm\ :sup:`2` and a worst
+       slack of -2.01 ns on 10,693 of 41,736 endpoints, 73 cells deep, from
+       the valid bits of the open delayed windows to the credit count of the
+       delayed match. The rebuilt unit missed by 17.27 ns before the cut, so
+       this is the best figure of two attempts. Alone, the prompt match meets
+       the clock (+1.46 ns), as do the enumeration (+0.12 ns), the decision
+       (+0.04 ns), the ring and the epoch order, and the delayed match misses
+       by 1.20 ns, on paths from its input port and on 22 paths from the
+       free-slot search of its delay-line slots through the lane stall to the
+       slot writes. Finding the two free slots a clock ahead, and the credit
+       count's update from precomputed returns, are what is left to try.
    * - Timing at 64 MHz
      - ``make synth BUILDS=small`` misses the clock by 15.36 ns on 32,552 of
-       111,820 endpoints, every one of them in the coincidence unit, whose
-       stages still take one clock each (entry above). Because that unit
+       111,820 endpoints, every one of them in the coincidence unit, in a
+       run made before its match stages were cut into several clocks (entry
+       above), and the whole design has not been synthesized since. Because that unit
        misses by far, synthesis relaxes the whole run, and every other unit
        meets the clock inside pcp_top all the same, the clock fit with the
        least margin (+0.23 ns). ``make synth`` of the default build misses
@@ -81,6 +85,14 @@ Failing tests and unmet targets
        from reset to a depth of 5 clocks only, and its environment assumes
        that a sector goes stale only once the rejoin time has reached its
        horizon. The bound is checked in simulation by ``p_progress``.
+   * - Open mutant survivor M071
+     - The row that keeps the prompt match's closing tags at zero survives its
+       five tests (the epoch commit and hold tests, coinc_random_init and
+       coinc_sliding_window). The closing tags keep a tag's prompt windows
+       counted as open for the clock in which the last of them is written
+       into the ring, so the mutant can let the old epoch end one clock
+       early. Whether any stream shows that at the ports has not been
+       worked out, and no test has been written for it.
    * - Cost of the top-level ECG tests
      - At about 2,000 clocks a processor second, a second of ECG time at a
        sample every 130 clocks costs about 2.2 processor minutes. Measured
@@ -357,22 +369,15 @@ Weaknesses
        coinc_time_wrap_long, ingress_time_wrap).
    * - Review tests of the coincidence unit
      - ``dv/mutants/review_faults.sh`` applies the fault of each review case
-       to a copy of the RTL (see the design review). coinc_cr01_slot_reuse,
-       coinc_cr04_delay_rate and coinc_cr05_shared_credits fail on their
-       faults. coinc_cr02_queue_deadlock reaches its case (up to 117
-       candidate records ahead of a decidable head, against a queue of 8)
-       and still passes on a match that waits on the candidate queue,
-       because a head of the present unit does not wait for a later single
-       to pass the match. coinc_cr03_final_state passes on a decision that
-       skips the opener's final bit, with c' and x offered up to 41 clocks
-       after c, because (a, c) also waits for the final bit of c, which only
-       x sets, beside c'. Both tests can only catch their faults once a
-       record waits for the time proven after the delayed match. In
-       coinc_cr01_slot_reuse the unit took up to 64 singles after a group
-       under test while its pairs were inside it, and up to 49 singles while
-       a lone pair waited, past the 32 slots of the ring. A lone pair never
-       saw 64 singles enter while it waited, because the input waits on the
-       ring while the pair is inside.
+       to a copy of the RTL (see the design review), and each of the five
+       tests fails on its fault. coinc_cr03_final_state fails only on the
+       assertion of ``pcp_coinc_decide`` that a decided record reads final
+       state, while the checks of its testbench pass. In
+       coinc_cr01_slot_reuse the unit took up to 56 singles while a pair
+       under test was inside it and up to 51 while a lone pair waited, past
+       the 32 slots of the ring, so the slots were reused while the pair
+       waited. A lone pair never saw 64 singles enter, because the input
+       waits on the ring while the pair is inside.
    * - Pairing assertions of the coincidence unit
      - ``pcp_coinc_pairing_sva`` is bound into both unit testbenches of the
        coincidence unit. It checks at the ports that every pair that leaves

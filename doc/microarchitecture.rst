@@ -449,22 +449,23 @@ up to then has been decided.
    Output queue            pcp_coinc_order   8 x 96             768
    ======================= ================= ================== ==================
 
-The arrays add up to 38,800 bits. The two-lane queues (``pcp_coinc_fifo2``)
-put even and odd entries in two banks and cut the entry into slices, so no
-array passes 4,096 bits and no queue read selects among more than 32 entries.
-The delay-line slots are kept as separate arrays of one field each, every one
-under 4,096 bits, and the enumeration and the decision read them in banks of
-32. The input, hand-over and output queues are not in the plan. They let
-each stage take its ready from a registered count.
+The arrays add up to 35,372 bits, against about 20,000 in the plan. The
+two-lane queues (``pcp_coinc_fifo2``) put even and odd entries in two banks
+and cut the entry into slices, so no array passes 4,096 bits and no queue
+read selects among more than 32 entries. The delay-line slots are kept as
+separate arrays of one field each, every one under 4,096 bits, and the
+enumeration and the decision read them in banks of 32. The input, hand-over
+and output queues and the matched windows are not in the plan. The queues let
+each stage take its ready from a registered count, and the matched windows
+hold the delayed match's result for the rank stage.
 
-The delay lines keep the full start time and the sector and energy of every
-opener, which is where the unit spends most of its bits beyond the plan. The
-partner buffer and the candidate queue hold the complete arrival and the
-complete record that the plan describes. The epoch hold and the output queue
-keep each item as the unit gives it out, a coincidence as its kind, tag, key,
-crystals and TOF and a token as its kind, tag, time, flag, sector, code and
-value in the same 96 bits. The key of a held coincidence can lie any distance
-after the flagged mark, so it is kept whole.
+Beyond the plan, the bits go to the partner buffer and the candidate queue,
+which hold the complete arrival and the complete record that the plan
+describes, and to the epoch hold and the output queue, which keep each item
+as the unit gives it out, a coincidence as its kind, tag, key, crystals and
+TOF and a token as its kind, tag, time, flag, sector, code and value in the
+same 96 bits. The key of a held coincidence can lie any distance after the
+flagged mark, so it is kept whole.
 
 The unit has no parameter of the build, so the 4-sector and the 16-sector
 builds contain the same coincidence unit.
@@ -474,15 +475,15 @@ builds contain the same coincidence unit.
    ============================== ============================================ ==========================================
    Figure                         Value                                        Measured by
    ============================== ============================================ ==========================================
-   Cells, registers, area         401,195 cells, 41,177 registers,             ``make synth-units`` (pcp_coinc, small)
-                                  5,370,045 um2
-   Worst setup slack, slow corner -17.27 ns, 33,132 of 41,615 endpoints,       as above
-                                  202 cells deep, from the valid bits of the
-                                  open delayed windows through the delayed
-                                  match to the partner buffer
-   Output rate, W = 8 ns, every   1.999 items a clock over the busy clocks,    ``make test-one T=coinc_rate``
-   pair passing                   1.381 singles a clock in over the whole run
-   Output rate, uniform randoms   2.000 items a clock over the busy clocks     ``make test-one T=coinc_cr_rate_8ns``
+   Cells, registers, area         372,574 cells, 41,298 registers,             ``make synth-units`` (pcp_coinc, small)
+                                  5,034,791 um2
+   Worst setup slack, slow corner -2.01 ns, 10,693 of 41,736 endpoints,        as above
+                                  73 cells deep, from the valid bits of the
+                                  open delayed windows to the credit count
+                                  of the delayed match
+   Output rate, W = 8 ns, every   1.988 items a clock over the busy clocks,    ``make test-one T=coinc_rate``
+   pair passing                   1.373 singles a clock in over the whole run
+   Output rate, uniform randoms   1.998 items a clock over the busy clocks     ``make test-one T=coinc_cr_rate_8ns``
    at 96 Mcps, W = 8 ns
    Input rate, W = 1 ns           1.632 singles a clock                        ``make test-one T=coinc_rate_input``
    ============================== ============================================ ==========================================

@@ -2,8 +2,7 @@
 # fail. Each line has its reason. make synth lists the units it left out and
 # make synth-units prints KNOWN (or FIXED when one passes) for the others.
 
-# pcp_coinc alone misses the clock by 17.3 ns: its delayed match takes both
-# lanes against 20 open windows, ranks and orders the kept ones and finds the
-# best opener in one clock, and the prompt match does the same for its list.
-# The stages are not yet cut into several clocks; see the known issues.
+# pcp_coinc alone misses the clock by 2.01 ns, from the valid bits of the open
+# delayed windows to the credit count of the delayed match, and the delayed
+# match alone misses by 1.20 ns on its free-slot search; see the known issues.
 SYNTH_KNOWN_FAIL += pcp_coinc
