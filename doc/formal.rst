@@ -264,10 +264,9 @@ eight times on both sides of the prompt and delayed window edges (W = 250,
 D = 8000 LSBs, policy ALL, every sector pair passing), with the output always
 ready. At the last step every due pair must have left exactly once.
 
-The depth is ``FORMAL_COINC_DEPTH`` (default 18 steps). In simulation the
-last pair of such a stream left the small unit 9 clocks after the last single
-was taken at clock 4, so the default leaves a margin of 4 clocks, and a
-deeper pipeline needs the depth raised by its extra clocks.
+The depth is ``FORMAL_COINC_DEPTH`` (default 24 steps). A due pair that has
+not left by the last step fails the check, so a depth too short for the
+pipeline fails rather than passes.
 
 The check leaves out tokens, commits and the hold, DISCARD and BEST, the
 field-of-view mask, WINDOW_FULL and DELAY_FULL, the 48-bit wrap, other times,
@@ -276,11 +275,9 @@ that a full ring, buffer or queue of the default sizes causes. The unit tests
 cover these against the model, with ``pcp_coinc_pairing_sva`` bound into
 both coincidence testbenches.
 
-``make formal-coinc`` passed at depth 18: no assertion failed in 18 frames.
-It took 1,139 s of processor time (48 minutes of wall time on the shared
-machine under a load average of about 35), nearly all of it to read the RTL
-and build the model, and ``bmc3`` itself 104 s. That is over the 10
-processor minutes that ``make ci`` has for it, so the check is not part of
-``make formal``. A copy of the RTL with an injected output fault (lane 1
-repeating lane 0 whenever lane 1 is idle) made ``bmc3`` find a failing
-assertion in frame 8.
+``make formal-coinc`` is part of ``make formal`` and passed at depth 24 on
+the unit with its match stages cut into several clocks, in 577 s of processor
+time and 615 s of wall time. On the unit before that cut it passed at depth
+18, and a copy of that RTL with an injected output fault (lane 1 repeating
+lane 0 whenever lane 1 is idle) made ``bmc3`` find a failing assertion in
+frame 8.

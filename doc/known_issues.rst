@@ -66,16 +66,6 @@ Failing tests and unmet targets
        work sum. Both paths meet the clock in the small build and with the
        unit alone, and they have not been shortened. The figures are in
        ``syn/README.rst``.
-   * - Pairing proof of the coincidence unit
-     - ``make formal-coinc`` passes to depth 18 on a unit of reduced sizes
-       with a fixed two-a-clock stream of four singles at eight times (see
-       the formal proofs), but took 1,139 s of processor time, nearly all of
-       it to read the RTL and build the model, and peaked at 5.4 GB. That is
-       over the 10 processor minutes that ``make ci`` has for it, so it is
-       left out of ``make formal`` and ``make ci``. With free offers, output
-       ready and horizon the check reached frame 9 of 18 and was stopped.
-       The first invariant is checked in every coincidence unit test by
-       ``pcp_coinc_pairing_sva``.
    * - Progress proof of the merge
      - ``make formal-progress`` does not decide the progress bound
        (PROGRESS_BOUND = 16 clocks). Its bounded check of 17 clocks from a
@@ -133,6 +123,14 @@ Weaknesses
        rule past ``T + 2048`` and calibration offsets are not proved. The
        coincidence pairing invariant is not part of these two checks.
        doc/formal.rst lists the assumptions.
+   * - Pairing proof of the coincidence unit
+     - ``make formal-coinc`` is a bounded check of 24 clocks on a unit of
+       reduced sizes, with four singles of one epoch at eight fixed times,
+       policy ALL, fixed W and D and the output always ready, so it is not a
+       full proof. Tokens, commits, the hold, DISCARD and BEST, the mask,
+       WINDOW_FULL, DELAY_FULL, the wrap, backpressure and the waits of the
+       default sizes are left out and checked only in simulation, by
+       ``pcp_coinc_pairing_sva`` in the unit tests against the model.
    * - Merge after reset or a rejoin
      - The frontier can pass singles still in the tree when every sector goes
        stale within about five clocks of a single offered right after reset

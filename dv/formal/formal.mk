@@ -1,4 +1,4 @@
-# formal proofs of the merge and epoch invariants, each in its own job
+# formal proofs of the merge, epoch and pairing invariants, each in its own job
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_LIMIT := 1500
 
@@ -6,9 +6,7 @@ FORMAL_LIMIT := 1500
 
 -include dv/formal/coinc/coinc.mk
 
-# formal-coinc runs on its own, outside make ci, because building its model
-# takes longer than make ci has for it (see the known issues)
-formal: formal-merge formal-epoch
+formal: formal-merge formal-epoch formal-coinc
 
 formal-merge formal-epoch: formal-%:
 	@dv/formal/run_sby.sh dv/formal/$*/$*.sby $(FORMAL_OUT)/$* $(FORMAL_LIMIT)

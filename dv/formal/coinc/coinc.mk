@@ -5,7 +5,7 @@
 # last pair, plus a margin.
 FORMAL_COINC_OUT = $(BUILD)/formal/coinc
 FORMAL_COINC_TASK ?= small
-FORMAL_COINC_DEPTH ?= 18
+FORMAL_COINC_DEPTH ?= 24
 FORMAL_COINC_TIMEOUT ?= 3600
 
 .PHONY: formal-coinc
