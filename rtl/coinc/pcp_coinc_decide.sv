@@ -38,8 +38,12 @@ module pcp_coinc_decide
   logic [QUEUE_CW-1:0] queue_count;
   record_t head[2];
 
-  logic idle_r;
-  time_t horizon_r;
+  localparam int HORIZON_LAG = 6;
+
+  logic [HORIZON_LAG-1:0] idle_history_r;
+  time_t horizon_history_r[HORIZON_LAG];
+  logic idle_held;
+  time_t horizon_late;
   logic [WINDOW_W-1:0] widest_r;
 
   // decided records with the state of their singles
@@ -88,15 +92,24 @@ module pcp_coinc_decide
     else o_head = head[0].anchor;
   end
 
-  // The horizon proves a time only a clock after the match stages have closed
-  // their windows by it, so it is taken a clock late together with the idle bit.
+  // The match stages close windows by the horizon a few clocks after it
+  // arrives, and the prompt match writes their state into the ring a clock
+  // later still. The horizon therefore proves a time only HORIZON_LAG clocks
+  // late, and only if the unit stayed idle over all of them.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) idle_r <= 1'b0;
-    else idle_r <= i_idle;
+    if (!i_rst_n) idle_history_r <= '0;
+    else idle_history_r <= {idle_history_r[HORIZON_LAG-2:0], i_idle};
   end
 
   always_ff @(posedge i_clk) begin
-    horizon_r <= i_horizon;
+    horizon_history_r[0] <= i_horizon;
+    for (int i = 1; i < HORIZON_LAG; i++) horizon_history_r[i] <= horizon_history_r[i-1];
+  end
+
+  assign idle_held    = &idle_history_r;
+  assign horizon_late = horizon_history_r[HORIZON_LAG-1];
+
+  always_ff @(posedge i_clk) begin
     if (above(16'(i_settings[1].window), 16'(i_settings[0].window)))
       widest_r <= i_settings[1].window;
     else widest_r <= i_settings[0].window;
@@ -114,7 +127,7 @@ module pcp_coinc_decide
     logic [1:0] take;
     for (int k = 0; k < 2; k++) begin
       proven[k] = (i_last_valid && past_window(head[k].item.stamp, i_last_time, widest_r)) ||
-          (idle_r && past_window(head[k].item.stamp, horizon_r, widest_r));
+          (idle_held && past_window(head[k].item.stamp, horizon_late, widest_r));
     end
     take[0] = i_ready && queue_count != '0 &&
         (proven[0] ||
