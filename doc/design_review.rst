@@ -228,8 +228,8 @@ test or run that covers it. A row whose test is not yet written says so.
      - high
      - A record is decided once the time of the last single that has left
        the delayed match lies more than the wider W of the two tags after its
-       key (while the unit is empty, the horizon of the clock before counts
-       too). A window writes its final state when it closes, no later than
+       key (the horizon of six clocks before counts too, while the unit
+       stayed empty over them). A window writes its final state when it closes, no later than
        the clock edge at which the single that closes it moves that time, so
        the state read in the clock of the decision is final. A live single's
        delayed state is final when it leaves the delayed match and travels

@@ -83,6 +83,17 @@ Failing tests and unmet targets
        into the ring, so the mutant can let the old epoch end one clock
        early. Whether any stream shows that at the ports has not been
        worked out, and no test has been written for it.
+   * - ``make long``
+     - Not run to its end on this design. In one run with two jobs on a
+       shared machine, top_random_2 to top_random_5, top_default_build,
+       top_commit_tm_2, top_adaptive_band and ecg_detect_2 to ecg_detect_8
+       passed. top_ecg_leadoff_long (40.9 processor minutes), top_wrap (21)
+       and top_wrap_window (23) were stopped unfinished, the simulator having
+       restarted the two wrap runs from their start twice after an internal
+       fault of its own, and the long reconfiguration seeds,
+       top_commit_tm_full and the other top-level ECG runs did not start. On
+       a loaded machine the wall-clock limits of the ECG and wrap runs (2,400
+       s and 1,200 s) are too short for them.
    * - Cost of the top-level ECG tests
      - At about 2,000 clocks a processor second, a second of ECG time at a
        sample every 130 clocks costs about 2.2 processor minutes. Measured
@@ -170,31 +181,20 @@ Weaknesses
        top_missed_close_mark makes a close arrive about 2,600 clocks late.
    * - Time of ``make ci``
      - The aim is under 30 minutes on 8 cores and under 90 on 2, about 150
-       processor minutes in all, with no job over 25 minutes. ``make ci`` on a
-       clean clone, on 8 cores shared with other work, took 30 min 47 s
-       and printed 155.8 processor minutes: test 115.2, mutants 16.6, formal
-       9.9, coverage 6.9 (its unit builds and runs), lint 6.7 and elab 0.5.
-       The top-level Verilator build failed to compile in that run and its
-       time is not in the sum. Built alone it takes about 14 processor
-       minutes and its three runs about 3, so the whole was about 173
-       processor minutes. Since then the tests in the long-run table of the
-       test plan have moved to ``make long``. Their single runs (``make
-       test-one`` and ``make long``) took 29.9 processor minutes, and the two
-       merge unit tests added to the coverage runs take 4.1 (their build
-       with g++ and their runs). From these figures ``make ci`` should take
-       about 147 processor minutes, which is still above the 140 that leaves
-       room for the coincidence unit's pairing proof. It has not been run
-       whole since. The largest parts left are the top-level Verilator build
-       and top_random under it, top_ecg_beats_1 (about 13) and
-       top_reconfig_load (8.6), and in ``make mutants`` the surviving rows,
-       which run every test of their row. Verilator's own front end on the
-       top-level bench had used 6.5 processor minutes without finishing when
-       it was stopped on a loaded machine, so the C++ compiler sets only part
-       of that build's time. clang 14 compiled the merge testbench in 2.0
-       processor minutes against 4.0 with g++, with the same logs and
-       coverage, but it spent over 9 processor minutes on a single C++ file
-       of each of the configuration and ingress testbenches without
-       finishing, so the builds stay with g++.
+       processor minutes in all, with no job over 25 minutes. Two runs of
+       ``.ci/run`` on clean clones, on an otherwise idle 8-core machine,
+       took 21 min 37 s and 146.1 processor minutes, then, after a one-file
+       fix of the coincidence unit, 24 min 37 s and 167.5 processor minutes
+       (test 86.8, test-verilator 22.2, coverage 21.9, formal 20.5, mutants
+       13.3, lint 2.5, elab 0.4). The second run is over the aim, and the
+       spread between the two has not been explained. The largest parts are
+       the top-level Verilator build and top_random under it, the pairing
+       proof of the coincidence unit (about 10 minutes), top_ecg_beats_1
+       (about 13) and top_reconfig_load (8.6). clang 14 compiled the merge
+       testbench in 2.0 processor minutes against 4.0 with g++, but spent
+       over 9 processor minutes on a single C++ file of each of the
+       configuration and ingress testbenches without finishing, so the
+       builds stay with g++.
    * - Time of ``make test-verilator``
      - The testbench is built without C++ optimization. Without coverage
        counters the 4-sector build took 14.4 processor minutes and the runs
@@ -225,18 +225,15 @@ Weaknesses
        passed Verilator's lint, and the trigger and coincidence testbenches
        stopped it on a zero delay and on widths in the coincidence model,
        which the waivers now cover.
-   * - Coverage below target in the coincidence unit
-     - With the runs of ``make coverage`` on the merged design the
-       coincidence unit has 95.6 % of its lines and 88.1 % of its branches
-       hit, against 90 % of each. The coincidence unit testbench
-       (tb_pcp_coinc) was built once with coverage, by ``make
-       run-cov-coinc_sliding_window COVER_TESTS=coinc_sliding_window
-       VL_JOBS=1``, and the C++ compiler was killed on one file, at about
-       4.5 GB, after 18 processor minutes of the build, so no unit test of
-       the coincidence unit runs under coverage. The uncovered arms are
-       listed in ``build/coverage/misses.txt``. The merge was at 85.7 % of
-       its branches in that run, and its two unit tests in ``COVER_TESTS``
-       have since been added (see the test plan).
+   * - Coverage of the coincidence unit
+     - ``make ci`` measured 96.5 % of the coincidence unit's lines and
+       90.2 % of its branches, only from the top-level Verilator runs. The
+       coincidence unit testbench (tb_pcp_coinc) was built once with
+       coverage, by ``make run-cov-coinc_sliding_window
+       COVER_TESTS=coinc_sliding_window VL_JOBS=1``, and the C++ compiler was
+       killed on one file, at about 4.5 GB, after 18 processor minutes of the
+       build, so no unit test of the coincidence unit runs under coverage.
+       The uncovered arms are listed in ``build/coverage/misses.txt``.
    * - Cover points not hit in ``make ci``
      - Three points of ``dv/top/tb_top_cover.sv`` are hit by no top-level run
        of ``make ci`` and are listed in ``COVER_KNOWN_MISS``.

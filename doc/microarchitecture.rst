@@ -398,9 +398,11 @@ stages, so the enumeration picks only while at most QUEUE_DEPTH - 6 records
 are queued.
 
 The proven time is the time of the last single that has left the delayed
-match. While the input queue and the hand-over queue are empty, the horizon
-of the clock before also counts, because the match stages close their windows
-by the horizon one clock after they see it. A record at the head of the
+match. A single dropped as WINDOW_FULL does not move it, because it closes no
+window. The horizon also counts, taken six clocks late and only if the input
+and hand-over queues stayed empty over those six clocks, because the match
+stages close their windows by the horizon a few clocks after they see it and
+the prompt match writes the state into the ring a clock later still. A record at the head of the
 candidate queue is decided once the proven time lies more than the wider W of
 the two tags after its key. A record that fails the mask, a record under ALL
 and a token are decided at once. Up to two records are decided a clock, in

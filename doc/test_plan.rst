@@ -170,15 +170,11 @@ no run hits fails ``make coverage``, unless it is listed in
 Results
 -------
 
-The figures below come from the runs of ``make coverage`` (top_smoke,
-top_registers and top_random under Verilator and the 43 unit runs of
-``COVER_TESTS``), run one by one on a shared machine and merged by
-``dv/coverage/report.py``. The cover points add the logs of 17 top-level
-tests of ``make test`` (top_axi_error, top_commit_mark_rwave, top_commit_tm,
-top_directed, top_dma_pause, top_missed_beats, top_random, top_reconfig_load,
-top_refractory_trigger, top_registers, top_ring_overflow,
-top_stale_open_window, top_stress_8ns, top_sweep_4s_2048c_g1,
-top_sweep_16s_2048c_g32, top_table_access and top_smoke).
+The figures below come from the coverage step of ``make ci`` on a clean clone
+(top_smoke, top_registers and top_random under Verilator and the unit runs of
+``COVER_TESTS``, 48 runs), merged by ``dv/coverage/report.py``. The cover
+points add the logs of 32 top-level tests of ``make test``. The coincidence
+unit's figures come from the top-level runs only.
 
 .. list-table::
    :header-rows: 1
@@ -188,47 +184,39 @@ top_sweep_16s_2048c_g32, top_table_access and top_smoke).
      - Lines hit
      - Branches hit
    * - beat
-     - 946 of 1,002 (94.4 %)
-     - 184 of 204 (90.2 %)
+     - 936 of 992 (94.4 %)
+     - 186 of 206 (90.3 %)
    * - coinc
-     - 1,315 of 1,352 (97.3 %)
-     - 297 of 334 (88.9 %)
+     - 1,244 of 1,289 (96.5 %)
+     - 276 of 306 (90.2 %)
    * - common
-     - 86 of 86 (100 %)
-     - 34 of 34 (100 %)
+     - 103 of 103 (100 %)
+     - 40 of 40 (100 %)
    * - config
-     - 326 of 326 (100 %)
-     - 62 of 62 (100 %)
+     - 328 of 328 (100 %)
+     - 64 of 64 (100 %)
    * - ecg
-     - 817 of 830 (98.4 %)
-     - 246 of 256 (96.1 %)
+     - 843 of 856 (98.5 %)
+     - 255 of 264 (96.6 %)
    * - ingress
-     - 291 of 291 (100 %)
-     - 97 of 98 (99.0 %)
+     - 332 of 332 (100 %)
+     - 111 of 112 (99.1 %)
    * - merge
-     - 314 of 347 (90.5 %)
-     - 84 of 98 (85.7 %)
+     - 343 of 353 (97.2 %)
+     - 99 of 102 (97.1 %)
    * - output
-     - 533 of 548 (97.3 %)
+     - 536 of 551 (97.3 %)
      - 143 of 146 (97.9 %)
    * - rwave
-     - 821 of 832 (98.7 %)
-     - 232 of 244 (95.1 %)
+     - 979 of 990 (98.9 %)
+     - 255 of 268 (95.1 %)
    * - top
      - 7 of 7 (100 %)
      - 2 of 2 (100 %)
    * - All
-     - 5,456 of 5,621 (97.1 %)
-     - 1,381 of 1,478 (93.4 %)
+     - 5,651 of 5,801 (97.4 %)
+     - 1,431 of 1,510 (94.8 %)
 
-These runs did not include the two merge unit tests. On their own, on the
-present design, merge_unused_leaves_4 and merge_rejoin_race hit 340 of the
-merge's 350 lines (97.1 %) and 95 of its 98 branches (96.9 %), read by
-``dv/coverage/report.py`` from their Verilator data. Since the merge figures
-of ``make coverage`` are the union of all runs, they can only be higher. The
-whole of ``make coverage`` has not been run again since the two were added.
-
-The two exclusions left out 86 points. Of the 45 cover points, 41 were hit
-and 4 are known misses (c_hold_closed, c_wrap_open_prompt,
-c_wrap_open_delayed and c_verdict_lead_off), listed in
+Of the 45 cover points, 42 were hit and 3 are known misses
+(c_wrap_open_prompt, c_wrap_open_delayed and c_verdict_lead_off), listed in
 ``doc/known_issues.rst``.
