@@ -331,9 +331,17 @@ that contain it. The mask and the policies apply to delayed pairs exactly as
 to prompt pairs, with these multiplicities and with the energy sums of the
 opener and the live single.
 
-The delay line holds up to DELAY_LINE_DEPTH = 64 openers whose delayed window
-has not yet closed. An opener that finds it full opens no delayed window and is
-counted as DELAY_FULL. A live single contained in more than OPEN_MAX delayed
+The delay line holds up to DELAY_LINE_DEPTH = 64 openers. An opener takes an
+entry when it opens its delayed window, and the entry is given back when that
+window closes. A window is closed by the first later live single whose time is
+past ``t_a + D_a + W_a``, by a live single that leaves it out as DELAY_FULL (see
+below), or by the hold as HOLD_CLOSED. An entry given back by live single x can be taken
+again only by an opener at least two places after x in the merge stream of
+singles, where every single counts, dropped or not, and tokens do not. Single
+x and the single right after it therefore still find the entry taken. An
+opener that finds all 64 entries taken opens no delayed window and is counted
+as DELAY_FULL. An entry freed by HOLD_CLOSED returns at a time that depends on
+clock timing. A live single contained in more than OPEN_MAX delayed
 windows is paired only with the OPEN_MAX windows that start earliest, whatever
 their epoch tags, and each window left out is closed and counted as
 DELAY_FULL. Around a commit the windows of the old and new tags are matched
