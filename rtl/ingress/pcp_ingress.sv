@@ -244,13 +244,14 @@ module pcp_ingress
   end
 
   // stage 2: range check, gain multiply, low halves of the offset and term
-  cal_t                       s2_cal;
-  logic                       s2_range_fail;
-  logic                       s2_accepted;
-  logic signed [OFFSET_W-1:0] s2_offset;
-  half_t                      s2_offset_wide;
-  half_t                      s2_margin;
-  stage3_t                    s3_nxt;
+  cal_t                           s2_cal;
+  logic                           s2_range_fail;
+  logic                           s2_accepted;
+  logic signed [    OFFSET_W-1:0] s2_offset;
+  half_t                          s2_offset_wide;
+  half_t                          s2_margin;
+  logic [ENERGY_W+GAIN_SPLIT-1:0] s2_scaled_low;
+  stage3_t                        s3_nxt;
 
   always_comb begin
     s2_cal = s2_table_r ? table_r[s2_r.bank_select] : s2_cal_r;
@@ -261,11 +262,13 @@ module pcp_ingress
     s2_offset = s2_r.cal_enable ? s2_cal.offset : '0;
     s2_offset_wide = half_t'(s2_offset);
     s2_margin = s2_r.idle ? WATERMARK_MARGIN[HALF_W-1:0] : DISORDER_MARGIN[HALF_W-1:0];
+    s2_scaled_low = s2_r.energy * s2_cal.gain[GAIN_SPLIT-1:0];
 
     s3_nxt.idle = s2_r.idle;
     s3_nxt.crystal = s2_r.crystal;
     s3_nxt.energy = s2_r.energy;
-    s3_nxt.scaled = s2_r.energy * s2_cal.gain;
+    s3_nxt.scaled_high = s2_r.energy * s2_cal.gain[GAIN_W-1:GAIN_SPLIT];
+    s3_nxt.scaled_low = PARTIAL_LOW_W'(s2_scaled_low >> GAIN_SPLIT);
     s3_nxt.cal_enable = s2_r.cal_enable;
     s3_nxt.stamp_high = s2_r.stamp[TIME_W-1:HALF_W];
     {s3_nxt.corrected_carry, s3_nxt.corrected_low} = {1'b0, s2_r.stamp[HALF_W-1:0]} +
@@ -278,17 +281,20 @@ module pcp_ingress
   end
 
   // stage 3: energy clamp and window, high halves of the corrected time and term
-  energy_t s3_energy;
-  half_t   s3_corrected_high;
-  half_t   s3_term_high;
-  stage4_t s4_nxt;
+  logic [PARTIAL_W-1:0] s3_scaled;
+  energy_t              s3_energy;
+  half_t                s3_corrected_high;
+  half_t                s3_term_high;
+  stage4_t              s4_nxt;
 
+  // product bits from GAIN_SPLIT up
   always_comb begin
+    s3_scaled = s3_r.scaled_high + PARTIAL_W'(s3_r.scaled_low);
     s3_energy = s3_r.energy;
-    if (s3_r.cal_enable && s3_r.scaled[PRODUCT_W-1]) begin
+    if (s3_r.cal_enable && s3_scaled[PRODUCT_W-1-GAIN_SPLIT]) begin
       s3_energy = ENERGY_MAX;
     end else if (s3_r.cal_enable) begin
-      s3_energy = s3_r.scaled[GAIN_FRAC_W+:ENERGY_W];
+      s3_energy = s3_scaled[GAIN_FRAC_W-GAIN_SPLIT+:ENERGY_W];
     end
 
     // the offset is sign-extended into the high half
@@ -716,6 +722,25 @@ module pcp_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    commit_expected_valid_r |-> commit_limit == commit_expected_r)
   else $error("pcp_ingress: commit limit differs from the commit time plus OFFSET_SPAN");
+
+  logic [PRODUCT_W-1:0] product_expected_r;
+  logic                 product_expected_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      product_expected_valid_r <= 1'b0;
+    end else if (s2_move) begin
+      product_expected_r       <= s2_r.energy * s2_cal.gain;
+      product_expected_valid_r <= 1'b1;
+    end
+  end
+
+  // idle beats read no calibration word, so their product is unknown
+  a_partial_products :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   product_expected_valid_r && !s3_r.idle && s3_r.cal_enable |->
+                   s3_scaled == PARTIAL_W'(product_expected_r >> GAIN_SPLIT))
+  else $error("pcp_ingress: partial products differ from the gain product");
 `endif
 
 endmodule

@@ -8,6 +8,13 @@ package pcp_ingress_pkg;
 
   localparam int RANGE_SHIFT = 12;
   localparam int PRODUCT_W = ENERGY_W + GAIN_W;
+
+  // The gain product is formed as two partial products in stage 2 and added
+  // in stage 3. The low partial product keeps only its bits above the split,
+  // because the bits below it are below the gain's fraction.
+  localparam int GAIN_SPLIT = GAIN_W / 2;
+  localparam int PARTIAL_W = ENERGY_W + GAIN_W - GAIN_SPLIT;
+  localparam int PARTIAL_LOW_W = ENERGY_W;
   localparam energy_t ENERGY_MAX = '1;
 
   // wide sums are split into two halves over two stages
@@ -57,22 +64,24 @@ package pcp_ingress_pkg;
     energy_t               energy_high;
   } stage2_t;
 
-  // stage 3: scaled energy, and calibrated time and horizon term in halves
+  // stage 3: partial products of the scaled energy, and calibrated time and
+  // horizon term in halves
   typedef struct packed {
-    logic                  idle;
-    logic [LOCAL_ID_W-1:0] crystal;
-    energy_t               energy;
-    logic [PRODUCT_W-1:0]  scaled;
-    logic                  cal_enable;
-    half_t                 stamp_high;
-    half_t                 corrected_low;
-    logic                  corrected_carry;
-    logic                  offset_negative;
-    half_t                 term_low;
-    logic                  term_borrow;
-    logic                  tag;
-    energy_t               energy_low;
-    energy_t               energy_high;
+    logic                     idle;
+    logic [LOCAL_ID_W-1:0]    crystal;
+    energy_t                  energy;
+    logic [PARTIAL_W-1:0]     scaled_high;
+    logic [PARTIAL_LOW_W-1:0] scaled_low;
+    logic                     cal_enable;
+    half_t                    stamp_high;
+    half_t                    corrected_low;
+    logic                     corrected_carry;
+    logic                     offset_negative;
+    half_t                    term_low;
+    logic                     term_borrow;
+    logic                     tag;
+    energy_t                  energy_low;
+    energy_t                  energy_high;
   } stage3_t;
 
   // stage 4: late check and horizon term
