@@ -278,7 +278,10 @@ module pcp_beat_classifier
     work_gate_delay_nxt = work_gate_delay_r;
     work_detect_latency_nxt = work_detect_latency_r;
     work_span_nxt = work_span_r;
-    work_sum_nxt = work_sum_r;
+    // The sum is taken every clock from registers that hold still from the
+    // sequencer's start to its last read, so that no state decode is on its
+    // 48-bit carry path.
+    work_sum_nxt = work_time_r + coarse_span({1'b0, work_gate_delay_r});
     work_base_nxt = work_base_r;
     work_start_nxt = work_start_r;
     work_apply_nxt = work_apply_r;
@@ -333,6 +336,7 @@ module pcp_beat_classifier
           leadoff_hold_nxt = 1'b0;
           if (beat_open_r) begin
             work_time_nxt = leadoff_time_r;
+            work_gate_delay_nxt = beat_gate_delay_r;
             state_nxt = STATE_LEADOFF_SUM;
           end
         end else if (beat_open_r && earlier_or_equal(miss_decide_r, i_local_time)) begin
@@ -402,7 +406,6 @@ module pcp_beat_classifier
           work_time_r[TIME_W-1:HALF_W] - beat_time_r[TIME_W-1:HALF_W] - half_t'(work_span_borrow_r),
           work_span_low_r
         };
-        work_sum_nxt = work_time_r + coarse_span({1'b0, work_gate_delay_r});
         work_decide_span_nxt = {1'b0, work_miss_limit_r} + {1'b0, work_detect_latency_r};
         state_nxt = STATE_CLASSIFY;
       end
@@ -481,7 +484,6 @@ module pcp_beat_classifier
       end
 
       STATE_LEADOFF_SUM: begin
-        work_sum_nxt = work_time_r + coarse_span({1'b0, beat_gate_delay_r});
         state_nxt = STATE_LEADOFF_CLOSE;
       end
 
