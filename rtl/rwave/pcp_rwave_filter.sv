@@ -25,6 +25,8 @@ module pcp_rwave_filter
   localparam int DATA_HIGH_W = PAIR_W - DATA_LOW_W;
   localparam int QUARTER_W = DATA_HIGH_W + COEF_HIGH_W;
   localparam int HALF_W = MAC_W / 2;
+  localparam int PAIR_LOW_W = HUM_PAIR_W / 2;
+  localparam int PAIR_HIGH_W = HUM_PAIR_W - PAIR_LOW_W;
   localparam logic signed [VALUE_W:0] RAIL_HIGH = (VALUE_W + 1)'(2 ** (VALUE_W - 1) - 1);
   localparam logic signed [VALUE_W:0] RAIL_LOW = -(VALUE_W + 1)'(2 ** (VALUE_W - 1));
   localparam logic [HALF_W-1:0] ROUND_HALF = HALF_W'(1) << (COEF_FRAC - 1);
@@ -51,8 +53,10 @@ module pcp_rwave_filter
   value_t hum50_line_r[HUM_50_TAPS];
   logic signed [HUM_SUM_W-1:0] hum60_line_r[HUM_60_TAPS];
   logic signed [HUM_SUM_W-1:0] hum_sum_r;
-  logic signed [HUM_SUM_W:0] hum_delta_r;
   logic signed [HUM_PAIR_W-1:0] hum_pair_r;
+  logic [PAIR_LOW_W-1:0] pair_low_r;
+  logic pair_carry_r;
+  logic [PAIR_HIGH_W-1:0] delta_high_r;
   full_t full_r;
   value_t aa_out_r;
   value_t band_r;
@@ -101,6 +105,9 @@ module pcp_rwave_filter
   logic signed [COEF_W-1:0] tap_coef;
 
   logic signed [HUM_SUM_W-1:0] hum_sum_nxt;
+  logic signed [HUM_SUM_W:0] hum_delta;
+  logic signed [HUM_PAIR_W-1:0] hum_delta_wide;
+  logic [PAIR_LOW_W:0] pair_low;
   logic signed [HUM_PAIR_W-1:0] hum_pair_nxt;
 
   // the rounding half is loaded into the sum at the start of a pass
@@ -195,7 +202,16 @@ module pcp_rwave_filter
   assign acc = {acc_high_r, acc_low_r};
   assign mac_result = saturate_mac(acc);
   assign hum_sum_nxt = hum_sum_r + HUM_SUM_W'(aa_out_r) - HUM_SUM_W'(hum50_line_r[HUM_50_TAPS-1]);
-  assign hum_pair_nxt = hum_pair_r + HUM_PAIR_W'(hum_delta_r);
+
+  // The pair sum is made in halves, the low half with the delta and its carry
+  // taken by the high half a clock later. The whole 35-bit sum had the least
+  // margin of the filter inside pcp_top.
+  assign hum_delta = (HUM_SUM_W + 1)'(hum_sum_r) - (HUM_SUM_W + 1)'(hum60_line_r[HUM_60_TAPS-1]);
+  assign hum_delta_wide = HUM_PAIR_W'(hum_delta);
+  assign pair_low = {1'b0, hum_pair_r[PAIR_LOW_W-1:0]} + {1'b0, hum_delta_wide[PAIR_LOW_W-1:0]};
+  assign hum_pair_nxt = {
+    hum_pair_r[HUM_PAIR_W-1:PAIR_LOW_W] + delta_high_r + PAIR_HIGH_W'(pair_carry_r), pair_low_r
+  };
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
@@ -204,8 +220,10 @@ module pcp_rwave_filter
       sample_r        <= '0;
       phase_r         <= '0;
       hum_sum_r       <= '0;
-      hum_delta_r     <= '0;
       hum_pair_r      <= '0;
+      pair_low_r      <= '0;
+      pair_carry_r    <= 1'b0;
+      delta_high_r    <= '0;
       full_r          <= '0;
       aa_out_r        <= '0;
       band_r          <= '0;
@@ -350,7 +368,9 @@ module pcp_rwave_filter
       end
 
       if (state_r == ST_HUM_DELTA) begin
-        hum_delta_r <= (HUM_SUM_W + 1)'(hum_sum_r) - (HUM_SUM_W + 1)'(hum60_line_r[HUM_60_TAPS-1]);
+        pair_low_r   <= pair_low[PAIR_LOW_W-1:0];
+        pair_carry_r <= pair_low[PAIR_LOW_W];
+        delta_high_r <= hum_delta_wide[HUM_PAIR_W-1:PAIR_LOW_W];
       end
 
       if (state_r == ST_PAIR) begin
