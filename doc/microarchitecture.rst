@@ -709,10 +709,11 @@ passes eight registers:
 
 The low half starts each filter at 2^16, so the rounding needs no add and the
 output is the saturated sum shifted right by 17. The anti-alias output is
-registered, the first hum sum and the difference for the second are formed in
-the next two clocks, and the second hum sum in the clock after. In ``make
-test-one T=rwave_ncc_basic``, which prints them, a sample with a band value
-takes 73 clocks from input to record and the others 34. The delay lines are
+registered and the first hum sum is formed in the next clock. In the clock
+after, the difference for the second hum sum is formed together with the low
+half of that sum, and the high half takes the carry in the clock after that.
+In ``make test-one T=rwave_ncc_basic``, which prints them, a sample with a
+band value takes 73 clocks from input to record and the others 34. The delay lines are
 shift registers in flops: nine raw values, 33 median outputs, 59 decimated
 values (1,416 bits), 40 anti-alias outputs and 33 first hum sums (990 bits).
 
