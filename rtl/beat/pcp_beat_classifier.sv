@@ -280,7 +280,8 @@ module pcp_beat_classifier
     work_span_nxt = work_span_r;
     // The sum is taken every clock from registers that hold still from the
     // sequencer's start to its last read, so that no state decode is on its
-    // 48-bit carry path.
+    // 48-bit carry path. A lead-off uses the gate delay of the open beat, which
+    // the work register still holds.
     work_sum_nxt = work_time_r + coarse_span({1'b0, work_gate_delay_r});
     work_base_nxt = work_base_r;
     work_start_nxt = work_start_r;
@@ -336,7 +337,6 @@ module pcp_beat_classifier
           leadoff_hold_nxt = 1'b0;
           if (beat_open_r) begin
             work_time_nxt = leadoff_time_r;
-            work_gate_delay_nxt = beat_gate_delay_r;
             state_nxt = STATE_LEADOFF_SUM;
           end
         end else if (beat_open_r && earlier_or_equal(miss_decide_r, i_local_time)) begin
@@ -655,6 +655,11 @@ module pcp_beat_classifier
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_r_applied |-> o_event_valid && o_event.commit)
   else $error("pcp_beat_classifier: commit applied without an event");
+
+  a_leadoff_gate_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == STATE_LEADOFF_SUM |-> work_gate_delay_r == beat_gate_delay_r)
+  else $error("pcp_beat_classifier: lead-off sum without the gate delay of the open beat");
 
   a_commit_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
