@@ -170,6 +170,16 @@ module pcp_rwave_detector
       .o_busy           (ncc_busy)
   );
 
+  // The amplitude times a threshold digit is written as a sum of shifted
+  // copies, which synthesis builds as an adder tree. As a signed multiply it
+  // had the least margin of the detector inside pcp_top.
+  function automatic logic signed [VALUE_W+4:0] times_nibble(value_t value, logic [3:0] nibble);
+    logic signed [VALUE_W+4:0] wide;
+    wide = (VALUE_W + 5)'(value);
+    return (nibble[0] ? wide : '0) + (nibble[1] ? wide <<< 1 : '0) +
+        (nibble[2] ? wide <<< 2 : '0) + (nibble[3] ? wide <<< 3 : '0);
+  endfunction
+
   assign adapted   = 16'((24'(detect_adapt_r) * 24'(peak_metric_r)) >> 8);
   assign threshold = (adapted > detect_threshold_r) ? adapted : detect_threshold_r;
 
@@ -193,8 +203,8 @@ module pcp_rwave_detector
       learn_threshold_r  <= i_settings.learn_threshold;
       detect_adapt_r     <= i_settings.detect_adapt;
       detect_threshold_r <= i_settings.detect_threshold;
-      boot_low_r         <= amplitude_r * signed'({1'b0, learn_threshold_r[3:0]});
-      boot_high_r        <= amplitude_r * signed'({1'b0, learn_threshold_r[7:4]});
+      boot_low_r         <= times_nibble(amplitude_r, learn_threshold_r[3:0]);
+      boot_high_r        <= times_nibble(amplitude_r, learn_threshold_r[7:4]);
       boot_level_r       <= 32'(boot_low_r) + (32'(boot_high_r) << 4);
       threshold_r        <= threshold;
       recover_r          <= i_filtered_valid && !i_filtered.sample.leadoff && leadoff_r;
@@ -600,5 +610,20 @@ module pcp_rwave_detector
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart) div_start |-> !div_busy)
   else $error("pcp_rwave_detector: metric divide while busy");
+
+`ifndef SYNTHESIS
+  logic signed [VALUE_W+4:0] boot_low_expected_r, boot_high_expected_r;
+  logic                      boot_expected_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    boot_low_expected_r   <= amplitude_r * signed'({1'b0, learn_threshold_r[3:0]});
+    boot_high_expected_r  <= amplitude_r * signed'({1'b0, learn_threshold_r[7:4]});
+    boot_expected_valid_r <= i_rst_n && !i_restart;
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart) boot_expected_valid_r |->
+                   boot_low_r == boot_low_expected_r && boot_high_r == boot_high_expected_r)
+  else $error("pcp_rwave_detector: threshold digit products differ from the multiply");
+`endif
 
 endmodule
