@@ -127,12 +127,14 @@ module pcp_ecg_fit_window
     endcase
   end
 
+  // the slots stay idle in reset, since the update state is unknown until the
+  // first clock of reset and could start an access of the macro
   pcp_ram_1p #(
       .DEPTH(FIT_WINDOW),
       .WIDTH(SLOT_WIDTH)
   ) u_slots (
       .i_clk  (i_clk),
-      .i_en   (ram_en),
+      .i_en   (ram_en && i_rst_n),
       .i_we   (ram_we),
       .i_addr (ram_addr),
       .i_wdata(ram_wdata),
