@@ -38,6 +38,8 @@ include dv/ecg/tests.mk
 include dv/top_ecg/tests.mk
 -include dv/known_failures.mk
 include dv/formal/formal.mk
+NETLIST_BUILD := small
+include dv/netlist/tests.mk
 
 .PHONY: ci lint lint-common elab elab-common test test-one long test-verilator coverage formal mutants clean \
         format format-check
@@ -336,6 +338,57 @@ synth-units:
 	  || status=1;) \
 	if [[ -n "$$failed" ]]; then echo "synth-units: missed the clock or stopped:$$failed" >&2; fi; \
 	exit $$status
+
+# netlist checks
+# Release checks of the small build's netlist, outside make ci. The netlist is
+# synthesized again when a file of rtl/ or syn/ is newer, and a missed clock
+# does not stop the checks. netlist-smoke runs top_smoke on it and
+# netlist-reset starts it from unknown values and checks its control outputs.
+# The two fault targets run the same tests on a copy of the netlist with a
+# deliberate fault (dv/netlist/fault.py) and pass only when the test fails on
+# it by the failed check named in CATCH.
+NETLIST_SYNTH := $(BUILD)/synth/$(NETLIST_BUILD)
+NETLIST_OUT := $(BUILD)/netlist
+NETLIST_GATES := $(NETLIST_OUT)/gates
+# the WATERMARK bit of IRQ_STATUS, which holds until it is cleared, and one bit
+# of the first entry of the DMA writer's word queue
+RESET_FAULT := pcp_config_gates irq_status_r[0]
+LISTMODE_FAULT := pcp_dma_writer_gates u_pack.u_in_fifo.mem_q[0][5]
+
+.PHONY: netlist-prepare netlist-smoke netlist-reset netlist-smoke-fault netlist-reset-fault
+
+$(NETLIST_SYNTH)/$(TOP).v: $(shell git ls-files rtl 2>/dev/null) syn/$(TOP).sdc
+	@echo "synth $(TOP) ($(NETLIST_BUILD): $(PARAMS_$(NETLIST_BUILD)))"
+	@SYNTH_KEEP="$(filter-out $(SYNTH_BOXED),$(SYNTH_UNITS))" SYNTH_BOXES="$(SYNTH_BOXED)" \
+	  $(call SYNTH_RUN,$(NETLIST_SYNTH),$(TOP),syn/$(TOP).sdc,$(DESIGN_F),$(PARAMS_$(NETLIST_BUILD))); \
+	  rc=$$?; if (( rc > 1 )); then rm -f $@; exit 1; fi
+
+netlist-prepare: $(NETLIST_SYNTH)/$(TOP).v
+	@dv/netlist/prepare.sh $< $(NETLIST_GATES) $(PARAMS_$(NETLIST_BUILD))
+
+netlist-smoke netlist-reset: netlist-%: netlist-prepare
+	@mkdir -p $(NETLIST_OUT)/tests
+	@NETLIST_DIR=$(NETLIST_GATES) $(MAKE) run-test-netlist_$* TEST_OUT=$(NETLIST_OUT)/tests
+	@tools/summarize.sh "$(NETLIST_OUT)/tests" "" netlist_$*; rc=$$?; \
+	dv/step_time.sh "netlist_$*=$(NETLIST_OUT)/tests/netlist_$*.cpu"; exit $$rc
+
+netlist-smoke-fault: FAULT = invert $(LISTMODE_FAULT)
+netlist-smoke-fault: CATCH = CHECK FAILED: list-mode words equal the model
+netlist-reset-fault: FAULT = drop-reset $(RESET_FAULT)
+netlist-reset-fault: CATCH = CHECK FAILED: o_irq x
+netlist-smoke-fault netlist-reset-fault: netlist-%-fault: netlist-prepare
+	@dv/netlist/fault.py $(word 1,$(FAULT)) $(NETLIST_GATES) $(NETLIST_OUT)/$*_fault \
+	  '$(word 2,$(FAULT))' '$(word 3,$(FAULT))'
+	@mkdir -p $(NETLIST_OUT)/faults
+	@NETLIST_DIR=$(NETLIST_OUT)/$*_fault $(MAKE) run-test-netlist_$* TEST_OUT=$(NETLIST_OUT)/faults
+	@log=$(NETLIST_OUT)/faults/netlist_$*.log; rc=$$(cat $(NETLIST_OUT)/faults/netlist_$*.rc); \
+	if [[ $$rc == 1 ]] && grep -q '$(CATCH)' $$log; then \
+	  echo "netlist-$*-fault: caught by $$(grep -c 'CHECK FAILED' $$log) failed checks, the first:"; \
+	  grep -m1 'CHECK FAILED' $$log; \
+	else \
+	  echo "netlist-$*-fault: NOT caught, no '$(CATCH)' (run result $$rc, $$log)" >&2; exit 1; \
+	fi
+	@dv/step_time.sh "$*_fault=$(NETLIST_OUT)/faults/netlist_$*.cpu"
 
 # format and clean
 FORMAT_FILES = $(shell git ls-files '*.sv' 2>/dev/null)
