@@ -70,6 +70,112 @@ machine, or the figure given beside the test in its ``tests.mk``.
      - 0.9 (ecg_detect_2)
      - ecg_detect_1 scores the detector in ``make ci``.
 
+Netlist checks
+--------------
+
+Two checks run on the synthesized netlist of the small build (4 sectors, 512
+crystals) before a release, outside ``make ci``. The netlist is simulated in
+four states with the PDK's standard-cell models, their timing checks left out,
+and with the SRAM macro models of ``rtl/macros/``, so every register starts
+unknown. The targets take the netlist from ``build/synth/small/`` and
+synthesize it again first when a file of ``rtl/`` or ``syn/pcp_top.sdc`` is
+newer, which took 12 minutes on a loaded machine. A missed clock does not
+stop them. ``dv/netlist/prepare.sh`` renames the netlist's modules so that the
+RTL can be read in the same simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Target
+     - Test
+   * - ``make netlist-smoke``
+     - top_smoke of ``dv/top/tb_top.sv``, unchanged, with the netlist as
+       pcp_top. It passes as top_smoke does, with the list-mode equal to the
+       model word for word, and fails on any assertion of the macro models.
+   * - ``make netlist-reset``
+     - ``dv/netlist/tb_reset_known.sv``, which starts the netlist from unknown
+       values and checks its control outputs in reset and after it.
+
+The top-level testbench reads nets inside pcp_top: the clocks at which the
+gate tagger takes a time mark and queues a close, which the model needs, the
+merge's pending markers and the nets of the cover points. The netlist has
+renamed or removed them, so ``dv/netlist/pcp_top_probed.sv`` runs the RTL
+beside the netlist on the same inputs and takes those reads from it. The
+RTL's outputs are left open, and every output that the testbench checks is the
+netlist's.
+
+tb_reset_known holds reset low for 4 clocks from time zero, with every input at
+a known idle level, and runs 600 clocks after it. In reset, before the first
+rising edge and at every falling edge, TREADY, AWVALID, WVALID, BREADY,
+PREADY, PSLVERR and ``o_irq`` must be low and the SPI outputs idle, as the
+reset section of the specification says. After reset each of them must be 0
+or 1 at every falling edge, and the AW channel, WSTRB and WLAST must be known
+while their valid is high. The test sets IRQ_ENABLE to 0x7F, so that an
+unknown status bit reaches ``o_irq``, reads ID, IRQ_STATUS and DMA_STATUS,
+which must be known, and writes with PSTRB 0001, which must be refused.
+
+Each check has a target that runs it on a copy of the netlist with a
+deliberate fault (``dv/netlist/fault.py``). The target passes only when the
+test fails on the fault by the check named below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Target
+     - Fault
+     - Caught by
+   * - ``make netlist-smoke-fault``
+     - Bit 5 of the first entry of the DMA writer's word queue
+       (``u_pack.u_in_fifo.mem_q[0][5]``) is inverted.
+     - "list-mode words equal the model": 4 of the 10 words differ.
+   * - ``make netlist-reset-fault``
+     - IRQ_STATUS bit 0 (WATERMARK) no longer resets. The reset input of the
+       gate in front of its register is tied to its inactive level.
+     - "o_irq x": ``o_irq`` is unknown from 13 clocks after reset, once
+       IRQ_ENABLE is written, and IRQ_STATUS reads unknown (588 failed
+       checks).
+
+The results below are of the present RTL on the branch. Times are wall-clock
+times of the whole target on a loaded 8-core machine, the netlist already
+synthesized, and processor times of the simulation alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
+
+   * - Target
+     - Result
+     - Wall time
+     - Processor time
+   * - ``make netlist-smoke``
+     - Passed: 10 list-mode words equal to the model, 422 checks, 2,134
+       clocks
+     - 47 s
+     - 45 s
+   * - ``make netlist-reset``
+     - Passed: 4,845 checks over 4 clocks of reset and 600 after it
+     - 14 s
+     - 9 s
+   * - ``make netlist-smoke-fault``
+     - Caught
+     - 84 s
+     - 65 s
+   * - ``make netlist-reset-fault``
+     - Caught
+     - 22 s
+     - 11 s
+
+The first runs found the clock fit's slot macros with an unknown memory
+enable at the first clock edge of reset, which the macro model's
+``a_ctrl_known`` assertion reported in both tests. In the RTL a case statement
+on the unknown update state takes its default, so no RTL run had shown it.
+``pcp_ecg_fit_window`` now holds the enable low during reset.
+
+The default build's netlist, the other top-level tests and any run with cell
+delays have not been simulated.
+
 Coverage
 --------
 
