@@ -341,8 +341,8 @@ synth-units:
 
 # netlist checks
 # Release checks of the small build's netlist, outside make ci. The netlist is
-# synthesized again when a file of rtl/ or syn/ is newer, and a missed clock
-# does not stop the checks. netlist-smoke runs top_smoke on it and
+# synthesized again when a file of rtl/ or syn/pcp_top.sdc is newer, and a
+# missed clock does not stop the checks. netlist-smoke runs top_smoke on it and
 # netlist-reset starts it from unknown values and checks its control outputs.
 # The two fault targets run the same tests on a copy of the netlist with a
 # deliberate fault (dv/netlist/fault.py) and pass only when the test fails on
