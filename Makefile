@@ -363,12 +363,26 @@ $(NETLIST_SYNTH)/$(TOP).v: $(shell git ls-files rtl 2>/dev/null) syn/$(TOP).sdc
 	  $(call SYNTH_RUN,$(NETLIST_SYNTH),$(TOP),syn/$(TOP).sdc,$(DESIGN_F),$(PARAMS_$(NETLIST_BUILD))); \
 	  rc=$$?; if (( rc > 1 )); then rm -f $@; exit 1; fi
 
-netlist-prepare: $(NETLIST_SYNTH)/$(TOP).v
+netlist-prepare: $(NETLIST_GATES)/pcp_top_gates.v
+
+$(NETLIST_GATES)/pcp_top_gates.v: $(NETLIST_SYNTH)/$(TOP).v dv/netlist/prepare.sh $(RTL_DIR)/top/$(TOP).sv $(DESIGN_F)
 	@dv/netlist/prepare.sh $< $(NETLIST_GATES) $(PARAMS_$(NETLIST_BUILD))
 
 netlist-smoke netlist-reset: netlist-%: netlist-prepare
 	@mkdir -p $(NETLIST_OUT)/tests
 	@NETLIST_DIR=$(NETLIST_GATES) $(MAKE) run-test-netlist_$* TEST_OUT=$(NETLIST_OUT)/tests
+	@tools/summarize.sh "$(NETLIST_OUT)/tests" "" netlist_$*; rc=$$?; \
+	dv/step_time.sh "netlist_$*=$(NETLIST_OUT)/tests/netlist_$*.cpu"; exit $$rc
+
+# any test of tb_top on the netlist, with its own arguments; a test of another
+# build stops at the parameter check of dv/netlist/pcp_top_probed.sv
+netlist-test-%: netlist-prepare
+	@mkdir -p $(NETLIST_OUT)/tests
+	@test -n "$(filter $*,$(TESTS) $(LONG_RUN))" && [[ "$($*_TOP)" == tb_top ]] \
+	  || { echo "netlist-test: $* is no test of tb_top" >&2; exit 2; }
+	@NETLIST_DIR=$(NETLIST_GATES) TEST_OUT=$(NETLIST_OUT)/tests TEST_TIMEOUT=$(netlist_smoke_TIMEOUT) \
+	  tools/run_test.sh 'netlist_$*' dv/netlist/tb_top_netlist.f tb_top '$(or $($*_SEED),1)' \
+	  '$($*_ARGS) $(GATE_SIM_ARGS)' || true
 	@tools/summarize.sh "$(NETLIST_OUT)/tests" "" netlist_$*; rc=$$?; \
 	dv/step_time.sh "netlist_$*=$(NETLIST_OUT)/tests/netlist_$*.cpu"; exit $$rc
 

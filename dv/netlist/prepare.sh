@@ -25,7 +25,6 @@ awk '
 defined=$(grep -c '^module ' "$netlist")
 renamed=$(grep -c '^module [^ (]*_gates(' "$out/pcp_top_gates.v.tmp")
 (( defined == renamed )) || { echo "prepare: renamed $renamed of $defined modules" >&2; exit 1; }
-mv "$out/pcp_top_gates.v.tmp" "$out/pcp_top_gates.v"
 
 # rtl beside it
 sed 's/^module pcp_top$/module pcp_top_reference/' "$rtl/top/pcp_top.sv" > "$out/pcp_top_reference.sv"
@@ -59,4 +58,6 @@ done
   echo "endpackage"
 } > "$out/pcp_netlist_build_pkg.sv"
 
+# the netlist last, since make takes it as the sign that the rest is written
+mv "$out/pcp_top_gates.v.tmp" "$out/pcp_top_gates.v"
 echo "prepare: $defined modules of $netlist renamed into $out"
