@@ -96,6 +96,9 @@ RTL can be read in the same simulation.
    * - ``make netlist-reset``
      - ``dv/netlist/tb_reset_known.sv``, which starts the netlist from unknown
        values and checks its control outputs in reset and after it.
+   * - ``make netlist-test-NAME``
+     - Any test NAME of tb_top on the netlist, with its own arguments. A test
+       of another build stops at the parameter check.
 
 The top-level testbench reads nets inside pcp_top: the clocks at which the
 gate tagger takes a time mark and queues a close, which the model needs, the
@@ -158,6 +161,20 @@ synthesized, and processor times of the simulation alone.
      - Passed: 4,845 checks over 4 clocks of reset and 600 after it
      - 14 s
      - 9 s
+   * - ``make netlist-test-top_random``
+     - Passed: 6,184 list-mode words equal to the model, 1,259 checks,
+       41,474 clocks
+     - 10.1 min
+     - 5.4 min
+   * - ``make netlist-test-top_reset_mid``
+     - Passed: 1,320 list-mode words equal to the model, 517 checks,
+       14,448 clocks
+     - 5.9 min
+     - 2.8 min
+   * - ``make netlist-test-top_registers``
+     - Passed: 703 checks, 5,650 clocks
+     - 1.9 min
+     - 1.6 min
    * - ``make netlist-smoke-fault``
      - Caught
      - 84 s
@@ -173,8 +190,8 @@ enable at the first clock edge of reset, which the macro model's
 on the unknown update state takes its default, so no RTL run had shown it.
 ``pcp_ecg_fit_window`` now holds the enable low during reset.
 
-The default build's netlist, the other top-level tests and any run with cell
-delays have not been simulated.
+The default build's netlist, the top-level tests not listed above and any run
+with cell delays have not been simulated.
 
 Coverage
 --------
