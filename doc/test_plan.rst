@@ -106,7 +106,8 @@ merge's pending markers and the nets of the cover points. The netlist has
 renamed or removed them, so ``dv/netlist/pcp_top_probed.sv`` runs the RTL
 beside the netlist on the same inputs and takes those reads from it. The
 RTL's outputs are left open, and every output that the testbench checks is the
-netlist's.
+netlist's. A new read of a net inside pcp_top in tb_top needs its line in
+``pcp_top_probed.sv``, or the netlist runs stop at elaboration.
 
 tb_reset_known holds reset low for 4 clocks from time zero, with every input at
 a known idle level, and runs 600 clocks after it. In reset, before the first
