@@ -21,6 +21,7 @@ module pcp_merge_progress_formal
   localparam time_t BASE = TIME_MARK_PERIOD - time_t'(17);
   localparam time_t SPAN = time_t'(33);
   localparam int PRESENT_NODES = 5;
+  localparam int STALE_QUIET = 8;
   localparam int NODE_ID[PRESENT_NODES] = '{1, 2, 4, 8, 9};
 
   typedef logic [6:0] order_t;
@@ -189,9 +190,14 @@ module pcp_merge_progress_formal
     end
   end
 
-  // A sector goes stale only after STALE_TIMEOUT clocks (64 or more) without a
-  // beat, long after the merge has taken its horizon into the rejoin time.
+  // stale declarations
   logic [N_SECTORS-1:0] stale_prev_r;
+  logic [N_SECTORS-1:0] stale_rise;
+  time_t [N_SECTORS-1:0] horizon_prev_r;
+  logic [N_SECTORS-1:0][3:0] still_r;
+  logic [N_SECTORS-1:0] horizon_reached;
+
+  assign stale_rise = i_stale & ~stale_prev_r & ~i_rejoin;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -201,10 +207,65 @@ module pcp_merge_progress_formal
     end
   end
 
+  // clocks in a row that a live sector kept its horizon, up to STALE_QUIET
+  always_ff @(posedge i_clk) begin
+    horizon_prev_r <= i_horizon;
+    for (int s = 0; s < N_SECTORS; s++) begin
+      if (!rst_n || i_stale[s] || i_rejoin[s] || i_horizon[s] != horizon_prev_r[s]) begin
+        still_r[s] <= '0;
+      end else if (32'(still_r[s]) < STALE_QUIET) begin
+        still_r[s] <= still_r[s] + 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < N_SECTORS; s++) begin
-      if (rst_n && i_stale[s] && !stale_prev_r[s] && !i_rejoin[s]) begin
-        assume (order_of(i_horizon[s]) <= order_of(frontier));
+      horizon_reached[s] = order_of(i_horizon[s]) <= order_of(frontier);
+    end
+  end
+
+  // A sector goes stale only after its horizon held still for STALE_QUIET
+  // clocks, and a_stale_horizon shows that the rejoin time has reached that
+  // horizon by then. The progress task assumes the latter instead.
+`ifdef START_FREE
+`ifdef PART_STALE
+  localparam logic QUIET_RULE = 1'b1;
+`else
+  localparam logic QUIET_RULE = 1'b0;
+`endif
+`else
+  localparam logic QUIET_RULE = 1'b1;
+`endif
+
+  always_comb begin
+    for (int s = 0; s < N_SECTORS; s++) begin
+      if (rst_n && stale_rise[s]) begin
+        if (QUIET_RULE) begin
+          assume (32'(still_r[s]) == STALE_QUIET && i_horizon[s] == horizon_prev_r[s]);
+        end else begin
+          assume (horizon_reached[s]);
+        end
+      end
+    end
+  end
+
+  // still clocks seen since the first clock, for a free start
+  logic [N_SECTORS-1:0][3:0] seen_r = '0;
+  logic [N_SECTORS-1:0] seen_full;
+
+  always_comb begin
+    for (int s = 0; s < N_SECTORS; s++) begin
+      seen_full[s] = 32'(seen_r[s]) == STALE_QUIET;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < N_SECTORS; s++) begin
+      if (i_stale[s] || i_rejoin[s] || i_horizon[s] != horizon_prev_r[s]) begin
+        seen_r[s] <= '0;
+      end else if (32'(seen_r[s]) < STALE_QUIET) begin
+        seen_r[s] <= seen_r[s] + 1'b1;
       end
     end
   end
@@ -315,7 +376,7 @@ module pcp_merge_progress_formal
     window_ok &= dut.floor_r == '1 || in_window(dut.floor_r);
     frontier_ok = !held_found || order_of(dut.frontier_r) < held_first[8:2];
     guard_ok = guard_r == dut.guard_r && 32'(guard_r) <= REJOIN_GUARD &&
-        stale_prev_r == dut.stale_prev_r[N_SECTORS-1:0];
+        stale_prev_r == dut.u_markers.stale_prev_r[N_SECTORS-1:0];
 
     // while every sector is stale, nothing held is after the rejoin time
     stale_ok = 1'b1;
@@ -342,6 +403,11 @@ module pcp_merge_progress_formal
   // promises on their way up the tree, none from an absent leaf
   logic promise_ok;
 
+  function automatic logic present_slot(int n);
+    return n == 1 || n == 2 || n == 4 || n == 8 || n == 9 ||
+        (n >= LEAF_BASE && n < LEAF_BASE + N_SECTORS);
+  endfunction
+
   function automatic logic stamp_ok(time_t t);
     return t == '1 || in_window(t);
   endfunction
@@ -349,7 +415,7 @@ module pcp_merge_progress_formal
   always_comb begin
     promise_ok = !dut.cand_valid_r || stamp_ok(dut.cand_r);
     for (int n = 1; n < TREE_SLOTS; n++) begin
-      if (n == 1 || n == 2 || n == 4 || n == 8 || n == 9 || (n >= LEAF_BASE && n < LEAF_BASE + N_SECTORS)) begin
+      if (present_slot(n)) begin
         promise_ok &= !dut.bound[n].valid || stamp_ok(dut.bound[n].stamp);
         promise_ok &= !dut.newest_valid[n] || stamp_ok(dut.newest[n]);
       end else begin
@@ -372,7 +438,11 @@ module pcp_merge_progress_formal
   end
 
   always_comb begin
+`ifdef PART_STALE
+    a_stale_horizon : assert ((stale_rise & seen_full & ~horizon_reached) == '0);
+`else
     a_progress : assert (stall_r < 5'(PROGRESS_BOUND));
+`endif
   end
 `else
   always_comb begin
