@@ -14,6 +14,7 @@ module pcp_merge_props_sva
     input time_t   [N_SECTORS-1:0] i_horizon,
     input logic    [N_SECTORS-1:0] i_stale,
     input logic    [N_SECTORS-1:0] i_rejoin,
+    input time_t                   o_frontier,
     input logic                    i_tm_pending,
     input time_t                   i_tm_commit_time,
     input item_t   [          1:0] o_items,
@@ -23,6 +24,7 @@ module pcp_merge_props_sva
 
   localparam int PROGRESS_BOUND = 16;
   localparam int REJOIN_GUARD = 9;
+  localparam int STALE_QUIET = 8;
   // more than the leaf, the nodes on one path and the output stage can hold
   localparam int HELD_MAX = 32;
 
@@ -78,6 +80,12 @@ module pcp_merge_props_sva
   int stall_r;
   int guard_r;
 
+  // rejoin time against the horizon of a sector declared stale
+  logic [N_SECTORS-1:0] stale_prev_r;
+  time_t horizon_prev_r[N_SECTORS];
+  int still_r[N_SECTORS];
+  logic [N_SECTORS-1:0] behind_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int s = 0; s < N_SECTORS; s++) begin
@@ -96,6 +104,11 @@ module pcp_merge_props_sva
       flag_twice_r       <= 1'b0;
       stall_r            <= 0;
       guard_r            <= 0;
+      stale_prev_r       <= '0;
+      behind_r           <= '0;
+      for (int s = 0; s < N_SECTORS; s++) begin
+        still_r[s] <= 0;
+      end
     end else begin
       logic [1:0] unmatched;
       logic [1:0] order_fail;
@@ -253,6 +266,21 @@ module pcp_merge_props_sva
       end else begin
         stall_r <= stall_r + 1;
       end
+
+      // a sector whose horizon held still for STALE_QUIET clocks goes stale
+      // with the rejoin time at or after that horizon
+      stale_prev_r <= i_stale & ~i_rejoin;
+      for (int s = 0; s < N_SECTORS; s++) begin
+        horizon_prev_r[s] <= i_horizon[s];
+        if (i_stale[s] || i_rejoin[s] || i_horizon[s] != horizon_prev_r[s]) begin
+          still_r[s] <= 0;
+        end else if (still_r[s] < STALE_QUIET) begin
+          still_r[s] <= still_r[s] + 1;
+        end
+        behind_r[s] <= i_stale[s] && !stale_prev_r[s] && !i_rejoin[s] &&
+            still_r[s] >= STALE_QUIET && i_horizon[s] == horizon_prev_r[s] &&
+            !stamp_le(i_horizon[s], o_frontier);
+      end
     end
   end
 
@@ -283,6 +311,12 @@ module pcp_merge_props_sva
   p_flag_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !flag_twice_r)
   else $error("pcp_merge: second flagged time mark %0h for one commit", mark_r);
+
+  p_stale_horizon :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) behind_r == '0)
+  else
+    $error("pcp_merge: sector declared stale ahead of the rejoin time (sectors %b)",
+           $sampled(behind_r));
 
   p_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stall_r < PROGRESS_BOUND)
