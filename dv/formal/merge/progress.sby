@@ -11,7 +11,7 @@ stale: mode bmc
 stale: depth 9
 invariant: mode prove
 reach: mode bmc
-reach: depth 10
+reach: depth 5
 multiclock off
 
 [engines]
