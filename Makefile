@@ -285,8 +285,8 @@ FORCE:
 .PHONY: ci-jobs ci-lint ci-elab ci-mutants ci-formal ci-coverage
 ci-jobs: $(CI_JOBS)
 
-# the three formal checks run side by side, since the pairing check alone
-# takes about ten minutes
+# the formal checks run three at a time, since the pairing check alone takes
+# about ten minutes
 CI_STEP_JOBS_formal := -j3
 ci-lint ci-elab ci-mutants ci-formal: ci-%:
 	@( MAKEFLAGS= $(MAKE) $(CI_STEP_JOBS_$*) $* MUTANT_JOBS=$(CI_MUTANT_JOBS) > $(BUILD)/ci/$*.log 2>&1; echo $$? > $(BUILD)/ci/$*.rc; \

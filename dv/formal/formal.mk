@@ -7,7 +7,7 @@ PROGRESS_TASKS := progress stale invariant reach
 
 -include dv/formal/coinc/coinc.mk
 
-formal: formal-merge formal-epoch formal-coinc
+formal: formal-merge formal-epoch formal-coinc formal-progress
 
 formal-merge formal-epoch: formal-%:
 	@dv/formal/run_sby.sh dv/formal/$*/$*.sby $(FORMAL_OUT)/$* $(FORMAL_LIMIT)
