@@ -8,11 +8,10 @@ within a bound after a watermark or a stale timeout. Every check runs on a
 4-sector build. Each harness drives the merge's sector inputs from a model of
 four ingress units and states its properties as immediate assertions over
 small tracking logic. The same properties run as concurrent assertions in the
-simulator's tests. ``make formal`` runs the order and epoch checks (and the
-coincidence proof, when its make include is present), and ``make
-formal-progress`` runs the progress check. Each target fails when a check
-fails, times out, errors or ends undecided, and prints each property's
-result and the depth.
+simulator's tests. ``make formal`` runs the order, epoch and progress checks
+(and the coincidence proof, when its make include is present). Each target
+fails when a check fails, times out, errors or ends undecided, and prints
+each property's result and the depth.
 
 Results
 -------
@@ -42,8 +41,8 @@ Results
    * - Progress within 16 clocks
      - ``dv/formal/merge`` (``progress.sby``)
      - 4
-     - 17 clocks from a constrained free state
-     - undecided, fails
+     - 17 clocks from a constrained free state, 8-bit stamps
+     - holds, given the invariants below
      - ``make formal-progress``
 
 The order and epoch checks are bounded model checks (ABC's ``bmc3``) from
@@ -61,14 +60,14 @@ seven clocks after reset, so the checks cover about three clocks of output.
      - Wall time
      - Processor time
    * - ``make formal-merge``
-     - 616 s
-     - 376 s
+     - 699 s
+     - 369 s
    * - ``make formal-epoch``
-     - 435 s
-     - 188 s
+     - 287 s
+     - 181 s
 
-These times were measured by ``make formal FORMAL_LIMIT=1500`` on the shared
-8-core machine under a load average of about 60, so the merge check ran past
+These times were measured by ``make formal-merge formal-epoch`` on the shared
+8-core machine under a load average of 25 to 45, and the merge check ran past
 the 5-minute aim. The last clock took about four minutes of the merge check
 and one of the epoch check, so the depth was set to what fits the budget.
 
@@ -86,39 +85,115 @@ bounded check, so the ``progress`` task starts instead from any state of the
 merge and the environment that meets a set of invariants (sorted queues, no
 node entry after its children's heads, the frontier before every held single
 and the others listed in ``dv/formal/merge/README.rst``), which it assumes at
-every clock. Every other register starts free. A depth of 17 clocks then
-covers every run of 16 stalled clocks, provided the invariants hold in every
-reachable state. The ``invariant`` task asserts them from reset, but only to
-a depth of 5 clocks, so they are not proved.
+every clock together with the stale rule below. Every other register starts
+free. A depth of 17 clocks then
+covers every run of 16 stalled clocks, provided the invariants and the stale
+rule hold in every reachable state.
+
+Every task of ``progress.sby`` runs on stamps cut to 8 bits (TIME_W = 8,
+the first time mark at 32, TIME_HALF at 128). The cut package is written from
+``rtl/pkg/pcp_pkg.sv`` when the task starts. The cut leaves out the upper 40
+bits of every stamp register, comparator and subtractor of the merge, which
+the order and epoch checks and the simulation cover at 48 bits. It keeps the
+order of every time that the harness allows, because they all lie in the
+33-LSB window or at all ones, with the first time mark inside the window and
+the second after it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 16 20 34 30
 
    * - Task
-     - Time
+     - Start
+     - Check
      - Result
    * - ``progress``
-     - stopped after 26 minutes of wall time
-     - undecided in step 16, the first step at which ``a_progress`` can fail
-   * - ``invariant``, depth 5
-     - 196 s of processor time, 265 s of wall time
-     - holds to depth 5, which reaches four clocks after reset
+     - constrained free state
+     - ``a_progress``, 17 clocks, ABC's ``bmc3``
+     - holds to depth 17, so no run of 16 stalled clocks exists from any
+       such start state
+   * - ``stale``
+     - constrained free state
+     - ``a_stale_horizon``, 9 clocks, ABC's ``bmc3``
+     - holds to depth 9, which covers every stale declaration
+   * - ``invariant``
+     - reset
+     - ``a_counts`` and ``a_guard``, ABC's ``pdr``
+     - proved
+   * - ``reach``
+     - reset
+     - the other invariants, 5 clocks, ABC's ``bmc3``
+     - hold to depth 5 only, which reaches four clocks after reset
 
-Both tasks ran with ABC's ``bmc3``, started by hand on the shared machine
-under a load average of 20 to 35. Step 16 decides whether any 16-clock stall
-exists, and it did not finish within the 25-minute limit of a job, so ``make
-formal-progress`` fails and is left out of ``make formal`` and ``make ci``.
-The bound is checked in simulation by ``p_progress`` (below).
+The progress bound is therefore proved on the cut harness for every state
+that meets the invariants, and of those invariants ``a_counts`` and
+``a_guard`` are proved for every reachable state. The order invariants
+``a_sorted``, ``a_heap``, ``a_frontier`` and ``a_stale`` are not inductive
+alone. They hold because every later single of a subtree is at or after the
+bound its root registered, which ties each node's bound to its children's
+state a clock earlier and, at the leaves, to the environment's promises, and
+that chain is not written as invariants. ``pdr`` decided none of
+``a_window``, ``a_mark`` and ``a_promise`` within about two processor
+minutes. These seven are checked from reset only, to the depth of ``reach``,
+and ``a_stale`` not even there, because no sector can go stale that early. A
+fault that breaks one of them later is not excluded by the progress proof.
 
-An earlier version of the harness, without the stale rule of the
-environment, found a 16-clock stall in which every sector was stale, the
-held single lay after the rejoin time and local time stood still, so the
-single waited for ``L - DISORDER_BOUND`` to pass it. The ingress cannot
-produce it, because it declares a sector stale only after STALE_TIMEOUT
-clocks (64 or more) without a beat, long after the merge has taken that
-sector's horizon into its rejoin time. The harness now assumes that a sector
-goes stale only when the rejoin time is at or after its horizon.
+The check was also split in time. A first part followed a stall to its
+eighth clock and asserted that every bound the nodes test against, the rejoin
+time and the floor had reached the earliest held single, and a second part
+started from such a state. The second part held to depth 9 in 77 s of
+processor time. The first part, the same split at the fifth clock and a
+two-clock check that the earliest held single stays the same during a stall
+were each stopped undecided after 1 to 4.5 processor minutes, so the single
+``progress`` task was kept.
+
+Stale declarations
+~~~~~~~~~~~~~~~~~~
+
+The ``progress`` task assumes that a sector goes stale only when the merge's
+rejoin time (``o_frontier``) is at or after its horizon. Without that rule an
+earlier version of the harness found a 16-clock stall in which every sector
+was stale, the held single lay after the rejoin time and local time stood
+still, so the single waited for ``L - DISORDER_BOUND`` to pass it.
+
+The ``stale`` task proves the rule as ``a_stale_horizon`` from a weaker
+assumption, that a sector goes stale only after its horizon has held still for
+STALE_QUIET (8) clocks while live. That assumption is about the ingress and is
+not proved. The ingress declares a sector stale after STALE_TIMEOUT clocks (64
+or more) without a beat and with an empty pipeline, but its last beat can wait
+in stage 4 for as long as a full sorter waits on the merge, and the horizon
+moves when that beat goes on. After long merge backpressure a sector can
+therefore go stale a few clocks after its horizon moved, before the merge has
+taken that horizon into its rejoin time.
+
+Times
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Task
+     - Wall time
+     - Processor time
+   * - ``progress``
+     - 680 s
+     - 385 s
+   * - ``stale``
+     - 129 s
+     - 58 s
+   * - ``invariant``
+     - 65 s
+     - 39 s
+   * - ``reach``
+     - 133 s
+     - 56 s
+
+Each task was run by its own ``make formal-progress-TASK`` target on the
+shared 8-core machine under a load average of 25 to 45, beside one other
+proof. Together the four tasks take 538 s of processor time, within the
+10-minute aim, so ``make formal`` and ``make ci`` run them. On 48-bit stamps
+the same ``progress`` task was stopped undecided in step 16 after 26 minutes.
 
 Properties
 ----------
@@ -160,6 +235,10 @@ Properties
      - progress
      - No 16 clocks in a row pass with the earliest held single releasable,
        the output stage empty and no rejoin within 9 clocks.
+   * - ``a_stale_horizon``
+     - progress (``stale``)
+     - A sector whose horizon held still for 8 clocks while live goes stale
+       with the rejoin time at or after that horizon.
 
 Harness limits
 --------------
@@ -218,6 +297,9 @@ benches:
        its time.
    * - ``p_flag_once``
      - One mark at most carries the flag while a commit is pending.
+   * - ``p_stale_horizon``
+     - A sector declared stale after its horizon held still for 8 clocks
+       while live has the rejoin time at or after that horizon.
    * - ``p_progress``
      - The output is valid at least once in every 16 clocks while the
        earliest held single is releasable and the output is ready, except
@@ -231,7 +313,7 @@ Deliberate faults
 -----------------
 
 To show that the progress checks can fail, a deliberate test bug was applied
-once to a copy of ``rtl/merge`` and run against it. It is not part of the
+to a copy of ``rtl/merge`` and run against it. It is not part of the
 product or of any target.
 
 .. list-table::
@@ -247,8 +329,11 @@ product or of any target.
      - fails, ``p_progress`` fires 193 times and the longest releasable wait
        is 31 clocks (6 clocks on the unchanged RTL, which passes)
    * - The same bug.
-     - ``progress`` task, ABC ``bmc3``
+     - ``progress`` task on 48-bit stamps, ABC ``bmc3``
      - fails, ``a_progress`` at step 16 after 849 s of processor time
+   * - The same bug.
+     - ``progress`` task as it is now, on 8-bit stamps, ABC ``bmc3``
+     - fails, ``a_progress`` at step 16 after 125 s of processor time
 
 Pairing proof of the coincidence unit
 -------------------------------------
