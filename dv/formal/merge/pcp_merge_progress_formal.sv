@@ -42,9 +42,10 @@ module pcp_merge_progress_formal
     return {order_of(e.single.stamp), e.sector[1:0]};
   endfunction
 
-  // The progress task starts from any state instead of from reset and assumes
-  // the invariants below at every clock. The invariant task checks them from
-  // reset to its depth only.
+  // The progress and stale tasks start from any state instead of from reset
+  // and assume the invariants below at every clock. From reset, the invariant
+  // task proves two of them and the reach task checks the rest to its depth
+  // only.
 `ifdef START_FREE
   logic rst_n;
   assign rst_n = 1'b1;
