@@ -177,23 +177,26 @@ Times
      - Wall time
      - Processor time
    * - ``progress``
-     - 680 s
-     - 385 s
+     - 677 s
+     - 442 s
    * - ``stale``
-     - 129 s
-     - 58 s
+     - 162 s
+     - 61 s
    * - ``invariant``
-     - 65 s
-     - 39 s
+     - 108 s
+     - 47 s
    * - ``reach``
-     - 133 s
-     - 56 s
+     - 122 s
+     - 62 s
 
-Each task was run by its own ``make formal-progress-TASK`` target on the
-shared 8-core machine under a load average of 25 to 45, beside one other
-proof. Together the four tasks take 538 s of processor time, within the
-10-minute aim, so ``make formal`` and ``make ci`` run them. On 48-bit stamps
-the same ``progress`` task was stopped undecided in step 16 after 26 minutes.
+These times were measured by ``make -j2 formal-progress`` on the shared 8-core
+machine under a load average of about 40. The four tasks took 612 s of
+processor time together, 12 s over the 10-minute aim. Run one at a time
+beside one other proof, under a load average of 25 to 45, they took 385 s,
+58 s, 39 s and 56 s, 538 s together. The check is at the aim rather than
+clearly within it, and ``make formal`` and ``make ci`` run it. On 48-bit
+stamps the same ``progress`` task was stopped undecided in step 16 after 26
+minutes.
 
 Properties
 ----------
@@ -312,8 +315,8 @@ Verilator builds of the top-level testbench leave the checker out.
 Deliberate faults
 -----------------
 
-To show that the progress checks can fail, a deliberate test bug was applied
-to a copy of ``rtl/merge`` and run against it. It is not part of the
+To show that the progress checks can fail, deliberate test bugs were applied
+to copies of ``rtl/merge`` and run against them. They are not part of the
 product or of any target.
 
 .. list-table::
@@ -334,6 +337,10 @@ product or of any target.
    * - The same bug.
      - ``progress`` task as it is now, on 8-bit stamps, ABC ``bmc3``
      - fails, ``a_progress`` at step 16 after 125 s of processor time
+   * - The rejoin time never takes the latest promise of the tree
+       (``lead_source_valid`` is ``all_stale`` alone).
+     - ``stale`` task, ABC ``bmc3``
+     - fails, ``a_stale_horizon`` at step 8 after 62 s of processor time
 
 Pairing proof of the coincidence unit
 -------------------------------------
