@@ -341,6 +341,10 @@ product or of any target.
        (``lead_source_valid`` is ``all_stale`` alone).
      - ``stale`` task, ABC ``bmc3``
      - fails, ``a_stale_horizon`` at step 8 after 62 s of processor time
+   * - The same bug.
+     - merge_stale_rejoin (seed 8) with ``RTL_DIR`` at the copy
+     - fails, ``p_stale_horizon`` fires 4 times beside the order and
+       progress checks
 
 Pairing proof of the coincidence unit
 -------------------------------------
