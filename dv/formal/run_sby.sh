@@ -11,7 +11,7 @@ limit=$3
 task=${4:-}
 name=$(basename "$sby_file" .sby)${task:+-$task}
 
-for tool in sby yosys yosys-abc; do
+for tool in sby yosys yosys-abc yices-smt2; do
   command -v "$tool" > /dev/null || { echo "$name: $tool is not installed" >&2; exit 1; }
 done
 [[ -f $sby_file ]] || { echo "$name: $sby_file is missing" >&2; exit 1; }

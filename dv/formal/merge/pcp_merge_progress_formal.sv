@@ -22,6 +22,7 @@ module pcp_merge_progress_formal
   localparam time_t SPAN = time_t'(33);
   localparam int PRESENT_NODES = 5;
   localparam int STALE_QUIET = 8;
+  localparam time_t DISORDER = time_t'(DISORDER_BOUND);
   localparam int NODE_ID[PRESENT_NODES] = '{1, 2, 4, 8, 9};
 
   typedef logic [6:0] order_t;
@@ -44,7 +45,7 @@ module pcp_merge_progress_formal
 
   // The progress and stale tasks start from any state instead of from reset
   // and assume the invariants below at every clock. From reset, the invariant
-  // task proves two of them and the reach task checks the rest to its depth
+  // task proves five of them and the reach task checks the rest to its depth
   // only.
 `ifdef START_FREE
   logic rst_n;
@@ -58,6 +59,11 @@ module pcp_merge_progress_formal
 `endif
 
   logic first_r = 1'b1;
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= rst_n;
+  end
 
   always_ff @(posedge i_clk) begin
     first_r <= 1'b0;
@@ -375,6 +381,14 @@ module pcp_merge_progress_formal
     window_ok &= dut.frontier_r == '1 || in_window(dut.frontier_r);
     window_ok &= dut.lead_r == '1 || in_window(dut.lead_r);
     window_ok &= dut.floor_r == '1 || in_window(dut.floor_r);
+    for (int l = 0; l < 2; l++) begin
+      if (dut.valid_r[l] && dut.items_r[l].kind == ITEM_SINGLE) begin
+        window_ok &= in_window(dut.items_r[l].stamp) && dut.items_r[l].stamp != BASE;
+      end
+    end
+    if (started_r) begin
+      window_ok &= in_window(dut.local_time_r - DISORDER) && in_window(dut.stale_start);
+    end
     frontier_ok = !held_found || order_of(dut.frontier_r) < held_first[8:2];
     guard_ok = guard_r == dut.guard_r && 32'(guard_r) <= REJOIN_GUARD &&
         stale_prev_r == dut.u_markers.stale_prev_r[N_SECTORS-1:0];
@@ -418,6 +432,8 @@ module pcp_merge_progress_formal
     for (int n = 1; n < TREE_SLOTS; n++) begin
       if (present_slot(n)) begin
         promise_ok &= !dut.bound[n].valid || stamp_ok(dut.bound[n].stamp);
+        promise_ok &= !dut.bound[n].valid || !dut.bound[n].incl ||
+            (in_window(dut.bound[n].stamp) && dut.bound[n].stamp != BASE);
         promise_ok &= !dut.newest_valid[n] || stamp_ok(dut.newest[n]);
       end else begin
         promise_ok &= dut.bound[n] == '0 && !dut.newest_valid[n];

@@ -10,6 +10,7 @@ progress: depth 17
 stale: mode bmc
 stale: depth 9
 invariant: mode prove
+invariant: depth 3
 reach: mode bmc
 reach: depth 5
 multiclock off
@@ -17,7 +18,7 @@ multiclock off
 [engines]
 progress: abc bmc3
 stale: abc bmc3
-invariant: abc pdr
+invariant: smtbmc yices
 reach: abc bmc3
 
 [script]
@@ -26,8 +27,8 @@ stale: read_slang -D SYNTHESIS -D START_FREE -D PART_STALE pcp_pkg.sv pcp_merge_
 invariant: read_slang -D SYNTHESIS pcp_pkg.sv pcp_merge_pkg.sv pcp_merge_queue.sv pcp_merge_leaf.sv pcp_merge_node.sv pcp_merge_markers.sv pcp_merge.sv pcp_merge_env.sv pcp_merge_progress_formal.sv --top pcp_merge_progress_formal
 reach: read_slang -D SYNTHESIS pcp_pkg.sv pcp_merge_pkg.sv pcp_merge_queue.sv pcp_merge_leaf.sv pcp_merge_node.sv pcp_merge_markers.sv pcp_merge.sv pcp_merge_env.sv pcp_merge_progress_formal.sv --top pcp_merge_progress_formal
 prep -top pcp_merge_progress_formal
-invariant: chformal -remove */a_* */a_counts %d */a_guard %d
-reach: chformal -remove */a_counts */a_guard
+invariant: chformal -remove */a_sorted */a_heap */a_frontier */a_stale
+reach: chformal -remove */a_* */a_sorted %d */a_heap %d */a_frontier %d */a_stale %d
 
 [files]
 ../../../rtl/merge/pcp_merge_pkg.sv
