@@ -65,3 +65,4 @@ export SYNTH_DONT_USE := sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrb
 # at most 4 threads, so that synthesis leaves room on a shared machine
 export SYNTH_THREADS := $(if $(filter 1 2 3,$(NPROC)),$(NPROC),4)
 SYNTH_RUN = tools/synth.sh $(1) $(2) $(3) $(4) $(5)
+include tools/pnr.mk
