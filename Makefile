@@ -337,6 +337,29 @@ synth-units:
 	if [[ -n "$$failed" ]]; then echo "synth-units: missed the clock or stopped:$$failed" >&2; fi; \
 	exit $$status
 
+# layout
+# Every unit that pcp_top instantiates is laid out alone in the small build,
+# from syn/layout, and its routed netlist is checked against its RTL. The
+# units run smallest first, and a unit that PNR_ORDER lacks runs last.
+PNR_BUILD := small
+PNR_ORDER := pcp_trigger pcp_timebase pcp_crystal_table pcp_ecg_frontend pcp_listmode_fmt \
+             pcp_config pcp_rwave_filter pcp_ecg_clockfit pcp_dma_writer pcp_ingress \
+             pcp_beat_classifier pcp_merge pcp_rwave_detector pcp_gate_tagger pcp_coinc
+PNR_UNITS ?= $(filter $(SYNTH_UNITS),$(PNR_ORDER)) $(filter-out $(PNR_ORDER),$(SYNTH_UNITS))
+PNR_JOBS ?= 1
+LAYOUT_CORES ?= $(if $(filter 1 2,$(NPROC)),$(NPROC),3)
+PNR_OUT := $(BUILD)/pnr
+
+.PHONY: pnr
+pnr:
+	@mkdir -p $(PNR_OUT)
+	@$(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || true
+	@syn/layout/report.py $(PNR_OUT) $(PNR_UNITS) | tee $(PNR_OUT)/layout.rst
+
+pnr-%:
+	@echo "layout $* ($(PNR_BUILD): $(PARAMS_$(PNR_BUILD)))"
+	@$(call LAYOUT_RUN,$(PNR_OUT)/$*,$*,syn/layout,$(DESIGN_F),$(PARAMS_$(PNR_BUILD))) || true
+
 # format and clean
 FORMAT_FILES = $(shell git ls-files '*.sv' 2>/dev/null)
 format:
