@@ -22,10 +22,22 @@ export ADDITIONAL_GDS       = $(foreach m,$(SRAM_MACROS),$(PLATFORM_DIR)/gds/$(m
 # floorplan
 # The power ring needs a core of 100 um or more and lies within the 20 um
 # between core and die.
-export CORE_UTILIZATION = 40
-export CORE_MARGIN      = 20
-export PDN_TCL          = $(LAYOUT_DIR)pdn.tcl
+export CORE_UTILIZATION  = $(or $(CORE_UTILIZATION_$(LAYOUT_UNIT)),40)
+export CORE_ASPECT_RATIO = $(or $(CORE_ASPECT_$(LAYOUT_UNIT)),1)
+export CORE_MARGIN       = 20
+export PLACE_PINS_ARGS   = $(PLACE_PINS_ARGS_$(LAYOUT_UNIT))
+export PDN_TCL           = $(LAYOUT_DIR)pdn.tcl
 export POST_FLOORPLAN_TCL = $(LAYOUT_DIR)floorplan_post.tcl
+
+# A macro is 784 um wide, which a square core of the crystal table, nearly
+# all macro, would not hold with its halo.
+CORE_ASPECT_pcp_crystal_table = 0.45
+
+# pcp_config alone has 8,141 port bits, which need a die perimeter of some
+# 7,800 um at the default pin spacing. It gets a sparser core and a pin on
+# every track instead.
+CORE_UTILIZATION_pcp_config = 20
+PLACE_PINS_ARGS_pcp_config  = -min_distance 1 -min_distance_in_tracks
 
 # placement and repair
 export PLACE_DENSITY     = 0.60
