@@ -4,7 +4,14 @@ set -uo pipefail
 out=$1 unit=$2 layout=$3 list=$4
 shift 4
 : "${FLOW_HOME:?FLOW_HOME is not set}"
-rm -rf "$out" && mkdir -p "$out/synth" "$out/equiv/in"
+# LAYOUT_STEPS=equiv checks the routed netlist of an earlier run again
+steps=${LAYOUT_STEPS:-all}
+if [[ $steps == all ]]; then
+  rm -rf "$out" && mkdir -p "$out/synth" "$out/equiv/in"
+else
+  test -s "$out/synth/$unit.v" || { echo "layout $unit: no earlier run in $out" >&2; exit 2; }
+  rm -f "$out/status"
+fi
 out=$(realpath "$out")
 layout=$(realpath "$layout")
 
@@ -30,31 +37,34 @@ for lef in $SYNTH_LEFS; do lefs+=(--lef "$lef"); done
 for box in $SYNTH_BLACKBOXES; do boxes+=(--blackbox "$box"); done
 for cell in $SYNTH_DONT_USE; do dont_use+=(--dont-use "$cell"); done
 
-# synthesis, with the stages that guide the equivalence check
-gatesyn --top "$unit" "${libs[@]}" "${lefs[@]}" "${boxes[@]}" "${dont_use[@]}" \
-  --sdc "$layout/pcp_layout.sdc" --same-polarity --threads "$LAYOUT_CORES" \
-  --stages "$out/equiv/in/stages" "${params[@]}" -F "$list" \
-  -o "$out/synth/$unit.v" > "$out/synth/synth.log" 2>&1 \
-  || fail "synthesis stopped: $(grep -m1 '^ERROR' "$out/synth/synth.log" | cut -c1-300)"
-if grep -q 'SDC-002' "$out/synth/synth.log"; then fail "a constraint was not applied in synthesis"; fi
-if grep -q 'FLOW-042' "$out/synth/synth.log"; then fail "synthesis relaxed the clock (FLOW-042)"; fi
-test -s "$out/synth/$unit.v" || fail "no netlist from synthesis"
+if [[ $steps == all ]]; then
+  # synthesis, with the stages that guide the equivalence check
+  gatesyn --top "$unit" "${libs[@]}" "${lefs[@]}" "${boxes[@]}" "${dont_use[@]}" \
+    --sdc "$layout/pcp_layout.sdc" --same-polarity --threads "$LAYOUT_CORES" \
+    --stages "$out/equiv/in/stages" "${params[@]}" -F "$list" \
+    -o "$out/synth/$unit.v" > "$out/synth/synth.log" 2>&1 \
+    || fail "synthesis stopped: $(grep -m1 '^ERROR' "$out/synth/synth.log" | cut -c1-300)"
+  if grep -q 'SDC-002' "$out/synth/synth.log"; then fail "a constraint was not applied in synthesis"; fi
+  if grep -q 'FLOW-042' "$out/synth/synth.log"; then fail "synthesis relaxed the clock (FLOW-042)"; fi
+  test -s "$out/synth/$unit.v" || fail "no netlist from synthesis"
 
-# reference for the equivalence check
-gatesyn ref --top "$unit" "${libs[@]}" "${boxes[@]}" "${params[@]}" -F "$list" \
-  --findings "$out/equiv/findings.txt" -o "$out/equiv/in/ref.v" > "$out/equiv/ref.log" 2>&1 \
-  || fail "no reference: $(grep -m1 '^ERROR' "$out/equiv/ref.log" | cut -c1-300)"
+  # reference for the equivalence check
+  gatesyn ref --top "$unit" "${libs[@]}" "${boxes[@]}" "${params[@]}" -F "$list" \
+    --findings "$out/equiv/findings.txt" -o "$out/equiv/in/ref.v" > "$out/equiv/ref.log" 2>&1 \
+    || fail "no reference: $(grep -m1 '^ERROR' "$out/equiv/ref.log" | cut -c1-300)"
 
-# place and route on the flow's scripts
-flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$layout/config.mk" LAYOUT_UNIT="$unit"
-      WORK_HOME="$out/flow" SYNTH_NETLIST_FILES="$out/synth/$unit.v"
-      OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES="$LAYOUT_CORES")
-( cd "$out" && "${flow[@]}" finish ) > "$out/flow.log" 2>&1 \
-  || fail "the flow stopped: $(grep -m1 -E '^\[?ERROR' "$out/flow.log" | cut -c1-300)"
+  # place and route on the flow's scripts
+  flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$layout/config.mk" LAYOUT_UNIT="$unit"
+        WORK_HOME="$out/flow" SYNTH_NETLIST_FILES="$out/synth/$unit.v"
+        OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES="$LAYOUT_CORES")
+  ( cd "$out" && "${flow[@]}" finish ) > "$out/flow.log" 2>&1 \
+    || fail "the flow stopped: $(grep -m1 -E '^\[?ERROR' "$out/flow.log" | cut -c1-300)"
+fi
 results="$out/flow/results/ihp-sg13g2/$unit/base"
 test -s "$results/6_final.v" || fail "no routed netlist"
 
 # equivalence of the routed netlist and the RTL
+rm -rf "$out/equiv/eqcheck.work."* "$out/equiv/rc"
 cp "$results/6_final.v" "$out/equiv/in/net.v"
 lib_list=$(printf "'%s', " $SYNTH_LIBS)
 cat > "$out/equiv/job.yaml" <<JOB
@@ -68,6 +78,7 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['i_clk']
+reset: {i_rst_n: 0}
 hints: ['in/stages']
 threads: $LAYOUT_CORES
 budget_wall_s: ${EQUIV_WALL:-3600}
