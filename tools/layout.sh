@@ -79,6 +79,7 @@ golden_x: free
 coarse_cells: true
 clock: ['i_clk']
 reset: {i_rst_n: 0}
+reset_cycles: 2
 hints: ['in/stages']
 threads: $LAYOUT_CORES
 budget_wall_s: ${EQUIV_WALL:-3600}
