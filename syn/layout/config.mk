@@ -25,7 +25,6 @@ export ADDITIONAL_GDS       = $(foreach m,$(SRAM_MACROS),$(PLATFORM_DIR)/gds/$(m
 export CORE_UTILIZATION  = $(or $(CORE_UTILIZATION_$(LAYOUT_UNIT)),40)
 export CORE_ASPECT_RATIO = $(or $(CORE_ASPECT_$(LAYOUT_UNIT)),1)
 export CORE_MARGIN       = 20
-export PLACE_PINS_ARGS   = $(PLACE_PINS_ARGS_$(LAYOUT_UNIT))
 export PDN_TCL           = $(LAYOUT_DIR)pdn.tcl
 export POST_FLOORPLAN_TCL = $(LAYOUT_DIR)floorplan_post.tcl
 
@@ -34,15 +33,19 @@ export POST_FLOORPLAN_TCL = $(LAYOUT_DIR)floorplan_post.tcl
 CORE_ASPECT_pcp_crystal_table = 0.45
 
 # pcp_config alone has 8,141 port bits, which need a die perimeter of some
-# 7,800 um at the default pin spacing. It gets a sparser core and a pin on
-# every track instead.
-CORE_UTILIZATION_pcp_config = 20
-PLACE_PINS_ARGS_pcp_config  = -min_distance 1 -min_distance_in_tracks
+# 7,800 um at the default pin spacing, so its core is sparse. A pin on every
+# track instead left the pin shapes of neighbouring tracks touching.
+CORE_UTILIZATION_pcp_config = 6
 
 # placement and repair
 export PLACE_DENSITY     = 0.60
-export HOLD_SLACK_MARGIN = 0.2
+export HOLD_SLACK_MARGIN = $(or $(HOLD_SLACK_MARGIN_$(LAYOUT_UNIT)),0.2)
 export TNS_END_PERCENT   = 100
+
+# The crystal table's write data goes from its ports to the macro, whose hold
+# time at the slow corner is about 1 ns. At a margin of 0.2 ns these paths
+# ended 0.13 ns short after routing, so they are repaired with more.
+HOLD_SLACK_MARGIN_pcp_crystal_table = 0.5
 
 # timing by corner and routing check, after extraction
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)final_checks.tcl
