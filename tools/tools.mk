@@ -70,3 +70,5 @@ SYNTH_RUN = tools/synth.sh $(1) $(2) $(3) $(4) $(5)
 # left out, which drops the timing checks; every register starts unknown
 GATE_CELL_DIR := $(SYNTH_PDK)/sg13g2_stdcell/verilog
 GATE_SIM_ARGS := -nospecify $(GATE_CELL_DIR)/sg13g2_udp.v $(GATE_CELL_DIR)/sg13g2_stdcell.v
+
+include tools/pnr.mk
