@@ -153,26 +153,32 @@ test:
 	@$(MAKE) -k -j$(NPROC) $(addprefix run-test-,$(TEST_ORDER)) || true
 	@tools/summarize.sh "$(TEST_OUT)" "$(KNOWN_FAIL)" $(TESTS)
 
-# a test's own wall-clock limit (NAME_TIMEOUT) applies unless TEST_TIMEOUT is set
+# The cycle watchdog of each testbench ends a run that goes on too long. The
+# wall-clock limit only guards against a hung simulator, so it lies far above a
+# run's time on a loaded machine: a test's own NAME_TIMEOUT, else TIMEOUT_GUARD,
+# unless TEST_TIMEOUT is set.
+TIMEOUT_GUARD := 600
 run-test-%:
-	@TEST_TIMEOUT=$${TEST_TIMEOUT:-$(or $($*_TIMEOUT),600)} \
+	@TEST_TIMEOUT=$${TEST_TIMEOUT:-$(or $($*_TIMEOUT),$(TIMEOUT_GUARD))} \
 	tools/run_test.sh '$*' '$($*_FILES)' '$($*_TOP)' '$(or $($*_SEED),1)' '$($*_ARGS)' $($*_RANDINIT) || true
 
 test-one:
 	@test -n "$(T)" || { echo "usage: make test-one T=<name>" >&2; exit 2; }
 	@test -n "$(filter $(T),$(TESTS) $(LONG_RUN))" || { echo "test-one: no test named $(T)" >&2; exit 2; }
 	@mkdir -p $(TEST_OUT)
-	@TEST_TIMEOUT=$${TEST_TIMEOUT:-$(or $($(T)_TIMEOUT),600)} \
+	@TEST_TIMEOUT=$${TEST_TIMEOUT:-$(or $($(T)_TIMEOUT),$(TIMEOUT_GUARD))} \
 	tools/run_test.sh '$(T)' '$($(T)_FILES)' '$($(T)_TOP)' '$(or $($(T)_SEED),1)' '$($(T)_ARGS)' $($(T)_RANDINIT); \
 	rc=$$?; tools/summarize.sh --quiet "$(TEST_OUT)" "$(KNOWN_FAIL)" $(T); exit $$rc
 
 # Runs too long for make ci, run before every release. The sub-make gets its
-# own TEST_OUT, so the tests' arguments that name it point into build/long.
+# own TEST_OUT, so the tests' arguments that name it point into build/long. Its
+# runs of a few minutes get a guard of an hour, since a loaded machine can
+# stretch them several times over.
 LONG_OUT := $(BUILD)/long
 long:
 	@test -n "$(LONG_RUN)" || { echo "long: no tests registered with LONG_RUN" >&2; exit 1; }
 	@rm -rf $(LONG_OUT); mkdir -p $(LONG_OUT)
-	@$(MAKE) -k -j$(NPROC) TEST_OUT=$(LONG_OUT) $(addprefix run-test-,$(call run_order,$(LONG_RUN))) || true
+	@$(MAKE) -k -j$(NPROC) TEST_OUT=$(LONG_OUT) TIMEOUT_GUARD=3600 $(addprefix run-test-,$(call run_order,$(LONG_RUN))) || true
 	@tools/summarize.sh "$(LONG_OUT)" "$(KNOWN_FAIL)" $(LONG_RUN); rc=$$?; \
 	dv/step_time.sh "long=$(addprefix $(LONG_OUT)/,$(addsuffix .cpu,$(LONG_RUN)))"; exit $$rc
 

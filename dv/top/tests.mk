@@ -283,9 +283,10 @@ top_sweep_16s_2048c_g32_ARGS := +test=top_sweep -GN_SECTORS=16 -GN_CRYSTALS=2048
 
 # top_wrap and top_wrap_window reach the wrap through all 1,125,899 time marks
 # before 2^48, three clocks each. They took 663 s and 576 s of processor time
-# on one thread, so they run in make long with a longer wall-clock limit.
-top_wrap_TIMEOUT := 1200
-top_wrap_window_TIMEOUT := 1200
+# on one thread, so they run in make long, where their watchdog of 4.5 million
+# clocks ends them and the wall-clock limit is only a guard.
+top_wrap_TIMEOUT := 7200
+top_wrap_window_TIMEOUT := 7200
 run-test-top_wrap: export TEST_TIMEOUT := $(top_wrap_TIMEOUT)
 run-test-top_wrap_window: export TEST_TIMEOUT := $(top_wrap_window_TIMEOUT)
 

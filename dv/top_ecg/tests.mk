@@ -2,7 +2,9 @@
 # clocks. The simulator takes about 2,000 clocks a processor second on pcp_top, so a second
 # of ECG time costs about 2.2 processor minutes. The arguments are the watchdog in clocks
 # and the wall-clock limit in seconds, which TOP_ECG_TIMEOUT overrides for a single run,
-# and the list the test joins. Only top_ecg_beats_1 runs in make ci, the rest in make long.
+# and the list the test joins. The watchdog ends a run that goes on too long, so the
+# limits of make long lie far above the runs' times and only guard against a hang.
+# Only top_ecg_beats_1 runs in make ci, the rest in make long.
 TOP_ECG_DV := dv/top_ecg
 
 # A fourth argument of LONG_RUN registers the test for the release run instead of make test.
@@ -18,13 +20,13 @@ endef
 
 TOP_ECG_TESTS :=
 $(eval $(call top_ecg_test,top_ecg_beats_1,2000000,2400,TESTS))
-$(eval $(call top_ecg_test,top_ecg_frontend,1000000,1200,LONG_RUN))
-$(eval $(call top_ecg_test,top_ecg_clockfit,1300000,2400,LONG_RUN))
-$(foreach seed,2 3 4,$(eval $(call top_ecg_test,top_ecg_beats_$(seed),2000000,2400,LONG_RUN)))
-$(eval $(call top_ecg_test,top_ecg_refractory,2600000,2400,LONG_RUN))
+$(eval $(call top_ecg_test,top_ecg_frontend,1000000,7200,LONG_RUN))
+$(eval $(call top_ecg_test,top_ecg_clockfit,1300000,7200,LONG_RUN))
+$(foreach seed,2 3 4,$(eval $(call top_ecg_test,top_ecg_beats_$(seed),2000000,7200,LONG_RUN)))
+$(eval $(call top_ecg_test,top_ecg_refractory,2600000,7200,LONG_RUN))
 # The lead-off alone must last 7.8 million clocks, so the run is 11.0 million clocks and took
 # 38 processor minutes (make run-test-top_ecg_leadoff_long), too long for make test.
-$(eval $(call top_ecg_test,top_ecg_leadoff_long,12000000,10800,LONG_RUN))
+$(eval $(call top_ecg_test,top_ecg_leadoff_long,12000000,14400,LONG_RUN))
 
 $(foreach t,$(TOP_ECG_TESTS),$(eval run-test-$(t): export TEST_TIMEOUT := $($(t)_TIMEOUT)))
 ifneq ($(filter $(T),$(TOP_ECG_TESTS)),)
