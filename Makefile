@@ -140,11 +140,12 @@ elab-%:
 
 # tests
 # the longest tests start first, so that none of them is left running alone
-SLOW_FIRST := top_ecg_leadoff_long top_ecg_refractory top_ecg_beats_1 top_ecg_beats_4 \
-              top_ecg_beats_2 top_ecg_beats_3 top_wrap top_wrap_window top_ecg_clockfit \
-              top_ecg_frontend top_reconfig_load top_adaptive_band top_throughput merge_stale_jump \
-              top_missed_beats top_stress_8ns top_default_build top_stale_window top_random \
-              top_reconfig_load_2 merge_wrap ecg_detect_1 ecg_detect_2 ecg_detect_3 ecg_detect_4
+SLOW_FIRST := top_ecg_leadoff_long top_ecg_refractory top_ecg_reconfig top_ecg_reconfig_lead \
+              top_ecg_beats_1 top_ecg_beats_4 top_ecg_beats_2 top_ecg_beats_3 top_wrap top_wrap_window \
+              top_reconfig_load_2 top_reconfig_load_3 top_reconfig_load_4 top_commit_tm_full \
+              top_ecg_clockfit top_ecg_frontend top_reconfig_load top_adaptive_band top_throughput \
+              merge_stale_jump top_missed_beats top_stress_8ns top_default_build top_stale_window \
+              top_random merge_wrap ecg_detect_1 ecg_detect_2 ecg_detect_3 ecg_detect_4
 run_order = $(foreach t,$(SLOW_FIRST),$(filter $(t),$(1))) $(filter-out $(SLOW_FIRST),$(1))
 TEST_ORDER = $(call run_order,$(TESTS))
 
