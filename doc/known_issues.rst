@@ -95,17 +95,18 @@ Failing tests and unmet targets
        a loaded machine the wall-clock limits of the ECG and wrap runs (2,400
        s and 1,200 s) are too short for them.
    * - Cost of the top-level ECG tests
-     - At about 2,000 clocks a processor second, a second of ECG time at a
-       sample every 130 clocks costs about 2.2 processor minutes. Measured
-       with ``make test-one`` and a raised ``TOP_ECG_TIMEOUT`` (the ``.cpu``
-       files) on a loaded 8-core machine, top_ecg_frontend took 5.4
-       processor minutes, top_ecg_clockfit 8.1, top_ecg_beats_1 to
-       top_ecg_beats_4 12.5 to 14.0 each and top_ecg_refractory 16.0,
-       about 82 in all. Shorter beats runs would cost more in all,
+     - The simulator runs pcp_top with the ECG model at 8,000 to 9,000
+       clocks a processor second (15,000 through the quiet lead-off of
+       top_ecg_leadoff_long), so a second of ECG time at a sample every 130
+       clocks costs about half a processor minute. In ``make long`` (the
+       ``.cpu`` files) top_ecg_beats_2 to top_ecg_beats_4 took 2.7 to 2.9
+       processor minutes each, top_ecg_refractory 4.7, top_ecg_reconfig
+       and top_ecg_reconfig_lead 5.7 and 5.9 and top_ecg_leadoff_long 12.2,
+       a third to a fifth of the figures measured on this path before, for
+       reasons not traced. Shorter beats runs would cost more in all,
        because every run spends about 3.6 s of ECG time on its start and its
-       eight learning beats. A machine loaded by a full ``make ci`` can take
-       these runs past their 1,200 s wall-clock limits. Only top_ecg_beats_1
-       runs in ``make ci``, and the others run in ``make long``.
+       eight learning beats. Only top_ecg_beats_1 runs in ``make ci``, and
+       the others run in ``make long``.
    * - merge_marker_flood
      - The merge keeps one pending stale and one pending recovery marker per
        sector, and a sector waits with its next stale declaration or rejoin
@@ -202,7 +203,13 @@ Weaknesses
        8-core machine with about 38 runnable jobs the build took 15.5
        minutes and top_random 13 minutes, so the target runs well past 15
        minutes on a loaded machine. top_stale_window takes 10.5 processor
-       minutes and is kept out of it.
+       minutes and is kept out of it. Verilator unrolls the coincidence
+       unit's loops into 312 MB of C++ for this testbench. With
+       ``--unroll-count 4 --unroll-stmts 400`` they stay loops, the C++
+       shrinks to 87 MB and the build with coverage took 6.7 processor
+       minutes, but top_random had not ended after 9 processor minutes on
+       that build, against 4.8 on the unrolled build without coverage
+       counters, so the loops stay unrolled.
    * - Unit testbenches under Verilator
      - ``make coverage`` builds the testbenches of the ECG front end and
        clock fit, the R-wave detector, the beat classifier, the DMA writer,
@@ -243,7 +250,12 @@ Weaknesses
        coincidence unit across the wrap. ``make coverage`` does not read
        the logs of ``make long``. c_verdict_lead_off needs an ECG, which
        tb_top lacks, and the lead-off verdict is checked by beat_leadoff and
-       by top_ecg_leadoff_long.
+       by top_ecg_leadoff_long. In ``make long`` top_wrap_window paired
+       across the wrap (2 prompt and 2 delayed pairs, equal to the model) but
+       hit neither wrap point. The points read the prompt list and the
+       delay lines of the coincidence unit at the clock in which the first
+       single past the wrap enters it, and why both were empty there has
+       not been traced.
    * - Timing-dependent losses
      - HOLD_CLOSED, late R-waves and dropped beat records are not predicted by
        the model. The tests check that their counters equal their loss words.
@@ -359,9 +371,17 @@ Weaknesses
        576 s (top_wrap_window), measured by ``make test-one``, so nearly all
        of it is the simulated design. One clock a mark when no loss report
        follows, which the specification allows, would cut the walk to 1.13
-       million clocks. Both tests run in ``make long``, and ``make ci`` keeps
-       the short wrap tests of the units (merge_wrap, coinc_time_wrap,
-       coinc_time_wrap_long, ingress_time_wrap).
+       million clocks. Both tests run in ``make long``, where they took 14.9
+       and 14.8 processor minutes, and ``make ci`` keeps the short wrap tests
+       of the units (merge_wrap, coinc_time_wrap, coinc_time_wrap_long,
+       ingress_time_wrap). In one of two runs started together, top_wrap
+       walked at half the speed of top_wrap_window for the same processor
+       time, and a new run of top_wrap walked at full speed. The simulator
+       restarts a run after a fault of its own without a line in the log
+       (``tools/README.rst``), and the walk touches no file and starts no
+       process, so the slowdown and the earlier restarts are not caused by
+       the testbench. Their wall-clock guard of 7,200 s leaves room for a
+       restart.
    * - Review tests of the coincidence unit
      - ``dv/mutants/review_faults.sh`` applies the fault of each review case
        to a copy of the RTL (see the design review), and each of the five
