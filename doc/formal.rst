@@ -118,25 +118,30 @@ the second after it.
      - holds to depth 9, which covers every stale declaration
    * - ``invariant``
      - reset
-     - ``a_counts`` and ``a_guard``, ABC's ``pdr``
+     - ``a_counts``, ``a_guard``, ``a_window``, ``a_mark`` and ``a_promise``,
+       k-induction of depth 3 (``smtbmc`` with Yices)
      - proved
    * - ``reach``
      - reset
-     - the other invariants, 5 clocks, ABC's ``bmc3``
+     - ``a_sorted``, ``a_heap``, ``a_frontier`` and ``a_stale``, 5 clocks,
+       ABC's ``bmc3``
      - hold to depth 5 only, which reaches four clocks after reset
 
 The progress bound is therefore proved on the cut harness for every state
-that meets the invariants, and of those invariants ``a_counts`` and
-``a_guard`` are proved for every reachable state. The order invariants
-``a_sorted``, ``a_heap``, ``a_frontier`` and ``a_stale`` are not inductive
-alone. They hold because every later single of a subtree is at or after the
-bound its root registered, which ties each node's bound to its children's
-state a clock earlier and, at the leaves, to the environment's promises, and
-that chain is not written as invariants. ``pdr`` decided none of
-``a_window``, ``a_mark`` and ``a_promise`` within about two processor
-minutes. These seven are checked from reset only, to the depth of ``reach``,
-and ``a_stale`` not even there, because no sector can go stale that early. A
-fault that breaks one of them later is not excluded by the progress proof.
+that meets the invariants, and five of the nine invariants are proved for
+every reachable state. ``a_window`` and ``a_promise`` became inductive once
+they also covered the singles in the output stage, the registered local time
+and the bounds that include their stamp. ABC's ``pdr`` proved only
+``a_counts`` and ``a_guard`` within about two processor minutes. The order
+invariants ``a_sorted``, ``a_heap``, ``a_frontier`` and ``a_stale`` are not
+inductive alone, and k-induction of depth 3 fails on ``a_heap``. They hold
+because every later single of a subtree is at or after the bound its root
+registered, which ties each node's bound to its children's state a clock
+earlier and, at the leaves, to the environment's promises, and that chain is
+not written as invariants. These four are checked from reset only, to the
+depth of ``reach``, and ``a_stale`` not even there, because no sector can go
+stale that early. A fault that breaks one of them later is not excluded by
+the progress proof.
 
 The check was also split in time. A first part followed a stall to its
 eighth clock and asserted that every bound the nodes test against, the rejoin
@@ -177,26 +182,25 @@ Times
      - Wall time
      - Processor time
    * - ``progress``
-     - 677 s
-     - 442 s
+     - 702 s
+     - 405 s
    * - ``stale``
-     - 162 s
-     - 61 s
-   * - ``invariant``
-     - 108 s
-     - 47 s
-   * - ``reach``
-     - 122 s
+     - 137 s
      - 62 s
+   * - ``invariant``
+     - 66 s
+     - 35 s
+   * - ``reach``
+     - 112 s
+     - 57 s
 
 These times were measured by ``make -j2 formal-progress`` on the shared 8-core
-machine under a load average of about 40. The four tasks took 612 s of
-processor time together, 12 s over the 10-minute aim. Run one at a time
-beside one other proof, under a load average of 25 to 45, they took 385 s,
-58 s, 39 s and 56 s, 538 s together. The check is at the aim rather than
-clearly within it, and ``make formal`` and ``make ci`` run it. On 48-bit
-stamps the same ``progress`` task was stopped undecided in step 16 after 26
-minutes.
+machine under a load average of about 40. The four tasks took 559 s of
+processor time together, within the 10-minute aim, so ``make formal`` and
+``make ci`` run them. The version before the k-induction of the invariants
+took 538 s and 612 s in two runs under a load average of 25 to 45, so the
+check sits close to the aim. On 48-bit stamps the same ``progress`` task was stopped undecided
+in step 16 after 26 minutes.
 
 Properties
 ----------
@@ -336,11 +340,11 @@ product or of any target.
      - fails, ``a_progress`` at step 16 after 849 s of processor time
    * - The same bug.
      - ``progress`` task as it is now, on 8-bit stamps, ABC ``bmc3``
-     - fails, ``a_progress`` at step 16 after 125 s of processor time
+     - fails, ``a_progress`` at step 16 after 230 s of processor time
    * - The rejoin time never takes the latest promise of the tree
        (``lead_source_valid`` is ``all_stale`` alone).
      - ``stale`` task, ABC ``bmc3``
-     - fails, ``a_stale_horizon`` at step 8 after 62 s of processor time
+     - fails, ``a_stale_horizon`` at step 8 after 87 s of processor time
    * - The same bug.
      - merge_stale_rejoin (seed 8) with ``RTL_DIR`` at the copy
      - fails, ``p_stale_horizon`` fires 4 times beside the order and
