@@ -254,8 +254,8 @@ free. The interface fixes DELAY_CREDITS and HOLD_DEPTH at their defaults.
                                       clock, and picks the bank in the clock after
    Decision         pcp_coinc_decide  Takes up to two records from the head of the candidate
                                       queue once the proven time passes their key plus the
-                                      widest W, reads the narrow state of their singles, and
-                                      gives the verdicts in the next clock
+                                      widest W, and in the next clock reads the narrow state
+                                      of their singles and gives the verdicts
    Epoch order      pcp_coinc_order   Routes items of the new epoch into the hold around a
                                       flagged time mark and counts the items that leave
    ================ ================= =========================================================
@@ -399,26 +399,31 @@ are queued.
 
 The proven time is the time of the last single that has left the delayed
 match. A single dropped as WINDOW_FULL does not move it, because it closes no
-window. The horizon also counts, taken six clocks late and only if the input
-and hand-over queues stayed empty over those six clocks, because the match
-stages close their windows by the horizon a few clocks after they see it and
-the prompt match writes the state into the ring a clock later still. A record at the head of the
-candidate queue is decided once the proven time lies more than the wider W of
-the two tags after its key. A record that fails the mask, a record under ALL
-and a token are decided at once. Up to two records are decided a clock, in
-order.
+window. The decision takes it two clocks late, because the bound that a key is
+compared with (the proven time less the wider W of the two tags and one) is
+formed from registers in a clock of its own. The horizon also counts, taken
+six clocks late and only if the input and hand-over queues stayed empty over
+those six clocks, because the match stages close their windows by the horizon
+a few clocks after they see it and the prompt match writes the state into the
+ring a clock later still. A record at the head of the candidate queue is
+decided once its key lies at or before one of the two bounds. A record that
+fails the mask, a record under ALL and a token are decided at once. Up to two
+records are decided a clock, in order.
 
-In the clock in which a record is decided, the narrow state of its singles
-(saturated multiplicity, best partner) is read into registers, from the ring
-in one step and from the delay-line slots by bank, and the verdict follows in
-the next clock with the bank picked. The read needs no bypass of same-clock
-writes. The delayed match updates the proven time at the same clock edge as
-the slot writes of the single that moved it, and a horizon counts only a
-clock after the match stages have closed their windows by it, so every write
-that makes the state final is already in the slots when the record is
-decided. A final slot is not written again while a record names it. An
-assertion checks the final bits of every state read. Both stages hold while
-the epoch order takes no items.
+The decision registers the two records that it takes, with the ring slots of
+their singles and the delay-line slot of a delayed opener, and reads the
+narrow state (saturated multiplicity, best partner) from the slots in the next
+clock, where the verdicts are formed. The ring is read in one step and the
+delay-line slots by bank. Because the slots are flops and the read follows the
+registered slot numbers, the state read includes every write made in the
+clock of the decision, which is what a registered read with a bypass of
+same-clock writes gives, and the match stages need no write port towards the
+decision. A final slot is not written again while a record names it, and a
+slot is not freed while a record in the decision stages names it, so the
+state stays valid while the output holds the verdicts. An assertion checks, in
+every clock in which a record that needs state waits for its verdict, that
+the state read for both singles is final. Both stages hold while the epoch
+order takes no items.
 
 A ring slot is freed once its window has closed and every anchor up to the
 last single that was matched while it was open has been decided. A delay-line

@@ -39,19 +39,26 @@ module pcp_coinc_decide
   record_t head[2];
 
   localparam int HORIZON_LAG = 6;
+  localparam int HIGH_W = TIME_W - WINDOW_W;
 
   logic [HORIZON_LAG-1:0] idle_history_r;
-  time_t horizon_history_r[HORIZON_LAG];
+  time_t horizon_history_r[HORIZON_LAG-1];
   logic idle_held;
-  time_t horizon_late;
   logic [WINDOW_W-1:0] widest_r;
+  // latest keys that the proven times decide
+  logic last_valid_r;
+  time_t last_time_r;
+  logic [HIGH_W-1:0] last_high_less_r;
+  logic last_bound_valid_r;
+  time_t last_bound_r;
+  logic [HIGH_W-1:0] horizon_high_less_r;
+  time_t horizon_bound_r;
 
-  // decided records with the state of their singles
+  // decided records, whose slots are read in the next clock
   logic [1:0] read_valid_r, read_valid_nxt;
   record_t read_record_r[2], read_record_nxt[2];
-  narrow_t read_opener_r[2], read_opener_nxt[2];
-  narrow_t read_later_r[2], read_later_nxt[2];
-  narrow_t read_bank_r[2][BANKS], read_bank_nxt[2][BANKS];
+  narrow_t read_opener[2];
+  narrow_t read_later[2];
 
   // verdicts
   logic [1:0] out_valid_r, out_valid_nxt;
@@ -103,11 +110,10 @@ module pcp_coinc_decide
 
   always_ff @(posedge i_clk) begin
     horizon_history_r[0] <= i_horizon;
-    for (int i = 1; i < HORIZON_LAG; i++) horizon_history_r[i] <= horizon_history_r[i-1];
+    for (int i = 1; i < HORIZON_LAG - 1; i++) horizon_history_r[i] <= horizon_history_r[i-1];
   end
 
-  assign idle_held    = &idle_history_r;
-  assign horizon_late = horizon_history_r[HORIZON_LAG-1];
+  assign idle_held = &idle_history_r;
 
   always_ff @(posedge i_clk) begin
     if (above(16'(i_settings[1].window), 16'(i_settings[0].window)))
@@ -115,19 +121,49 @@ module pcp_coinc_decide
     else widest_r <= i_settings[0].window;
   end
 
+  // A key is proven once it lies at or before the proven time less the widest W
+  // and one. The bounds are formed a clock ahead, with the high part less one
+  // taken from the clock before, so no carry chain follows the queue read or an
+  // input. The last time is therefore taken two clocks late, which only delays
+  // a decision.
+  function automatic time_t below_window(time_t t, logic [HIGH_W-1:0] high_less,
+                                         logic [WINDOW_W-1:0] window);
+    logic [WINDOW_W:0] low;
+    low = {1'b0, t[WINDOW_W-1:0]} + {1'b0, ~window};
+    return {low[WINDOW_W] ? t[TIME_W-1:WINDOW_W] : high_less, low[WINDOW_W-1:0]};
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_valid_r <= 1'b0;
+      last_bound_valid_r <= 1'b0;
+    end else begin
+      last_valid_r <= i_last_valid;
+      last_bound_valid_r <= last_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    last_time_r <= i_last_time;
+    last_high_less_r <= i_last_time[TIME_W-1:WINDOW_W] - 1'b1;
+    last_bound_r <= below_window(last_time_r, last_high_less_r, widest_r);
+    horizon_high_less_r <= horizon_history_r[HORIZON_LAG-3][TIME_W-1:WINDOW_W] - 1'b1;
+    horizon_bound_r <= below_window(horizon_history_r[HORIZON_LAG-2], horizon_high_less_r, widest_r);
+  end
+
   function automatic logic needs_state(item_kind_e kind, logic pass, policy_e policy);
     return is_pair(kind) && pass && policy != POLICY_ALL;
   endfunction
 
   // A record is decided once the time proven after the delayed match lies past
-  // its key plus the widest W. The state of its singles is then final, and every
-  // write that made it so is already in the slots, so the read needs no bypass.
+  // its key plus the widest W, when every write that makes its state final has
+  // been made.
   always_comb begin
     logic [1:0] proven;
     logic [1:0] take;
     for (int k = 0; k < 2; k++) begin
-      proven[k] = (i_last_valid && past_window(head[k].item.stamp, i_last_time, widest_r)) ||
-          (idle_held && past_window(head[k].item.stamp, horizon_late, widest_r));
+      proven[k] = (last_bound_valid_r && bound_covers(last_bound_r, 1'b0, head[k].item.stamp)) ||
+          (idle_held && bound_covers(horizon_bound_r, 1'b0, head[k].item.stamp));
     end
     take[0] = i_ready && queue_count != '0 &&
         (proven[0] ||
@@ -137,24 +173,29 @@ module pcp_coinc_decide
          !needs_state(head[1].item.kind, head[1].pass, i_settings[head[1].item.tag].policy));
     queue_pop = {1'b0, take[0]} + {1'b0, take[1]};
     read_valid_nxt = i_ready ? take : read_valid_r;
+    for (int k = 0; k < 2; k++) read_record_nxt[k] = i_ready ? head[k] : read_record_r[k];
   end
 
-  // state read: the ring in one step, the delay-line slots by bank
+  // The slot numbers are registered and the slots are read in the clock after
+  // the decision, beside the verdict. The read therefore returns the writes of
+  // the decision's own clock, as a registered read with a bypass of same-clock
+  // writes would, and needs no write port of the match stages.
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      read_record_nxt[k] = i_ready ? head[k] : read_record_r[k];
-      read_opener_nxt[k] = i_ready ? i_slot_state[SLOT_W'(head[k].opener)] : read_opener_r[k];
-      read_later_nxt[k]  = i_ready ? i_slot_state[SLOT_W'(head[k].anchor)] : read_later_r[k];
+      narrow_t bank[BANKS];
+      read_later[k] = i_slot_state[SLOT_W'(read_record_r[k].anchor)];
       for (int b = 0; b < BANKS; b++) begin
         int s;
-        s = b * BANK_SLOTS + int'(head[k].line[BANK_SHIFT-1:0]);
-        read_bank_nxt[k][b] = read_bank_r[k][b];
-        if (i_ready) read_bank_nxt[k][b] = (s < int'(LINE_SLOTS)) ? i_line_state[s] : '0;
+        s = b * BANK_SLOTS + int'(read_record_r[k].line[BANK_SHIFT-1:0]);
+        bank[b] = (s < int'(LINE_SLOTS)) ? i_line_state[s] : '0;
       end
+      if (read_record_r[k].item.kind == ITEM_DELAYED)
+        read_opener[k] = bank[read_record_r[k].line[LINE_ID_W-1:BANK_SHIFT]];
+      else read_opener[k] = i_slot_state[SLOT_W'(read_record_r[k].opener)];
     end
   end
 
-  // verdicts, with the opener of a delayed record taken from its bank
+  // verdicts
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       record_t record;
@@ -167,11 +208,8 @@ module pcp_coinc_decide
       logic emit;
       record = read_record_r[k];
       policy = i_settings[record.item.tag].policy;
-      later  = read_later_r[k];
-      opener = read_opener_r[k];
-      if (record.item.kind == ITEM_DELAYED) begin
-        opener = read_bank_r[k][record.line[LINE_ID_W-1:BANK_SHIFT]];
-      end
+      later  = read_later[k];
+      opener = read_opener[k];
       emit = 1'b1;
       if (record.item.kind == ITEM_PROMPT) begin
         if (!record.pass) emit = 1'b0;
@@ -209,9 +247,6 @@ module pcp_coinc_decide
 
   always_ff @(posedge i_clk) begin
     read_record_r <= read_record_nxt;
-    read_opener_r <= read_opener_nxt;
-    read_later_r <= read_later_nxt;
-    read_bank_r <= read_bank_nxt;
     out_item_r <= out_item_nxt;
     out_anchor_r <= out_anchor_nxt;
     out_emit_r <= out_emit_nxt;
@@ -236,18 +271,15 @@ module pcp_coinc_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_record_valid[0] |-> queue_count <= QUEUE_CW'(QUEUE_DEPTH - 2));
 
-  // a record that needs state finds both singles final
+  // a record that needs state reads both singles final, in every clock that it
+  // waits for its verdict
   for (genvar k = 0; k < 2; k++) begin : g_final
-    logic delayed;
-    logic opener_final;
-    assign delayed = read_record_r[k].item.kind == ITEM_DELAYED;
-    assign opener_final = delayed ? read_bank_r[k][read_record_r[k].line[LINE_ID_W-1:BANK_SHIFT]]
-        .final_bit : read_opener_r[k].final_bit;
     assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid_r[k] && needs_state(
         read_record_r[k].item.kind,
         read_record_r[k].pass,
         i_settings[read_record_r[k].item.tag].policy
-    ) |-> opener_final && (delayed || read_later_r[k].final_bit));
+    ) |-> read_opener[k].final_bit &&
+        (read_record_r[k].item.kind == ITEM_DELAYED || read_later[k].final_bit));
   end
 `endif
 
