@@ -387,10 +387,13 @@ enumeration. A time mark takes the WINDOW_FULL and DELAY_FULL counts of the
 singles before it, and the enumeration adds a loss report after the mark for
 each cause whose count changed, HOLD_CLOSED included.
 
-The enumeration picks up to two items a clock from the two oldest entries. In
-the next clock each picked prompt pair reads its opener's slot in the ring
-(crystal, low 13 bits of the time, tag), and each delayed pair reads the slot
-at the same offset in every bank of 32 delay-line slots. The clock after that
+The enumeration picks up to two items a clock from the two oldest entries.
+The first two items of an entry are found side by side from a count of the
+items below each bit, and whether the second entry is reached follows from
+the saturated item counts alone, so no pick waits on another. In the next
+clock each picked prompt pair reads its opener's slot in the ring (crystal,
+low 13 bits of the time, tag), and each delayed pair reads the slot at the
+same offset in every bank of 32 delay-line slots. The clock after that
 picks the bank and completes the record. A record carries its output item
 (crystals, TOF, key and opener tag), its pass bit and the identities of both
 singles. The candidate queue keeps room for the four records in these two

@@ -136,13 +136,42 @@ module pcp_coinc_enum
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // first set bit
-  function automatic logic [INDEX_W:0] first_of(logic [ITEM_N-1:0] items);
-    logic [INDEX_W:0] index;
-    index = '0;
-    for (int i = ITEM_N - 1; i >= 0; i--) begin
-      if (items[i]) index = {1'b1, INDEX_W'(i)};
+  // The first and second set bits as one-hot masks. Each bit takes the number
+  // of set bits below it, saturated at 2, from a prefix scan, so neither pick
+  // waits on the other.
+  function automatic logic [1:0][ITEM_N-1:0] first_two(logic [ITEM_N-1:0] items);
+    logic [ITEM_N-1:0][1:0] below;
+    logic [ITEM_N-1:0][1:0] scan;
+    logic [1:0][ITEM_N-1:0] picks;
+    for (int i = 0; i < ITEM_N; i++) scan[i] = {1'b0, items[i]};
+    for (int step = 1; step < ITEM_N; step = step * 2) begin
+      for (int i = ITEM_N - 1; i >= step; i--) begin
+        scan[i] = (scan[i][1] || scan[i-step][1] || (scan[i][0] && scan[i-step][0])) ? 2'd2
+            : scan[i] | scan[i-step];
+      end
     end
+    below[0] = '0;
+    for (int i = 1; i < ITEM_N; i++) below[i] = scan[i-1];
+    for (int i = 0; i < ITEM_N; i++) begin
+      picks[0][i] = items[i] && below[i] == 2'd0;
+      picks[1][i] = items[i] && below[i] == 2'd1;
+    end
+    return picks;
+  endfunction
+
+  function automatic logic [ITEM_N-1:0] first_set(logic [ITEM_N-1:0] items);
+    logic [ITEM_N-1:0] any;
+    any = items;
+    for (int step = 1; step < ITEM_N; step = step * 2) begin
+      for (int i = ITEM_N - 1; i >= step; i--) any[i] = any[i] || any[i-step];
+    end
+    return items & ~{any[ITEM_N-2:0], 1'b0};
+  endfunction
+
+  function automatic logic [INDEX_W-1:0] index_of(logic [ITEM_N-1:0] one_hot);
+    logic [INDEX_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < ITEM_N; i++) index = index | ({INDEX_W{one_hot[i]}} & INDEX_W'(i));
     return index;
   endfunction
 
@@ -153,16 +182,18 @@ module pcp_coinc_enum
     return (count > 6'd3) ? 2'd3 : count[1:0];
   endfunction
 
-  // Pick up to two items from the two oldest entries. The pops come from the
-  // item counts alone, so the buffer count does not wait on the picks.
+  // Pick up to two items from the two oldest entries. The pops and the entry
+  // that each lane takes come from the item counts alone, so the buffer count
+  // does not wait on the picks.
   always_comb begin
     logic [ITEM_N-1:0] rest;
     logic [ITEM_N-1:0] next_items;
     logic closed_any;
     logic [1:0] rest_count;
     logic [1:0] next_count;
-    logic [INDEX_W:0] first;
-    int picked;
+    logic [1:0][ITEM_N-1:0] rest_picks;
+    logic [ITEM_N-1:0] next_first;
+    logic second_entry;
 
     closed_any = hold_closed_r != reported_r && !sel_report;
     started_nxt = started_r;
@@ -173,52 +204,43 @@ module pcp_coinc_enum
     sel_entry_nxt[1] = head[0];
     sel_index_nxt[0] = '0;
     sel_index_nxt[1] = '0;
-    picked = 0;
-    first = '0;
 
     // one HOLD_CLOSED report a pick
     rest = started_r ? rest_r : items_of(head[0], closed_any);
     next_items = items_of(head[1], closed_any && !(head[0].kind == ITEM_TIME_MARK && rest[3]));
     rest_count = upto_three(rest);
     next_count = upto_three(next_items);
+    rest_picks = first_two(rest);
+    next_first = first_set(next_items);
+    second_entry = buf_count >= BUF_CW'(2);
 
     if (i_queue_room && buf_count != '0) begin
       if (rest_count != 2'd3) begin
         buf_pop = 2'd1;
-        if (buf_count >= BUF_CW'(2) && 3'(rest_count) + 3'(next_count) <= 3'd2) buf_pop = 2'd2;
+        if (second_entry && 3'(rest_count) + 3'(next_count) <= 3'd2) buf_pop = 2'd2;
       end
 
-      for (int k = 0; k < 2; k++) begin
-        first = first_of(rest);
-        if (first[INDEX_W]) begin
-          sel_valid_nxt[picked] = 1'b1;
-          sel_entry_nxt[picked] = head[0];
-          sel_index_nxt[picked] = first[INDEX_W-1:0];
-          rest[first[INDEX_W-1:0]] = 1'b0;
-          picked = picked + 1;
-        end
+      // an entry is never written without items, so rest_count is at least 1
+      sel_valid_nxt[0] = rest_count != 2'd0;
+      sel_index_nxt[0] = index_of(rest_picks[0]);
+      if (rest_count != 2'd1) begin
+        sel_valid_nxt[1] = rest_count != 2'd0;
+        sel_index_nxt[1] = index_of(rest_picks[1]);
+      end else if (second_entry) begin
+        sel_valid_nxt[1] = next_count != 2'd0;
+        sel_entry_nxt[1] = head[1];
+        sel_index_nxt[1] = index_of(next_first);
       end
-      if (rest == '0) begin
-        started_nxt = 1'b0;
-        if (buf_count >= BUF_CW'(2)) begin
-          for (int k = 0; k < 2; k++) begin
-            first = first_of(next_items);
-            if (picked < 2 && first[INDEX_W]) begin
-              sel_valid_nxt[picked] = 1'b1;
-              sel_entry_nxt[picked] = head[1];
-              sel_index_nxt[picked] = first[INDEX_W-1:0];
-              next_items[first[INDEX_W-1:0]] = 1'b0;
-              picked = picked + 1;
-            end
-          end
-          if (next_items != '0) begin
-            started_nxt = 1'b1;
-            rest_nxt = next_items;
-          end
-        end
-      end else begin
+
+      if (rest_count == 2'd3) begin
         started_nxt = 1'b1;
-        rest_nxt = rest;
+        rest_nxt = rest & ~rest_picks[0] & ~rest_picks[1];
+      end else if (rest_count == 2'd2) begin
+        started_nxt = second_entry && next_count != 2'd0;
+        rest_nxt = next_items;
+      end else begin
+        started_nxt = second_entry && next_count > 2'd1;
+        rest_nxt = next_items & ~next_first;
       end
     end
   end
@@ -380,6 +402,12 @@ module pcp_coinc_enum
     arrival_t arrival;
     // verilator lint_on UNUSEDSIGNAL
     assign arrival = arrival_t'(i_entries[l].body);
+
+    // an arrival reaches the buffer only with a partner
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_entry_valid[l] && i_entries[l].kind == ITEM_SINGLE |->
+        arrival.prompt != '0 || arrival.delayed != '0);
+
     for (genvar j = 0; j < PROMPT_N; j++) begin : g_position
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           i_entry_valid[l] && i_entries[l].kind == ITEM_SINGLE && arrival.prompt[j] |->
