@@ -341,6 +341,14 @@ module pcp_coinc
   // a flagged mark waits only while a commit is pending
   assert property (@(posedge i_clk) disable iff (!i_rst_n) holding |-> i_tm_pending);
 
+  // the old epoch is not found clear while a final state of its tag is still on
+  // its way into the ring
+  for (genvar j = 0; j <= PROMPT_N; j++) begin : g_close_open
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        holding && !old_clear_r && close[j] && slot_tag[$clog2(SLOT_DEPTH)'(close_seq[j])] == cur_tag
+        |=> !old_clear_r);
+  end
+
   // the local tag follows the configuration's outside the hand-over
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !holding && !o_epoch_retire && !$past(
       o_epoch_retire

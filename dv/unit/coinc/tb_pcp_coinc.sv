@@ -88,6 +88,7 @@ module tb_pcp_coinc;
   longint last_take_cycle;
 
   bit coarse_energy;
+  int n_tokens;
 
   function automatic int urand(int lo, int hi);
     return lo + ($urandom % (hi - lo + 1));
@@ -263,6 +264,22 @@ module tb_pcp_coinc;
           random_singles(500, 0, 600, 10);
         end
       end
+      "commit_close": begin
+        // The last old-epoch single comes after the flagged mark and before a gap,
+        // so the horizon closes its windows while the old epoch is otherwise
+        // complete.
+        commit = 1;
+        commit_time = 48'd250_000_000 * 4;
+        start_at(commit_time - 48'd150_000);
+        while (at_or_after(commit_time - 48'd40000, last_time)) random_singles(1, 0, 600, 10);
+        // At most 7 windows may cover that single, and the tokens in front of it
+        // let the flagged mark reach the epoch order first.
+        for (int i = 1; i <= 6; i++) begin
+          add_single(commit_time + time_t'(100 * i), urand(0, 15), urand(0, 2047), pick_energy(), 1);
+        end
+        for (int i = 0; i < n_tokens; i++) add_token(ITEM_STALE, commit_time + 48'd1400, urand(0, 15));
+        add_single(commit_time + 48'd1500, 5, 55, 1000, 0);
+      end
       "delay_full": begin
         start_at(48'd9_000_000);
         random_singles(3000, 500, 900, 0);
@@ -294,7 +311,7 @@ module tb_pcp_coinc;
     endcase
     // a triple and a lone pair last, whose windows only the horizon closes
     // while the far single is held back
-    if (hold_last) begin
+    if (hold_last && scenario != "commit_close") begin
       add_single(last_time + time_t'(2 * window + 1), 7, 70, 1000);
       add_single(last_time + time_t'(window / 3), 8, 80, 2000);
       add_single(last_time + time_t'(window / 3), 9, 90, 3000);
@@ -548,9 +565,10 @@ module tb_pcp_coinc;
     if (!$value$plusargs("min_coinc=%d", min_coinc)) min_coinc = 200;
     if (!$value$plusargs("reset_after=%d", reset_after)) reset_after = 0;
     random_mask = $test$plusargs("random_mask");
-    hold_last   = $test$plusargs("hold_last");
+    hold_last   = $test$plusargs("hold_last") || scenario == "commit_close";
     if (!$value$plusargs("release_clocks=%d", release_clocks)) release_clocks = 2000;
     coarse_energy = $test$plusargs("coarse_energy");
+    if (!$value$plusargs("tokens=%d", n_tokens)) n_tokens = 40;
 
     mid_rst_n = 1'b1;
     driving = 0;
@@ -567,7 +585,7 @@ module tb_pcp_coinc;
 
     settings[0] = make_settings(window, delay, policy, random_mask);
     settings[1] = settings[0];
-    if (scenario == "commit") begin
+    if (scenario inside {"commit", "commit_close"}) begin
       int new_window, new_delay, new_policy;
       if (!$value$plusargs("new_window=%d", new_window)) new_window = 2000;
       if (!$value$plusargs("new_delay=%d", new_delay)) new_delay = 8000;
@@ -617,8 +635,8 @@ module tb_pcp_coinc;
 
     if (scenario == "hold") compare_hold();
     else compare_exact();
-    if (commit && scenario != "hold") begin
-      check(retires == 1, "o_epoch_retire pulsed once");
+    if (commit && scenario != "hold") check(retires == 1, "o_epoch_retire pulsed once");
+    if (scenario == "commit") begin
       $display(
           "around the flagged mark: %0d old-epoch coincidences anchored after it, %0d new-epoch ones anchored before it",
           model.moved_old, model.moved_new);

@@ -81,6 +81,14 @@ coinc_time_gaps_short_TOP   := tb_pcp_coinc
 coinc_time_gaps_short_SEED  := 4
 coinc_time_gaps_short_ARGS  := +scenario=gaps +window=250 +delay=8000 +policy=2 +min_coinc=300
 
+# the last old-epoch single after the flagged mark, its windows closed by the
+# horizon in a gap while the rest of the old epoch is complete
+TESTS += coinc_epoch_commit_close
+coinc_epoch_commit_close_FILES := $(UCO)/coinc.f
+coinc_epoch_commit_close_TOP   := tb_pcp_coinc
+coinc_epoch_commit_close_SEED  := 1
+coinc_epoch_commit_close_ARGS  := +scenario=commit_close +window=1000 +delay=25000 +policy=1 +new_window=2000 +new_delay=8000 +new_policy=2
+
 TESTS += coinc_epoch_commit
 coinc_epoch_commit_FILES := $(UCO)/coinc.f
 coinc_epoch_commit_TOP   := tb_pcp_coinc
