@@ -277,7 +277,9 @@ both coincidence testbenches.
 
 ``make formal-coinc`` is part of ``make formal`` and passed at depth 24 on
 the unit with its match stages cut into several clocks, in 577 s of processor
-time and 615 s of wall time. On the unit before that cut it passed at depth
+time and 615 s of wall time. It passed at depth 24 again after the decision
+moved its state read into the verdict clock and took the last time two clocks
+late, in 501 s of processor time and 931 s of wall time on a loaded machine. On the unit before that cut it passed at depth
 18, and a copy of that RTL with an injected output fault (lane 1 repeating
 lane 0 whenever lane 1 is idle) made ``bmc3`` find a failing assertion in
 frame 8.

@@ -437,7 +437,24 @@ decision stages names it.
 The old epoch is complete when a single after the flagged mark plus the
 offset range has passed the delayed match (or the horizon has passed it while
 the unit is empty), no window of the old tag is open, and every single taken
-up to then has been decided.
+up to then has been decided. A prompt window counts as open until its final
+state has reached the ring, which an assertion in ``pcp_coinc`` checks.
+
+Besides their arrays, the later stages hold the registers below.
+
+.. table:: Stage registers of the enumeration, decision and epoch order
+
+   ================================================ =====
+   Registers                                        Bits
+   ================================================ =====
+   Enumeration, entry state and loss report count   82
+   Enumeration, picked items                        472
+   Enumeration, ring and bank read                  466
+   Decision, proven-time bounds and horizon history 477
+   Decision, decided records                        262
+   Decision, verdicts                               212
+   Epoch order, state, flagged mark and counters    248
+   ================================================ =====
 
 .. table:: Storage of pcp_coinc, all in flops
 
@@ -491,6 +508,9 @@ builds contain the same coincidence unit.
                                   73 cells deep, from the valid bits of the
                                   open delayed windows to the credit count
                                   of the delayed match
+   Worst setup slack of the       prompt match +1.91 ns, enumeration           ``make synth-units`` (pcp_coinc, small),
+   other stages, slow corner      +2.40 ns, decision +2.59 ns, epoch order     by endpoint
+                                  +0.92 ns, ring +3.99 ns
    Output rate, W = 8 ns, every   1.988 items a clock over the busy clocks,    ``make test-one T=coinc_rate``
    pair passing                   1.373 singles a clock in over the whole run
    Output rate, uniform randoms   1.998 items a clock over the busy clocks     ``make test-one T=coinc_cr_rate_8ns``
