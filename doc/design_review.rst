@@ -230,8 +230,10 @@ test or run that covers it. A row whose test is not yet written says so.
        the delayed match lies more than the wider W of the two tags after its
        key (the horizon of six clocks before counts too, while the unit
        stayed empty over them). A window writes its final state when it closes, no later than
-       the clock edge at which the single that closes it moves that time, so
-       the state read in the clock of the decision is final. A live single's
+       the clock edge at which the single that closes it moves that time. The
+       state is read in the clock after the decision, so it also holds the
+       writes of the decision's own clock, and an assertion checks that it is
+       final. A live single's
        delayed state is final when it leaves the delayed match and travels
        in its records.
      - coinc_cr03_final_state
