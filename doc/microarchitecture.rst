@@ -254,8 +254,8 @@ free. The interface fixes DELAY_CREDITS and HOLD_DEPTH at their defaults.
                                       clock, and picks the bank in the clock after
    Decision         pcp_coinc_decide  Takes up to two records from the head of the candidate
                                       queue once the proven time passes their key plus the
-                                      widest W, reads the narrow state of their singles, and
-                                      gives the verdicts in the next clock
+                                      widest W, and in the next clock reads the narrow state
+                                      of their singles and gives the verdicts
    Epoch order      pcp_coinc_order   Routes items of the new epoch into the hold around a
                                       flagged time mark and counts the items that leave
    ================ ================= =========================================================
@@ -387,10 +387,13 @@ enumeration. A time mark takes the WINDOW_FULL and DELAY_FULL counts of the
 singles before it, and the enumeration adds a loss report after the mark for
 each cause whose count changed, HOLD_CLOSED included.
 
-The enumeration picks up to two items a clock from the two oldest entries. In
-the next clock each picked prompt pair reads its opener's slot in the ring
-(crystal, low 13 bits of the time, tag), and each delayed pair reads the slot
-at the same offset in every bank of 32 delay-line slots. The clock after that
+The enumeration picks up to two items a clock from the two oldest entries.
+The first two items of an entry are found side by side from a count of the
+items below each bit, and whether the second entry is reached follows from
+the saturated item counts alone, so no pick waits on another. In the next
+clock each picked prompt pair reads its opener's slot in the ring (crystal,
+low 13 bits of the time, tag), and each delayed pair reads the slot at the
+same offset in every bank of 32 delay-line slots. The clock after that
 picks the bank and completes the record. A record carries its output item
 (crystals, TOF, key and opener tag), its pass bit and the identities of both
 singles. The candidate queue keeps room for the four records in these two
@@ -399,26 +402,31 @@ are queued.
 
 The proven time is the time of the last single that has left the delayed
 match. A single dropped as WINDOW_FULL does not move it, because it closes no
-window. The horizon also counts, taken six clocks late and only if the input
-and hand-over queues stayed empty over those six clocks, because the match
-stages close their windows by the horizon a few clocks after they see it and
-the prompt match writes the state into the ring a clock later still. A record at the head of the
-candidate queue is decided once the proven time lies more than the wider W of
-the two tags after its key. A record that fails the mask, a record under ALL
-and a token are decided at once. Up to two records are decided a clock, in
-order.
+window. The decision takes it two clocks late, because the bound that a key is
+compared with (the proven time less the wider W of the two tags and one) is
+formed from registers in a clock of its own. The horizon also counts, taken
+six clocks late and only if the input and hand-over queues stayed empty over
+those six clocks, because the match stages close their windows by the horizon
+a few clocks after they see it and the prompt match writes the state into the
+ring a clock later still. A record at the head of the candidate queue is
+decided once its key lies at or before one of the two bounds. A record that
+fails the mask, a record under ALL and a token are decided at once. Up to two
+records are decided a clock, in order.
 
-In the clock in which a record is decided, the narrow state of its singles
-(saturated multiplicity, best partner) is read into registers, from the ring
-in one step and from the delay-line slots by bank, and the verdict follows in
-the next clock with the bank picked. The read needs no bypass of same-clock
-writes. The delayed match updates the proven time at the same clock edge as
-the slot writes of the single that moved it, and a horizon counts only a
-clock after the match stages have closed their windows by it, so every write
-that makes the state final is already in the slots when the record is
-decided. A final slot is not written again while a record names it. An
-assertion checks the final bits of every state read. Both stages hold while
-the epoch order takes no items.
+The decision registers the two records that it takes, with the ring slots of
+their singles and the delay-line slot of a delayed opener, and reads the
+narrow state (saturated multiplicity, best partner) from the slots in the next
+clock, where the verdicts are formed. The ring is read in one step and the
+delay-line slots by bank. Because the slots are flops and the read follows the
+registered slot numbers, the state read includes every write made in the
+clock of the decision, which is what a registered read with a bypass of
+same-clock writes gives, and the match stages need no write port towards the
+decision. A final slot is not written again while a record names it, and a
+slot is not freed while a record in the decision stages names it, so the
+state stays valid while the output holds the verdicts. An assertion checks, in
+every clock in which a record that needs state waits for its verdict, that
+the state read for both singles is final. Both stages hold while the epoch
+order takes no items.
 
 A ring slot is freed once its window has closed and every anchor up to the
 last single that was matched while it was open has been decided. A delay-line
@@ -429,7 +437,24 @@ decision stages names it.
 The old epoch is complete when a single after the flagged mark plus the
 offset range has passed the delayed match (or the horizon has passed it while
 the unit is empty), no window of the old tag is open, and every single taken
-up to then has been decided.
+up to then has been decided. A prompt window counts as open until its final
+state has reached the ring, which an assertion in ``pcp_coinc`` checks.
+
+Besides their arrays, the later stages hold the registers below.
+
+.. table:: Stage registers of the enumeration, decision and epoch order
+
+   ================================================ =====
+   Registers                                        Bits
+   ================================================ =====
+   Enumeration, entry state and loss report count   82
+   Enumeration, picked items                        472
+   Enumeration, ring and bank read                  466
+   Decision, proven-time bounds and horizon history 477
+   Decision, decided records                        262
+   Decision, verdicts                               212
+   Epoch order, state, flagged mark and counters    248
+   ================================================ =====
 
 .. table:: Storage of pcp_coinc, all in flops
 
@@ -483,6 +508,9 @@ builds contain the same coincidence unit.
                                   73 cells deep, from the valid bits of the
                                   open delayed windows to the credit count
                                   of the delayed match
+   Worst setup slack of the       prompt match +1.91 ns, enumeration           ``make synth-units`` (pcp_coinc, small),
+   other stages, slow corner      +2.40 ns, decision +2.59 ns, epoch order     by endpoint
+                                  +0.92 ns, ring +3.99 ns
    Output rate, W = 8 ns, every   1.988 items a clock over the busy clocks,    ``make test-one T=coinc_rate``
    pair passing                   1.373 singles a clock in over the whole run
    Output rate, uniform randoms   1.998 items a clock over the busy clocks     ``make test-one T=coinc_cr_rate_8ns``
