@@ -185,6 +185,14 @@ synthesized, and processor times of the simulation alone.
      - 22 s
      - 11 s
 
+Both checks were also run on the coincidence unit with its delayed match cut
+into match, rank and output stages and its enumeration and decision
+restaged, merged on a scratch branch. There synthesis gives 807,255 cells
+and misses the clock by 1.56 ns on 641 endpoints of the coincidence unit.
+``make netlist-smoke`` passed with the same 10 words equal to the model (39 s
+of processor time) and ``make netlist-reset`` passed its 4,845 checks (12 s),
+in 8.2 minutes together with the synthesis.
+
 The first runs found the clock fit's slot macros with an unknown memory
 enable at the first clock edge of reset, which the macro model's
 ``a_ctrl_known`` assertion reported in both tests. In the RTL a case statement
