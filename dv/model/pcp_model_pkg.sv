@@ -820,6 +820,7 @@ package pcp_model_pkg;
       longint window_stop[];
       bit window_open[];
       int delay_line[$];
+      int returned[$];
       count = merged.size();
       dropped = new[count];
       mult = new[count];
@@ -876,18 +877,19 @@ package pcp_model_pkg;
         end
       end
 
-      // delayed windows, walked in merge order
+      // delayed windows, walked in merge order; a dropped single closes nothing
       for (int i = 0; i < count; i++) begin
         longint now;
         int containing[$];
         now = $signed(merged[i].stamp);
+        if (dropped[i]) continue;
         for (int k = delay_line.size() - 1; k >= 0; k--) begin
           if (window_stop[delay_line[k]] < now) begin
             window_open[delay_line[k]] = 0;
             delay_line.delete(k);
+            returned.push_back(i);
           end
         end
-        if (dropped[i]) continue;
         foreach (delay_line[k]) begin
           int a;
           a = delay_line[k];
@@ -908,11 +910,16 @@ package pcp_model_pkg;
             for (int m = 0; m < delay_line.size(); m++)
             if (delay_line[m] == containing[k]) begin
               delay_line.delete(m);
+              returned.push_back(i);
               break;
             end
           end
         end
-        if (delay_line.size() >= DELAY_LINE_DEPTH) begin
+
+        // An entry given back by single i stays taken for i and the single after it, dropped
+        // or not, so returned[] keeps the place of the single that closed each window.
+        while (returned.size() > 0 && returned[0] + 2 <= i) void'(returned.pop_front());
+        if (delay_line.size() + returned.size() >= DELAY_LINE_DEPTH) begin
           delay_full++;
         end else begin
           model_tm_t settings;

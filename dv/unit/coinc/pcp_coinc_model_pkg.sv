@@ -201,9 +201,10 @@ package pcp_coinc_model_pkg;
       // delayed windows
       begin
         int line[$];
+        int returned[$];
         for (int c = 0; c < n; c++) begin
-          int inwin [$];
-          int count;
+          int inwin[$];
+          int still_open[$];
           if (!kept[c]) continue;
           foreach (line[i]) begin
             int a;
@@ -235,16 +236,22 @@ package pcp_coinc_model_pkg;
             d = tdiff(t(c), start_of(a));
             if (d < 64'h8000_0000_0000 && d > longint'(set_of(a).window)) closed[a] = 1;
           end
-          count = 0;
-          foreach (line[i]) if (!closed[line[i]]) count++;
-          if (count >= DELAY_LINE_DEPTH) begin
+
+          // An entry given back by single c stays taken for c and the single after it, dropped
+          // or not, so returned[] keeps the place of the single that closed each window.
+          foreach (line[i]) begin
+            if (closed[line[i]]) returned.push_back(c);
+            else still_open.push_back(line[i]);
+          end
+          line = still_open;
+          while (returned.size() > 0 && returned[0] + 2 <= c) void'(returned.pop_front());
+          if (line.size() + returned.size() >= DELAY_LINE_DEPTH) begin
             delay_full_at[c]++;
             delay_full_total++;
           end else begin
             opened[c] = 1;
             line.push_back(c);
           end
-          while (line.size() > 0 && closed[line[0]]) void'(line.pop_front());
         end
       end
 
