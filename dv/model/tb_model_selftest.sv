@@ -83,6 +83,92 @@ module tb_model_selftest;
     for (int s = 0; s < sectors; s++) model.add_beat(s, edge_n, idle(watermark));
   endtask
 
+  // delay-line credits
+  // 64 openers 990 LSBs apart with W = 250 and D = 64000, so the first window stops at
+  // base + 64250 and the second starts at base + 64990
+  function automatic void credit_openers(ref longint stamps[$], input longint base);
+    stamps.delete();
+    for (int k = 0; k < 64; k++) stamps.push_back(base + 990 * k);
+  endfunction
+
+  // the top-level model, singles on four sectors in turn, settings committed at the first mark
+  task automatic credit_top(string name, longint stamps[$], longint watermark, int window_full,
+                            int delay_full, int prompts, int delayeds, int delayed_opener,
+                            int delayed_live);
+    pcp_model model;
+    int found;
+    model = new(4, 512);
+    model.add_apb_write(1, REG_WINDOW, 250, 0);
+    model.add_apb_write(2, REG_DELAY, 64000, 0);
+    model.add_apb_write(3, REG_POLICY, POLICY_ALL, 0);
+    model.add_apb_write(4, REG_ENERGY_WINDOW, 32'h0FFF_0000, 0);
+    for (int row = 0; row < 4; row++)
+      model.add_apb_write(5 + row, REG_FOV_MASK_BASE + 18'(4 * row), 32'h0000_FFFF, 0);
+    model.add_apb_write(10, REG_COMMIT, 1, 0);
+    foreach (stamps[i]) model.add_beat(i % 4, 20 + i, single(i % 500, 1000, stamps[i]));
+    idles(model, 4, 200, watermark);
+    model.end_edge = 400;
+    model.run();
+    expect_value({name, ": singles"}, model.merged.size(), stamps.size());
+    expect_value({name, ": WINDOW_FULL"}, model.window_full, window_full);
+    expect_value({name, ": DELAY_FULL"}, model.delay_full, delay_full);
+    expect_value({name, ": prompts"}, model.prompts, prompts);
+    expect_value({name, ": delayeds"}, model.delayeds, delayeds);
+    found = 0;
+    foreach (model.stream[i]) begin
+      if (model.stream[i].kind == ITEM_D && model.stream[i].anchor == delayed_live) begin
+        found++;
+        expect_value({name, ": opener of the last delayed"}, model.stream[i].opener,
+                     delayed_opener);
+      end
+    end
+    expect_value({name, ": delayeds of the last single"}, found, 1);
+  endtask
+
+  // the unit model on the same singles, with a time mark before single mark_before
+  task automatic credit_unit(string name, longint stamps[$], int mark_before, int window_full,
+                             int delay_full, int prompts, int delayeds, int refused[$], int taken);
+    pcp_coinc_model_pkg::coinc_model model;
+    item_t it;
+    model = new();
+    model.settings[0] = '0;
+    model.settings[0].window = WINDOW_W'(250);
+    model.settings[0].delay = DELAY_W'(64000);
+    model.settings[0].policy = POLICY_ALL;
+    for (int row = 0; row < MAX_SECTORS; row++)
+      for (int column = row; column < MAX_SECTORS; column++)
+        model.settings[0].fov_mask[row][column] = 1'b1;
+    model.settings[1] = model.settings[0];
+    model.old_tag = 0;
+    model.has_commit = 0;
+    foreach (stamps[i]) begin
+      if (i == mark_before) begin
+        longint mark_time;
+        mark_time = stamps[i] - stamps[i] % MARK_PERIOD;
+        it = '0;
+        it.kind = ITEM_TIME_MARK;
+        it.stamp = mark_time[47:0];
+        model.stream.push_back(it);
+      end
+      it = '0;
+      it.kind = ITEM_SINGLE;
+      it.stamp = stamps[i][47:0];
+      it.sector = sector_t'(i % 4);
+      it.crystal_a = crystal_t'((i % 4) * 2048 + i % 500);
+      it.energy = energy_t'(1000);
+      model.stream.push_back(it);
+    end
+    model.run();
+    expect_value({name, ": unit WINDOW_FULL"}, model.window_full_total, window_full);
+    expect_value({name, ": unit DELAY_FULL"}, model.delay_full_total, delay_full);
+    expect_value({name, ": unit prompts"}, model.n_prompts[0], prompts);
+    expect_value({name, ": unit delayeds"}, model.n_delayeds[0], delayeds);
+    foreach (refused[i])
+      expect_value($sformatf("%s: unit single %0d refused", name, refused[i]),
+                   model.delay_full_at[refused[i]], 1);
+    expect_value($sformatf("%s: unit single %0d opens", name, taken), model.opened[taken], 1);
+  endtask
+
   initial begin
     pcp_model model;
     logic [63:0] words[$];
@@ -280,6 +366,64 @@ module tb_model_selftest;
     model.run();
     expect_value("refractory: count", model.refractory_count, 2);
     expect_value("refractory: beats", model.beat_count[BEAT_COUNT_BEATS], 2);
+
+    // credits: x (64) passes the first window and gives its entry back, x and the next single
+    // (65) are refused, 66 takes it; the first probe (67) then passes the other 63 windows,
+    // so it and 68 are refused and 69 opens, and only 66's window holds a live single (69).
+    // Mark M_2 falls between 64 and 65 and moves no place.
+    begin
+      longint stamps[$];
+      longint base;
+      base = 500_000_000 - 64_400;
+      credit_openers(stamps, base);
+      stamps.push_back(base + 64_260);
+      stamps.push_back(base + 64_520);
+      stamps.push_back(base + 64_780);
+      stamps.push_back(base + 128_360);
+      stamps.push_back(base + 128_620);
+      stamps.push_back(base + 128_880);
+      credit_top("credit two places on", stamps, 600_000_000, 0, 4, 0, 1, 66, 69);
+      credit_unit("credit two places on", stamps, 65, 0, 4, 0, 1, '{64, 65, 67, 68}, 66);
+    end
+
+    // a dropped single between: 64 to 70 fall in the first window and are refused, 71 passes
+    // it and is refused, 72 has 8 earlier partners and is dropped, 73 is two places after 71
+    // and opens, and the probe (74) is in 73's window and refused. Prompts are 21 among 64 to
+    // 70, 7 of 71 and 5 of 73; delayeds are the first window with 64 to 70, and 73 with 74.
+    begin
+      longint stamps[$];
+      longint base;
+      base = 250_100_000;
+      credit_openers(stamps, base);
+      for (int k = 0; k < 7; k++) stamps.push_back(base + 64_200 + 8 * k);
+      stamps.push_back(base + 64_260);
+      stamps.push_back(base + 64_270);
+      stamps.push_back(base + 64_470);
+      stamps.push_back(base + 128_500);
+      credit_top("credit past a dropped single", stamps, 300_000_000, 1, 9, 33, 8, 73, 74);
+      credit_unit("credit past a dropped single", stamps, -1, 1, 9, 33, 8,
+                  '{64, 65, 66, 67, 68, 69, 70, 71, 74}, 73);
+    end
+
+    // a dropped single first past the stop closes nothing: 64 to 71 fall in the first window
+    // and are refused, 72 is dropped, 73 closes the window and is refused, 74 is refused and
+    // 75 opens, and the probe (76) is in 75's window and refused. Prompts are 28 among 64 to
+    // 71 and 6 of 73; delayeds are the first window with 64 to 71, and 75 with 76.
+    begin
+      longint stamps[$];
+      longint base;
+      base = 250_100_000;
+      credit_openers(stamps, base);
+      for (int k = 0; k < 8; k++) stamps.push_back(base + 64_200 + 7 * k);
+      stamps.push_back(base + 64_260);
+      stamps.push_back(base + 64_460);
+      stamps.push_back(base + 64_720);
+      stamps.push_back(base + 64_975);
+      stamps.push_back(base + 129_000);
+      credit_top("credit after a dropped single", stamps, 300_000_000, 1, 11, 34, 9, 75, 76);
+      credit_unit("credit after a dropped single", stamps, -1, 1, 11, 34, 9,
+                  '{64, 65, 66, 67, 68, 69, 70, 71, 73, 74, 76}, 75);
+    end
 
     if (failures == 0 && checks > 0) $display("TEST PASSED");
     else $error("%0d of %0d model checks failed", failures, checks);
