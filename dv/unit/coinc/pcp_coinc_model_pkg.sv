@@ -45,6 +45,9 @@ package pcp_coinc_model_pkg;
 
     int window_full_at[$];
     int delay_full_at[$];
+    // refused with fewer than 64 windows open, and opened on an entry given back two places before
+    bit credit_held_at[$];
+    bit credit_reuse_at[$];
     int window_full_total;
     int delay_full_total;
 
@@ -134,6 +137,8 @@ package pcp_coinc_model_pkg;
       live_best.delete();
       window_full_at.delete();
       delay_full_at.delete();
+      credit_held_at.delete();
+      credit_reuse_at.delete();
       for (int i = 0; i < n; i++) begin
         int empty[$];
         kept.push_back(0);
@@ -150,6 +155,8 @@ package pcp_coinc_model_pkg;
         live_best.push_back(-1);
         window_full_at.push_back(0);
         delay_full_at.push_back(0);
+        credit_held_at.push_back(0);
+        credit_reuse_at.push_back(0);
       end
       window_full_total = 0;
       delay_full_total  = 0;
@@ -205,6 +212,7 @@ package pcp_coinc_model_pkg;
         for (int c = 0; c < n; c++) begin
           int inwin[$];
           int still_open[$];
+          int freed;
           if (!kept[c]) continue;
           foreach (line[i]) begin
             int a;
@@ -243,13 +251,19 @@ package pcp_coinc_model_pkg;
             if (closed[line[i]]) returned.push_back(c);
             else still_open.push_back(line[i]);
           end
-          line = still_open;
-          while (returned.size() > 0 && returned[0] + 2 <= c) void'(returned.pop_front());
+          line  = still_open;
+          freed = 0;
+          while (returned.size() > 0 && returned[0] + 2 <= c) begin
+            if (returned[0] + 2 == c) freed++;
+            void'(returned.pop_front());
+          end
           if (line.size() + returned.size() >= DELAY_LINE_DEPTH) begin
             delay_full_at[c]++;
             delay_full_total++;
+            credit_held_at[c] = line.size() < DELAY_LINE_DEPTH;
           end else begin
             opened[c] = 1;
+            credit_reuse_at[c] = line.size() + returned.size() + freed >= DELAY_LINE_DEPTH;
             line.push_back(c);
           end
         end

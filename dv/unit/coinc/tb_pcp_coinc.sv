@@ -89,6 +89,16 @@ module tb_pcp_coinc;
 
   bit coarse_energy;
 
+  // delay-line credits: stream place of the closing single and the two after it, and the
+  // lane and clock offset that each must be taken in
+  string credit_case;
+  bit no_tokens;
+  int credit_keys[$];
+  int credit_lanes[$];
+  int credit_clocks[$];
+  longint taken_cycle[int];
+  int taken_lane[int];
+
   function automatic int urand(int lo, int hi);
     return lo + ($urandom % (hi - lo + 1));
   endfunction
@@ -149,7 +159,7 @@ module tb_pcp_coinc;
     end
     stream.push_back(make_single(stamp, sector, local_id, energy, tag));
     last_time = stamp;
-    if (urand(0, 99) < 2) add_token(item_kind_e'(urand(4, 6)), stamp, urand(0, 15));
+    if (!no_tokens && urand(0, 99) < 2) add_token(item_kind_e'(urand(4, 6)), stamp, urand(0, 15));
   endfunction
 
   function automatic void start_at(time_t stamp);
@@ -194,6 +204,63 @@ module tb_pcp_coinc;
       end
     end
     return s;
+  endfunction
+
+  // 64 openers 990 LSBs apart take every delay-line entry (W = 250, D = 64000). The first
+  // window stops at base + 64250 and the second starts at base + 64990. Each probe falls in
+  // the delayed window of one single of the group, so the pairs show which of them opened.
+  function automatic void credit_single(time_t stamp, int sector, bit key, int lane, int clock);
+    if (key) begin
+      credit_keys.push_back(stream.size());
+      credit_lanes.push_back(lane);
+      credit_clocks.push_back(clock);
+    end
+    add_single(stamp, sector, stream.size() % 2048, 1000);
+  endfunction
+
+  function automatic void build_credit_return();
+    time_t base;
+    no_tokens = 1;
+    credit_keys.delete();
+    credit_lanes.delete();
+    credit_clocks.delete();
+    start_at(48'd249_800_000);
+    base = last_time;
+    // a token ahead moves every single one lane on and takes no place
+    if (credit_case == "dropped") add_token(ITEM_LOSS, base, 3);
+    for (int k = 0; k < 64; k++) credit_single(base + time_t'(990 * k), k % 16, 0, 0, 0);
+    case (credit_case)
+      "second_lane": begin
+        credit_single(base + 48'd64240, 1, 0, 0, 0);
+        credit_single(base + 48'd64500, 2, 1, 1, 0);
+        credit_single(base + 48'd64740, 3, 1, 0, 1);
+        credit_single(base + 48'd64980, 4, 1, 1, 1);
+        credit_single(base + 48'd128600, 5, 0, 0, 0);
+        credit_single(base + 48'd128860, 6, 0, 0, 0);
+        credit_single(base + 48'd129100, 7, 0, 0, 0);
+      end
+      "dropped": begin
+        // seven singles in the first window make the one after the closer WINDOW_FULL
+        for (int k = 0; k < 7; k++) credit_single(base + time_t'(64200 + 8 * k), k, 0, 0, 0);
+        credit_single(base + 48'd64260, 8, 1, 0, 0);
+        credit_single(base + 48'd64270, 9, 1, 1, 0);
+        credit_single(base + 48'd64470, 10, 1, 0, 1);
+        credit_single(base + 48'd64730, 11, 0, 0, 0);
+        credit_single(base + 48'd128400, 12, 0, 0, 0);
+        credit_single(base + 48'd128600, 13, 0, 0, 0);
+        credit_single(base + 48'd128850, 14, 0, 0, 0);
+      end
+      default: begin
+        credit_single(base + 48'd64260, 1, 1, 0, 0);
+        credit_single(base + 48'd64520, 2, 1, 1, 0);
+        credit_single(base + 48'd64780, 3, 1, 0, 1);
+        credit_single(base + 48'd64980, 4, 0, 0, 0);
+        credit_single(base + 48'd128360, 5, 0, 0, 0);
+        credit_single(base + 48'd128620, 6, 0, 0, 0);
+        credit_single(base + 48'd128850, 7, 0, 0, 0);
+        credit_single(base + 48'd129150, 8, 0, 0, 0);
+      end
+    endcase
   endfunction
 
   function automatic void build();
@@ -286,6 +353,7 @@ module tb_pcp_coinc;
         start_at(48'd11_000_000);
         random_singles(6000, 0, 5208, 0);
       end
+      "credit_return": build_credit_return();
       default: begin
         start_at(48'd13_000_000);
         for (int r = 0; r < 30; r++) cluster(urand(1, 9), urand(0, window));
@@ -330,6 +398,8 @@ module tb_pcp_coinc;
       if (in_ready) take = (in_valid == 2'b11) ? 2 : (in_valid == 2'b01) ? 1 : 0;
       for (int i = 0; i < take; i++) begin
         if (in_items[i].kind == ITEM_SINGLE) singles_taken++;
+        taken_cycle[sent+i] = drive_cycles;
+        taken_lane[sent+i]  = i;
       end
       if (take != 0) last_take_cycle = drive_cycles;
       next = sent + take;
@@ -494,7 +564,28 @@ module tb_pcp_coinc;
         coinc, model.n_prompts[0], model.n_prompts[1], model.n_delayeds[0], model.n_delayeds[1],
         model.window_full_total, model.delay_full_total);
     check(coinc >= min_coinc, $sformatf("only %0d coincidences", coinc));
+    show_credits();
   endtask
+
+  // Openers that the two-place rule alone refused, and those that opened on an entry given
+  // back two places earlier, the earliest a returned entry can be taken again.
+  function automatic void show_credits();
+    int held;
+    int reused;
+    int first;
+    held   = 0;
+    reused = 0;
+    first  = -1;
+    foreach (model.credit_held_at[c]) begin
+      held += model.credit_held_at[c];
+      reused += model.credit_reuse_at[c];
+      if (first < 0 && model.credit_held_at[c]) first = c;
+    end
+    $display("credit rule: %0d openers refused on held entries%s, %0d took an entry two places on",
+             held, first < 0 ? "" : $sformatf
+             (" (first: single %0d at %0d)", first, model.t(first)), reused);
+    $display("cover c_credit_two_places hits %0d", reused);
+  endfunction
 
   // with an overflowing hold, old delayeds may be lost and counted
   task automatic compare_hold();
@@ -536,6 +627,39 @@ module tb_pcp_coinc;
     check(coinc >= min_coinc, $sformatf("only %0d coincidences", coinc));
   endtask
 
+  // The closer and the single after it must find the entry taken and the next one must
+  // take it. The singles must also have come in the lanes and clocks under test.
+  task automatic check_credit_return();
+    check(credit_keys.size() == 3, "three singles under test");
+    foreach (credit_keys[i]) begin
+      int p;
+      int single;
+      p = credit_keys[i];
+      single = model.pos_single[p];
+      $display("credit %s: place %0d kept %0d opened %0d DELAY_FULL %0d, lane %0d clock %0d",
+               i == 0 ? "closer" : $sformatf("closer + %0d", i), single, model.kept[single],
+               model.opened[single], model.delay_full_at[single], taken_lane[p],
+               taken_cycle[p] - taken_cycle[credit_keys[0]]);
+      check(taken_lane.exists(p) && taken_lane[p] == credit_lanes[i], $sformatf(
+            "single %0d of the group taken in lane %0d", i, credit_lanes[i]));
+      check(taken_cycle.exists(p
+            ) && taken_cycle[p] - taken_cycle[credit_keys[0]] == credit_clocks[i], $sformatf(
+            "single %0d of the group taken %0d clocks after the closer", i, credit_clocks[i]));
+    end
+    check(model.delay_full_at[model.pos_single[credit_keys[0]]] == 1,
+          "model: the closer finds its own entry taken");
+    if (credit_case == "dropped")
+      check(!model.kept[model.pos_single[credit_keys[1]]],
+            "model: the single after the closer is WINDOW_FULL");
+    else
+      check(model.delay_full_at[model.pos_single[credit_keys[1]]] == 1,
+            "model: the single after the closer finds the entry taken");
+    check(model.opened[model.pos_single[credit_keys[2]]],
+          "model: the second single after the closer takes the entry");
+    check(model.credit_reuse_at[model.pos_single[credit_keys[2]]],
+          "an entry given back and taken two places later");
+  endtask
+
   initial begin
     int reset_after;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
@@ -551,6 +675,8 @@ module tb_pcp_coinc;
     hold_last   = $test$plusargs("hold_last");
     if (!$value$plusargs("release_clocks=%d", release_clocks)) release_clocks = 2000;
     coarse_energy = $test$plusargs("coarse_energy");
+    if (!$value$plusargs("credit_case=%s", credit_case)) credit_case = "same_clock";
+    no_tokens = 0;
 
     mid_rst_n = 1'b1;
     driving = 0;
@@ -625,6 +751,7 @@ module tb_pcp_coinc;
       check(model.moved_old > 0 && model.moved_new > 0,
             "both reorderings around the flagged mark exercised");
     end
+    if (scenario == "credit_return") check_credit_return();
     if (scenario == "rate") begin
       real input_rate;
       real min_rate;

@@ -150,3 +150,25 @@ coinc_horizon_close_FILES := $(UCO)/coinc.f
 coinc_horizon_close_TOP   := tb_pcp_coinc
 coinc_horizon_close_SEED  := 3
 coinc_horizon_close_ARGS  := +scenario=policy +policy=0 +random_mask +coarse_energy +hold_last
+
+# 64 openers hold every delay-line entry. The single that closes the first window and the
+# one after it come in one clock, and the next two in the clock after.
+TESTS += coinc_credit_return
+coinc_credit_return_FILES := $(UCO)/coinc.f
+coinc_credit_return_TOP   := tb_pcp_coinc
+coinc_credit_return_SEED  := 1
+coinc_credit_return_ARGS  := +scenario=credit_return +window=250 +delay=64000 +policy=1 +offer=100 +min_coinc=3
+
+# the closer on the second lane, the next two singles in the clock after
+TESTS += coinc_credit_return_second_lane
+coinc_credit_return_second_lane_FILES := $(UCO)/coinc.f
+coinc_credit_return_second_lane_TOP   := tb_pcp_coinc
+coinc_credit_return_second_lane_SEED  := 1
+coinc_credit_return_second_lane_ARGS  := +scenario=credit_return +credit_case=second_lane +window=250 +delay=64000 +policy=1 +offer=100 +min_coinc=3
+
+# a WINDOW_FULL single beside the closer, the next single in the clock after
+TESTS += coinc_credit_return_dropped
+coinc_credit_return_dropped_FILES := $(UCO)/coinc.f
+coinc_credit_return_dropped_TOP   := tb_pcp_coinc
+coinc_credit_return_dropped_SEED  := 1
+coinc_credit_return_dropped_ARGS  := +scenario=credit_return +credit_case=dropped +window=250 +delay=64000 +policy=1 +offer=100 +min_coinc=3

@@ -647,7 +647,22 @@ module tb_pcp_coinc_review;
         model.n_prompts[0], model.n_prompts[1], model.n_delayeds[0], model.n_delayeds[1],
         model.window_full_total, model.delay_full_total);
     check(coinc >= min_coinc, $sformatf("only %0d coincidences", coinc));
+    show_credits();
   endtask
+
+  // openers that the two-place rule alone refused
+  function automatic void show_credits();
+    int held;
+    int first;
+    held  = 0;
+    first = -1;
+    foreach (model.credit_held_at[c]) begin
+      held += model.credit_held_at[c];
+      if (first < 0 && model.credit_held_at[c]) first = c;
+    end
+    $display("credit rule: %0d openers refused on held entries%s", held, first < 0 ? "" : $sformatf
+             (" (first: single %0d at %0d)", first, model.t(first)));
+  endfunction
 
   // delayeds anchored at the burst that lies in both epochs' windows
   function automatic bit in_transition(item_t it);
@@ -856,10 +871,11 @@ module tb_pcp_coinc_review;
           check(full == (i == 64), $sformatf("model: opener %0d of 100 DELAY_FULL %0d", i + 1, full
                 ));
         end
-        // across T: new openers 15 to 17 find the line full
+        // Across T, new openers 15 to 17 find the line full. Openers 18 and 19 each pass an old
+        // window, but its entry waits for the second single after them, so they are full too.
         foreach (check_opener[i]) begin
           full = model.delay_full_at[model.pos_single[check_opener[i]]];
-          check(full == (i >= 64 && i <= 66), $sformatf(
+          check(full == (i >= 64 && i <= 68), $sformatf(
                 "model: opener %0d of 70 around the commit DELAY_FULL %0d", i + 1, full));
         end
       end
