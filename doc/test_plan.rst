@@ -70,6 +70,49 @@ machine, or the figure given beside the test in its ``tests.mk``.
      - 0.9 (ecg_detect_2)
      - ecg_detect_1 scores the detector in ``make ci``.
 
+Delay-line credits
+------------------
+
+The credit rule of the delay line (``doc/interface.rst``, Delayed pairs) is
+checked on both models by hand-worked streams in top_model_selftest, and on
+the coincidence unit by three directed tests of ``tb_pcp_coinc``
+(``+scenario=credit_return``). In each test, 64 openers 990 LSBs apart hold
+every entry with W = 1 ns and D = 256 ns, and a live single (the closer) then
+passes the first window. The testbench checks that the singles around the
+close arrive in the lanes and clocks given below. A later probe falls in the
+delayed window of each single of the group, so the delayed pairs show which of
+them opened. The list-mode and the DELAY_FULL count are compared with the unit
+model word for word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Singles around the close
+   * - coinc_credit_return
+     - The closer and the next single in one clock (lanes 0 and 1), the next
+       two in the clock after. The closer and the single after it are
+       refused, and the second single after it takes the entry.
+   * - coinc_credit_return_second_lane
+     - The closer in lane 1, after a refused single in lane 0, and the next
+       two singles in the clock after.
+   * - coinc_credit_return_dropped
+     - Seven singles in the first window make the single beside the closer
+       (lane 1) WINDOW_FULL, and the next single, in the clock after, takes
+       the entry. A token ahead of the stream moves every single one lane on.
+   * - top_model_selftest
+     - Both models on the same streams: the two singles after the closer,
+       with a time mark between them that takes no place, a dropped single
+       beside the closer, and a dropped single first past the stop, which
+       closes nothing.
+
+The unit testbench prints ``cover c_credit_two_places hits N``, the number of
+openers that took an entry given back two places before them, as the unit
+model counts them. ``make coverage`` does not read this line. The three
+directed tests fail unless their second single after the closer is one of
+them.
+
 Coverage
 --------
 
