@@ -6,6 +6,7 @@ module tb_pcp_coinc_review;
 
   parameter int unsigned MAX_CYCLES = 400000;
   parameter int unsigned QUEUE_DEPTH = 32;
+  parameter int unsigned SLOT_DEPTH = 32;
 
   // clocks with the output ready and nothing moving on either side
   parameter int unsigned STUCK_LIMIT = 4000;
@@ -34,6 +35,7 @@ module tb_pcp_coinc_review;
   );
 
   pcp_coinc #(
+      .SLOT_DEPTH (SLOT_DEPTH),
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) dut (
       .i_clk         (clk),
@@ -887,8 +889,12 @@ module tb_pcp_coinc_review;
   // inside the unit, up to the output of the first coincidence anchored later
   task automatic report_exposure();
     int most;
+    int fewest;
+    int past_ring;
     longint total;
-    most  = 0;
+    most = 0;
+    fewest = -1;
+    past_ring = 0;
     total = 0;
     foreach (check_last[i]) begin
       time_t t_last;
@@ -909,11 +915,15 @@ module tb_pcp_coinc_review;
         if (stream[k].kind == ITEM_SINGLE && taken_at[k] <= out_at) n++;
       end
       if (n > most) most = n;
+      if (fewest < 0 || n < fewest) fewest = n;
+      if (n > int'(SLOT_DEPTH)) past_ring++;
       total += n;
     end
     $display(
         "singles taken while a pair under test was still inside the unit: largest %0d, mean %0.1f",
         most, real'(total) / real'(check_last.size()));
+    $display("fewest %0d, more than the %0d slots for %0d of %0d groups", fewest, SLOT_DEPTH,
+             past_ring, check_last.size());
   endtask
 
   // Singles that enter between the arrival of a lone pair under test (its later
@@ -922,10 +932,14 @@ module tb_pcp_coinc_review;
   // passes only when the input was held during it.
   task automatic report_pair_wait();
     int most;
+    int fewest;
+    int past_ring;
     int reached;
     int held;
     int lone;
     most = 0;
+    fewest = -1;
+    past_ring = 0;
     reached = 0;
     held = 0;
     lone = 0;
@@ -963,12 +977,16 @@ module tb_pcp_coinc_review;
       if (blocked_at[j] > arrival && blocked_at[j] < departure) input_held = 1;
       lone++;
       if (n > most) most = n;
+      if (fewest < 0 || n < fewest) fewest = n;
+      if (n > int'(SLOT_DEPTH)) past_ring++;
       if (n >= min_wait_singles) reached++;
       if (input_held) held++;
       check(n >= min_wait_singles || input_held, $sformatf(
             "lone pair %0d: %0d singles entered while it waited, the input was never held", i, n));
     end
     $display("singles entered between a lone pair's arrival and its departure: largest %0d", most);
+    $display("fewest %0d, more than the %0d slots for %0d of %0d lone pairs", fewest, SLOT_DEPTH,
+             past_ring, lone);
     $display(
         "lone pairs under test: %0d, %0d with at least %0d singles during the wait, %0d with the input held during the wait",
         lone, reached, min_wait_singles, held);
