@@ -148,7 +148,10 @@ run_one() {
     proof_tried=1
   fi
 
+  # A test that fails on rtl/ as well (a known failure) decides nothing, so the row
+  # goes on to its next test, and survives if no other test kills it.
   result="survived"
+  failing_base=""
   for entry in $order; do
     t=${entry%:*}
     limit=${entry##*:}
@@ -158,12 +161,12 @@ run_one() {
       0) continue ;;
       1)
         base=$(baseline "$t" "$limit")
-        if [[ $base == 0 ]]; then
-          result="killed by $t"
-          echo "$t" >"$dir/killer"
-        else
-          result="undecided: $t fails on rtl/ too (build/mutants/baseline/$t.log)"
+        if [[ $base != 0 ]]; then
+          failing_base="$failing_base $t"
+          continue
         fi
+        result="killed by $t"
+        echo "$t" >"$dir/killer"
         ;;
       3) result="survived (timeout in $t)" ;;
       *) result="not built" ;;
@@ -172,6 +175,9 @@ run_one() {
   done
   if [[ $result == survived && $proof_tried -eq 1 ]]; then
     result="survived (equivalence not proved)"
+  fi
+  if [[ $result == survived* && -n $failing_base ]]; then
+    result="$result (failing on rtl/ as well:$failing_base)"
   fi
   echo "$result" >"$dir/result"
 }
@@ -183,7 +189,7 @@ for row in "${rows[@]}"; do
   printf '%s\t%s\0' "$(order_tests "$id" $test)" "$row"
 done | xargs -0 -P "$jobs" -n 1 bash -c 'run_one "$1"' _
 
-killed=0 survived=0 notbuilt=0 gone=0 waived=0 unwaived=0 n_waivers=0 equivalent=0 known=0 undecided=0
+killed=0 survived=0 notbuilt=0 gone=0 waived=0 unwaived=0 n_waivers=0 equivalent=0 known=0
 printf '%-6s %-44s %s\n' id "file:line" result
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r id file line old new kind test waiver <<<"$row"
@@ -192,7 +198,6 @@ for row in "${rows[@]}"; do
   case $res in
     killed*) killed=$((killed + 1)) ;;
     equivalent*) equivalent=$((equivalent + 1)) ;;
-    undecided*) undecided=$((undecided + 1)) ;;
     survived*)
       survived=$((survived + 1))
       if [[ $waiver == known:* ]]; then
@@ -255,15 +260,11 @@ if [[ ${MUTANT_RECORD:-0} == 1 ]]; then
 fi
 
 [[ $gone -gt 0 ]] && echo "$gone rows gone (their line changed; draw new ones)"
-echo "$killed killed, $equivalent proved equivalent, $survived survived, $notbuilt not built, $undecided undecided"
+echo "$killed killed, $equivalent proved equivalent, $survived survived, $notbuilt not built"
 [[ $known -gt 0 ]] && echo "$known survivors are open known issues (doc/known_issues.rst), not waivers"
 status=0
 if [[ $unwaived -gt 0 ]]; then
   echo "mutants: FAILED: $unwaived survived without a waiver"
-  status=1
-fi
-if [[ $undecided -gt 0 ]]; then
-  echo "mutants: FAILED: $undecided kills undecided, their test failing on rtl/ as well"
   status=1
 fi
 if [[ $n_waivers -gt $max_waivers ]]; then
