@@ -262,7 +262,9 @@ Each fault below is a deliberate test bug: the fault that its finding
 describes, written as one changed line in ``dv/mutants/review_faults.tsv`` and
 applied by ``dv/mutants/review_faults.sh`` to a copy of ``rtl/`` under
 ``build/review_faults/``, never to ``rtl/``. The test of the case then runs on
-the copy. Every test passes on the RTL itself.
+the copy. A failure on the copy counts only when the same test passes on the
+RTL itself, which the script checks, and a wall-clock time-out counts as no
+catch.
 
 .. list-table::
    :header-rows: 1

@@ -27,9 +27,17 @@ while IFS=$'\t' read -r id file line old new test fault; do
     case $(cat "$dir/tests/$test.rc" 2>/dev/null || echo none) in
       0) result="passed: the test misses the fault"; status=1 ;;
       1) result="failed: caught" ;;
-      3) result="timed out: caught by the time limit" ;;
+      3) result="timed out: a wall-clock limit catches nothing"; status=1 ;;
       *) result="did not run"; status=1 ;;
     esac
+    # a failure counts only if the test passes on the real RTL
+    if [[ $result == failed* ]]; then
+      TEST_TIMEOUT=${TEST_TIMEOUT:-300} make test-one T="$test" TEST_OUT="$out/baseline" >"$dir/baseline.log" 2>&1
+      if [[ $(cat "$out/baseline/$test.rc" 2>/dev/null) != 0 ]]; then
+        result="undecided: $test fails on rtl/ as well"
+        status=1
+      fi
+    fi
   fi
   printf '%-6s %-28s %s\n' "$id" "$test" "$result"
 done <"$table"
