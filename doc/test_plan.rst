@@ -201,6 +201,7 @@ on the unknown update state takes its default, so no RTL run had shown it.
 
 The default build's netlist, the top-level tests not listed above and any run
 with cell delays have not been simulated.
+
 Delay-line credits
 ------------------
 
