@@ -37,6 +37,8 @@ module pcp_beat_classifier
   } state_e;
 
   localparam int MISS_SPAN_W = COARSE_W + 1;
+  localparam int SUM_MID_W = (TIME_W - COARSE_SHIFT) / 2;
+  localparam int SUM_TOP_W = TIME_W - COARSE_SHIFT - SUM_MID_W;
 
   function automatic time_t coarse_span(logic [MISS_SPAN_W-1:0] value);
     return time_t'(value) << COARSE_SHIFT;
@@ -83,7 +85,8 @@ module pcp_beat_classifier
   coarse_t work_gate_delay_r, work_gate_delay_nxt;
   coarse_t work_detect_latency_r, work_detect_latency_nxt;
   time_t work_span_r, work_span_nxt;
-  time_t work_sum_r, work_sum_nxt;
+  time_t work_sum_r;
+  time_t leadoff_sum_r;
   time_t work_base_r, work_base_nxt;
   time_t work_start_r, work_start_nxt;
   logic work_apply_r, work_apply_nxt;
@@ -278,11 +281,6 @@ module pcp_beat_classifier
     work_gate_delay_nxt = work_gate_delay_r;
     work_detect_latency_nxt = work_detect_latency_r;
     work_span_nxt = work_span_r;
-    // The sum is taken every clock from registers that hold still from the
-    // sequencer's start to its last read, so that no state decode is on its
-    // 48-bit carry path. A lead-off uses the gate delay of the open beat, which
-    // the work register still holds.
-    work_sum_nxt = work_time_r + coarse_span({1'b0, work_gate_delay_r});
     work_base_nxt = work_base_r;
     work_start_nxt = work_start_r;
     work_apply_nxt = work_apply_r;
@@ -489,7 +487,7 @@ module pcp_beat_classifier
 
       STATE_LEADOFF_CLOSE: begin
         // closed no earlier than the start of the beat
-        work_start_nxt = earlier(work_sum_r, beat_start_r) ? beat_start_r : work_sum_r;
+        work_start_nxt = earlier(leadoff_sum_r, beat_start_r) ? beat_start_r : leadoff_sum_r;
         event_nxt = '0;
         event_nxt.kind = BEAT_EVENT_MISSED;
         event_nxt.r_time = beat_time_r;
@@ -548,7 +546,6 @@ module pcp_beat_classifier
       work_gate_delay_r <= '0;
       work_detect_latency_r <= '0;
       work_span_r <= '0;
-      work_sum_r <= '0;
       work_base_r <= '0;
       work_start_r <= '0;
       work_apply_r <= 1'b0;
@@ -594,7 +591,6 @@ module pcp_beat_classifier
       work_gate_delay_r <= work_gate_delay_nxt;
       work_detect_latency_r <= work_detect_latency_nxt;
       work_span_r <= work_span_nxt;
-      work_sum_r <= work_sum_nxt;
       work_base_r <= work_base_nxt;
       work_start_r <= work_start_nxt;
       work_apply_r <= work_apply_nxt;
@@ -618,6 +614,39 @@ module pcp_beat_classifier
       event_r <= event_nxt;
       event_valid_r <= event_valid_nxt;
       r_applied_r <= r_applied_nxt;
+    end
+  end
+
+  // beat start sums
+  // Each sum is made over two clocks, the middle bits with their carry first,
+  // from operands that hold still from the clock before the sequencer takes
+  // the r-wave or lead-off to the clock in which the sum is read.
+  logic [SUM_MID_W:0] work_mid_r;
+  logic [SUM_MID_W:0] leadoff_mid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      work_mid_r    <= '0;
+      work_sum_r    <= '0;
+      leadoff_mid_r <= '0;
+      leadoff_sum_r <= '0;
+    end else begin
+      work_mid_r <= {1'b0, work_time_r[COARSE_SHIFT+:SUM_MID_W]} +
+          {1'b0, work_gate_delay_r[SUM_MID_W-1:0]};
+      work_sum_r <= {
+        work_time_r[TIME_W-1-:SUM_TOP_W] + SUM_TOP_W'(work_gate_delay_r[COARSE_W-1:SUM_MID_W]) +
+            SUM_TOP_W'(work_mid_r[SUM_MID_W]),
+        work_mid_r[SUM_MID_W-1:0],
+        work_time_r[COARSE_SHIFT-1:0]
+      };
+      leadoff_mid_r <= {1'b0, leadoff_time_r[COARSE_SHIFT+:SUM_MID_W]} +
+          {1'b0, beat_gate_delay_r[SUM_MID_W-1:0]};
+      leadoff_sum_r <= {
+        leadoff_time_r[TIME_W-1-:SUM_TOP_W] + SUM_TOP_W'(beat_gate_delay_r[COARSE_W-1:SUM_MID_W]) +
+            SUM_TOP_W'(leadoff_mid_r[SUM_MID_W]),
+        leadoff_mid_r[SUM_MID_W-1:0],
+        leadoff_time_r[COARSE_SHIFT-1:0]
+      };
     end
   end
 
@@ -656,10 +685,15 @@ module pcp_beat_classifier
                    o_r_applied |-> o_event_valid && o_event.commit)
   else $error("pcp_beat_classifier: commit applied without an event");
 
-  a_leadoff_gate_delay :
+  a_work_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   state_r == STATE_LEADOFF_SUM |-> work_gate_delay_r == beat_gate_delay_r)
-  else $error("pcp_beat_classifier: lead-off sum without the gate delay of the open beat");
+                   state_r == STATE_START |-> work_sum_r == work_time_r + coarse_span({1'b0, work_gate_delay_r}))
+  else $error("pcp_beat_classifier: work sum differs from the r-wave time plus the gate delay");
+
+  a_leadoff_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == STATE_LEADOFF_CLOSE |-> leadoff_sum_r == work_time_r + coarse_span({1'b0, beat_gate_delay_r}))
+  else $error("pcp_beat_classifier: lead-off sum differs from the lead-off time plus the gate delay");
 
   a_commit_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
