@@ -30,22 +30,91 @@ module pcp_coinc_delay_slots
   crystal_t crystal_r[LINE_SLOTS];
   logic [TOF_W-1:0] start_r[LINE_SLOTS];
 
-  // two free slots for the openers of one clock
+  // Two free slots are offered to the match from registers. The next offer is
+  // the lowest and the highest free slot of the registered busy mask without
+  // the slots on offer, each found by a tree, and the allocations of the clock
+  // only choose which of them are kept.
+  localparam int SEARCH_W = 1 << LINE_ID_W;
+
+  line_id_t offer_id_r[2];
+  logic [1:0] offer_r;
+  line_id_t found_id[2];
+  logic [1:0] found;
+
   always_comb begin
-    logic [LINE_SLOTS-1:0] rest;
-    rest = ~busy_r;
+    logic [SEARCH_W-1:0] rest;
+    logic [SEARCH_W-1:0] low_valid;
+    logic [SEARCH_W-1:0] high_valid;
+    line_id_t low_id[SEARCH_W];
+    line_id_t high_id[SEARCH_W];
+    rest = '0;
+    rest[LINE_SLOTS-1:0] = ~busy_r;
     for (int k = 0; k < 2; k++) begin
-      o_free_found[k] = 1'b0;
-      o_free_id[k] = '0;
-      for (int s = LINE_SLOTS - 1; s >= 0; s--) begin
-        if (rest[s]) begin
-          o_free_found[k] = 1'b1;
-          o_free_id[k] = line_id_t'(s);
+      if (offer_r[k]) rest[offer_id_r[k]] = 1'b0;
+    end
+    low_valid = rest;
+    high_valid = rest;
+    for (int s = 0; s < SEARCH_W; s++) begin
+      low_id[s]  = '0;
+      high_id[s] = '0;
+    end
+    for (int level = 0; level < LINE_ID_W; level++) begin
+      for (int s = 0; s < (SEARCH_W >> (level + 1)); s++) begin
+        if (low_valid[2*s]) begin
+          low_id[s] = low_id[2*s];
+        end else begin
+          low_id[s] = low_id[2*s+1];
+          low_id[s][level] = 1'b1;
         end
+        if (high_valid[2*s+1]) begin
+          high_id[s] = high_id[2*s+1];
+          high_id[s][level] = 1'b1;
+        end else begin
+          high_id[s] = high_id[2*s];
+        end
+        low_valid[s]  = low_valid[2*s] || low_valid[2*s+1];
+        high_valid[s] = high_valid[2*s] || high_valid[2*s+1];
       end
-      if (o_free_found[k]) rest[o_free_id[k]] = 1'b0;
+    end
+    found_id[0] = low_id[0];
+    found_id[1] = high_id[0];
+    found[0] = low_valid[0];
+    found[1] = low_valid[0] && low_id[0] != high_id[0];
+  end
+
+  // offers left over first, then the new ones
+  line_id_t offer_id_nxt[2];
+  logic [1:0] offer_nxt;
+
+  always_comb begin
+    line_id_t pick_id[4];
+    logic [3:0] pick;
+    logic [1:0] filled;
+    pick_id = '{offer_id_r[0], offer_id_r[1], found_id[0], found_id[1]};
+    pick = {found, offer_r & ~i_alloc};
+    filled = '0;
+    offer_id_nxt = offer_id_r;
+    offer_nxt = '0;
+    for (int c = 0; c < 4; c++) begin
+      if (pick[c] && filled != 2'd2) begin
+        offer_id_nxt[filled[0]] = pick_id[c];
+        offer_nxt[filled[0]] = 1'b1;
+        filled = filled + 1'b1;
+      end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) offer_r <= '0;
+    else offer_r <= offer_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    offer_id_r <= offer_id_nxt;
+  end
+
+  assign o_free_id = offer_id_r;
+  assign o_free_found = offer_r;
 
   // Taken by an opener, final when its window closes, free once every anchor up
   // to the single after the close is decided. The closes arrive a clock after the
@@ -58,7 +127,7 @@ module pcp_coinc_delay_slots
         if (busy_r[s] && state_r[s].final_bit && seq_at_or_before(release_r[s], i_done))
           busy_r[s] <= 1'b0;
         for (int k = 0; k < 2; k++) begin
-          if (i_alloc[k] && o_free_id[k] == line_id_t'(s)) begin
+          if (i_alloc[k] && offer_id_r[k] == line_id_t'(s)) begin
             busy_r[s] <= 1'b1;
             tag_r[s] <= i_alloc_tag[k];
             crystal_r[s] <= i_alloc_crystal[k];
@@ -98,11 +167,16 @@ module pcp_coinc_delay_slots
     else $fatal(1, "pcp_coinc_delay_slots: LINE_SLOTS %0d", LINE_SLOTS);
   end
 
-  // a slot is taken only while free
+  // a slot is taken only while free and on offer, and the two offers differ
   for (genvar k = 0; k < 2; k++) begin : g_alloc_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_alloc[k] |-> o_free_found[k] && !busy_r[o_free_id[k]]);
+        i_alloc[k] |-> offer_r[k] && !busy_r[offer_id_r[k]]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        offer_r[k] |-> !busy_r[offer_id_r[k]] && offer_id_r[k] < line_id_t'(LINE_SLOTS));
   end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      offer_r[1] |-> offer_r[0] && offer_id_r[0] != offer_id_r[1]);
 
   // a close names a taken slot that is not yet final
   for (genvar t = 0; t < 2; t++) begin : g_close_check
