@@ -7,17 +7,6 @@
 # loses markers
 KNOWN_FAIL += merge_marker_flood
 
-# The specification lets an entry given back by live single x be taken only by an opener
-# two or more places after x. The coincidence unit still lets x take the entry that its own
-# close gives back, so where the delay line is full the unit opens a window at x that the
-# model refuses, and refuses one at the second single after x that the model opens.
-KNOWN_FAIL += coinc_credit_return coinc_credit_return_second_lane coinc_credit_return_dropped
-KNOWN_FAIL += coinc_delay_full coinc_sliding_window_250 coinc_time_wrap_long
-KNOWN_FAIL += coinc_epoch_commit coinc_epoch_commit_longer coinc_cr05_shared_credits
-# the same rule at the top level: the first live single after the 72 openers passes all 64
-# windows, and it and the single after it are DELAY_FULL in the model only
-KNOWN_FAIL += top_directed
-
 # Cover points of dv/top/tb_top_cover.sv that no run of make ci hits. make coverage
 # lists them as KNOWN and does not fail on them. Each is listed in doc/known_issues.rst.
 
