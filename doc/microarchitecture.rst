@@ -237,15 +237,15 @@ free. The interface fixes DELAY_CREDITS and HOLD_DEPTH at their defaults.
    Ring write       pcp_coinc_prompt  Writes the final state of the closed windows into the
                                       ring
    Delayed match    pcp_coinc_delay   Matches up to two live singles against the open delayed
-                                      windows of both tags, closes the windows past the eighth
+                    _match            windows of both tags, closes the windows past the eighth
                                       and those passed, opens the window of each single while
                                       a credit is left, and updates the multiplicity and best
                                       partner of every window that keeps a single
    Delayed rank     pcp_coinc_delay   Puts the windows kept by each single in opener order
-                                      with their pass bits and energy sums, and gives each
+                    _rank             with their pass bits and energy sums, and gives each
                                       time mark the WINDOW_FULL and DELAY_FULL counts before it
    Delayed output   pcp_coinc_delay   Picks the best passing opener of each single while its
-                                      entry is written into the partner buffer
+                    _best             entry is written into the partner buffer
    Partner buffer   pcp_coinc_enum    Holds each arrival with its partner masks and partner
                                       identities, and each token, in order
    Enumeration      pcp_coinc_enum    Expands the two oldest buffer entries into up to two
@@ -323,18 +323,34 @@ below.
 Delayed match
 ~~~~~~~~~~~~~
 
-Each tag has a line of its openers in start order (``pcp_coinc_fifo2``, up to
-DELAY_CREDITS entries) and in front of it a list of LOOK = 10 windows, filled
-from the head of the line at up to two a clock before the match, so a window
-pushed in one clock is matched in the next. A live single waits while a window
-still in its line has started, so the lists hold every window that contains
-it. Because the singles of one tag inside one W have at most 8 earlier
-partners, at most 8 windows of a tag contain a live single, and a list of 10
-never stops the match for good. Both lanes are matched against the same two
-lists, one per tag. When more than 8 windows cover a single, the 8 that start
-earliest are kept, ranked by start and then by opener order. The second lane
-waits for the next clock whenever the first single is covered by windows of
-both tags, which is the only case in which the first single can lose windows.
+The delayed match has three stages, each a module with its own output
+registers: the match (``pcp_coinc_delay_match``, with its window compares in
+``pcp_coinc_delay_compare``), the rank (``pcp_coinc_delay_rank``) and the
+output (``pcp_coinc_delay_best``). The match also drives the delay lines
+(``pcp_coinc_delay_line``) and the delay-line slots
+(``pcp_coinc_delay_slots``). A stage register moves on only when the one after
+it is free or drains in the same clock, and the output waits for room in the
+partner buffer.
+
+Each tag has a line of its openers in start order, up to DELAY_CREDITS
+entries, and in front of it a list of LOOK = 10 windows. The two oldest
+entries of a line are held in registers and the rest in a two-lane queue
+(``pcp_coinc_fifo2``) behind them, which holds entries only while both head
+registers are full. The list is filled from the heads at up to two a clock
+before the match, so a window pushed in one clock is matched in the next. A
+live single waits while a window still in its line has started, so the lists
+hold every window that contains it. Because the singles of one tag inside one
+W have at most 8 earlier partners, at most 8 windows of a tag contain a live
+single, and a list of 10 never stops the match for good. Both lanes are
+matched against the same two lists. When more than 8 windows cover a single,
+the 8 that start earliest are kept, ranked by start and then by opener order.
+
+The lines are kept apart by tag because the openers of the two tags
+interleave in the merge stream around a commit and their delays differ, so
+their starts are not in one order. A single line in push order could hold a
+started window of one tag behind a later-starting window of the other, and
+the head test above would miss it. Either tag can hold every credit, so each
+line is as deep as DELAY_CREDITS.
 
 A line entry holds the low 20 bits of its window's start (START_W) with the
 opener's delay-line slot, sequence number, sector and energy, 51 bits in all.
@@ -348,31 +364,99 @@ subtraction and may also lie before every window. A near single or horizon is
 compared with a window through the 20-bit difference of the low bits, which
 also holds across the wrap of the 48-bit time.
 
-One credit count is shared by both tags. A credit returns when the window
-closes: passed by a live single or by the horizon, closed past the eighth, or
-closed by a full epoch hold. A window closed past the eighth stays in its list
-as dead until a single passes it, so a list only ever loses windows at its
-head and is shifted rather than packed. An opener takes a credit when the
-count, less the credits that its own clock returns before it, is below
-DELAY_CREDITS, and it takes a free delay-line slot (``pcp_coinc_delay_slots``).
-The slot holds the opener's crystal, the low 13 bits of its start time, its
-delayed multiplicity and best live partner, and a final bit set when the
-window closes. The final state reaches the slot one clock after the close.
+Credits
+^^^^^^^
+
+Both tags share DELAY_CREDITS credits. Each credit is held by an open window
+(in a list or a line) or by exactly one of three counts: the pool, which the
+next single in the merge stream may take, the deferred credits, given back by
+the last single, which the single after the next may take, and the early
+credits, of windows closed by the horizon or by a waiting single, which count
+as given back by the next live single that moves. Each count is a base
+register plus the counts that the window compares gave in the last clock,
+which are registered apart and added in the next clock, so no adder follows
+the compares.
+
+.. table:: Credit registers of pcp_coinc_delay_match
+
+   ================== ====== ============================================================
+   Register           Bits   Holds
+   ================== ====== ============================================================
+   pool_base_r        8      Pool, less the counts below
+   pool_passed_r      2 x 5  Windows of each tag passed by the first of two singles
+   pool_lost_r        5      Windows that the first of two singles left out
+   pool_ahead_r       2 x 5  Windows of a held tag that count as early, taken off the pool
+   deferred_base_r    8      Deferred credits, less the counts below
+   deferred_passed_r  2 x 5  Windows of each tag passed by the last single
+   deferred_lost_r    5      Windows that the last single left out
+   early_base_r       8      Early credits, less the count below
+   early_ahead_r      2 x 5  Windows of each tag closed by the horizon or a waiting single
+   ================== ====== ============================================================
+
+Every single counts as a place, live or dropped as WINDOW_FULL, and tokens do
+not. The first single of a clock opens its window while the pool is not zero.
+The second opens while the pool and the deferred credits together exceed what
+the first took. The choice reads registers only and none of the clock's
+window compares. A live single gives back the credits of the windows it
+passes (for lane 1, those that lane 0 did not pass) and of the windows it
+leaves out as DELAY_FULL, and the first live single of the clock also takes
+over the early credits. When one single moves, the deferred credits join the
+pool and the single's credits become the new deferred credits. When two move,
+the first single's credits join the pool as well and the second's become the
+deferred credits. A full epoch hold returns the credits of its windows to the
+pool at once (HOLD_CLOSED), except those of windows that the waiting single
+or the horizon passes in that clock, which become early credits. A dropped
+single gives back nothing, because it closes no window.
+
+A window closed past the eighth stays in its list as dead until a single
+passes it, so a list only ever loses windows at its head and is shifted
+rather than packed.
+
+Delay-line slots
+^^^^^^^^^^^^^^^^
+
+An opener takes a delay-line slot, which holds its crystal, the low 13 bits
+of its start time, its delayed multiplicity and best live partner, and a
+final bit set when the window closes. The final state reaches the slot one
+clock after the close. The slots offer two free slot numbers to the match from
+registers. The next offer is searched in the registered busy mask with the
+two offered slots masked out, and the clock's allocations only pick which
+offers are kept (those not taken first, then the new ones), so no search
+waits on the match.
+
+Stall of lane 1
+^^^^^^^^^^^^^^^
+
+Lane 1 waits for the next clock when any of these holds. Each is taken from
+registers, or from a compare of registered times that does not pass through
+the window compares.
+
+- Lane 0 is a live single at or after the start of the earliest window of
+  each tag (the list head, or the line head when the list is empty). This
+  covers every case in which lane 0 lies in windows of both tags, the only
+  case in which it can lose windows.
+- Lane 0 opens a window (the pool is not zero) and lane 1 lies at or after
+  its start.
+- The second slot offer is missing.
+
+Closes and the later stages
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The match is the only clock with feedback. A full epoch hold takes a clock of
 its own, in which no lane moves. The horizon is registered, so it closes
-windows a clock after it passes them. The match registers each lane that it
-takes, with the kept windows and the partner fields of the 20 windows it saw.
-The next clock puts the kept windows in opener order
-(``pcp_coinc_delay_rank``), with their pass bits, energy sums and the delayed
+windows a clock after it passes them, and only while nothing waits before the
+stage. A waiting live single closes the windows that it has passed in its own
+clock. The match registers each lane that it takes, with the kept windows and
+the partner fields of the 20 windows it saw. The rank stage puts the kept
+windows in opener order, with their pass bits, energy sums and the delayed
 multiplicity of the single, and hands each time mark its loss counts.
-DELAY_FULL is counted in that clock. The last clock picks the best passing
-opener (``pcp_coinc_delay_best``) as the entry is written into the partner
-buffer. A register moves on only when the one after it is free, and the last
-waits for room in the partner buffer. The delayed multiplicity and best opener
-of a live single are final once it leaves this stage, so they travel in its
-partner buffer entry. ``o_next`` and ``o_last_time`` move on with the entries
-written into the partner buffer, so the proven time never runs ahead of it.
+DELAY_FULL is counted in that stage. The output stage picks the best passing
+opener as the entry is written into the partner buffer. The delayed
+multiplicity and best opener of a live single are final once it leaves the
+output stage, so they travel in its partner buffer entry. ``o_next`` and
+``o_last_time`` move on with the entries written into the partner buffer, so
+the proven time never runs ahead of it. The arrays of these stages are in
+the storage table of the unit below.
 
 Enumeration and decision
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -441,9 +525,11 @@ up to then has been decided.
    Hand-over queue         pcp_coinc         4 x 221            884
    Ring, single data       pcp_coinc_ring    32 x 29            928
    Ring, narrow state      pcp_coinc_ring    32 x 20            640
-   Delay lines             pcp_coinc_delay   2 x 64 x 51        6,528
+   Delay-line heads        pcp_coinc_delay   2 x 2 x 51         204
+   Delay-line queues       pcp_coinc_delay   2 x 64 x 51        6,528
    Open delayed windows    pcp_coinc_delay   2 x 10 x 75        1,500
    Matched windows         pcp_coinc_delay   2 x 10 x 31        620
+   Ranked energy sums      pcp_coinc_delay   2 x 8 x 13         208
    Delay-line slots        pcp_coinc_delay   80 x 50            4,000
    Partner buffer          pcp_coinc_enum    32 x 230           7,360
    Candidate queue         pcp_coinc_decide  32 x 130           4,160
@@ -451,15 +537,17 @@ up to then has been decided.
    Output queue            pcp_coinc_order   8 x 96             768
    ======================= ================= ================== ==================
 
-The arrays add up to 35,372 bits, against about 20,000 in the plan. The
+The arrays add up to 35,784 bits, against about 20,000 in the plan. The
 two-lane queues (``pcp_coinc_fifo2``) put even and odd entries in two banks
 and cut the entry into slices, so no array passes 4,096 bits and no queue
 read selects among more than 32 entries. The delay-line slots are kept as
 separate arrays of one field each, every one under 4,096 bits, and the
 enumeration and the decision read them in banks of 32. The input, hand-over
-and output queues and the matched windows are not in the plan. The queues let
-each stage take its ready from a registered count, and the matched windows
-hold the delayed match's result for the rank stage.
+and output queues, the delay-line heads, the matched windows and the ranked
+energy sums are not in the plan. The queues let each stage take its ready
+from a registered count, the heads keep the queue's read out of the match,
+and the matched windows and ranked sums hold each delayed stage's result for
+the next.
 
 Beyond the plan, the bits go to the partner buffer and the candidate queue,
 which hold the complete arrival and the complete record that the plan
@@ -477,12 +565,14 @@ builds contain the same coincidence unit.
    ============================== ============================================ ==========================================
    Figure                         Value                                        Measured by
    ============================== ============================================ ==========================================
-   Cells, registers, area         372,574 cells, 41,298 registers,             ``make synth-units`` (pcp_coinc, small)
-                                  5,034,791 um2
-   Worst setup slack, slow corner -2.01 ns, 10,693 of 41,736 endpoints,        as above
-                                  73 cells deep, from the valid bits of the
-                                  open delayed windows to the credit count
-                                  of the delayed match
+   Cells, registers, area         370,102 cells, 41,839 registers,             ``make synth-units`` (pcp_coinc, small)
+                                  5,060,358 um2
+   Worst setup slack, slow corner -2.18 ns, 249 of 42,277 endpoints, 61        as above
+                                  cells deep, all in the enumeration and the
+                                  decision, from the read pointer of the
+                                  partner buffer
+   Worst setup slack of the       0.05 ns, in the list update of the open      as above
+   delayed match                  delayed windows
    Output rate, W = 8 ns, every   1.988 items a clock over the busy clocks,    ``make test-one T=coinc_rate``
    pair passing                   1.373 singles a clock in over the whole run
    Output rate, uniform randoms   1.998 items a clock over the busy clocks     ``make test-one T=coinc_cr_rate_8ns``
