@@ -252,10 +252,13 @@ test or run that covers it. A row whose test is not yet written says so.
        line of 64 but fits in per-tag lines, and 50 old and 20 new openers
        around a commit differ the same way.
      - high
-     - One credit count of 64 is shared by both tags, and each credit
-       returns when its delayed window closes (passed, closed past the
-       eighth, or closed by a full epoch hold).
-     - coinc_cr05_shared_credits
+     - 64 credits are shared by both tags. Each credit returns when its
+       delayed window closes (passed, closed past the eighth, or closed by a
+       full epoch hold), and the specification lets it be taken again from
+       the second single after the one that closed it, so the delayed match
+       chooses from registered pool, deferred and early counts.
+     - coinc_cr05_shared_credits, coinc_credit_return,
+       coinc_credit_return_second_lane, coinc_credit_return_dropped
 
 Faults of the review cases
 --------------------------

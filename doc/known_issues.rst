@@ -15,16 +15,6 @@ Features not built
 
    * - Feature
      - State
-   * - Coincidence pipeline of the plan
-     - The stages and arrays of the plan are built, with two differences.
-       The decision reads the narrow state of its two singles into registers
-       in the clock it takes them and gives its verdicts in the next, with no
-       bypass of same-clock writes, because every write that makes a state
-       final lands before the proven time passes the record's key plus the
-       widest W. The arrays add up to 35,372 bits against the plan's 20,000
-       or so, because the partner buffer, the candidate queue, the epoch hold
-       and the output queue keep complete arrivals, records and items, and
-       the delay-line slots are 80 of 50 bits.
    * - Place and route
      - Not run yet.
 
@@ -38,51 +28,39 @@ Failing tests and unmet targets
    * - Test or target
      - Reason
    * - Coincidence unit at 64 MHz
-     - The unit misses the clock after its match stages were cut into
-       several clocks. Alone (``make synth-units SYNTH_UNITS=pcp_coinc
-       BUILDS=small``) it gives 372,574 cells, 5.03 mm\ :sup:`2` and a worst
-       slack of -2.01 ns on 10,693 of 41,736 endpoints, 73 cells deep, from
-       the valid bits of the open delayed windows to the credit count of the
-       delayed match. The rebuilt unit missed by 17.27 ns before the cut, so
-       this is the best figure of two attempts. Alone, the prompt match meets
-       the clock (+1.46 ns), as do the enumeration (+0.12 ns), the decision
-       (+0.04 ns), the ring and the epoch order, and the delayed match misses
-       by 1.20 ns, on paths from its input port and on 22 paths from the
-       free-slot search of its delay-line slots through the lane stall to the
-       slot writes. Finding the two free slots a clock ahead, and the credit
-       count's update from precomputed returns, are what is left to try.
-   * - Timing at 64 MHz
-     - ``make synth BUILDS=small`` misses the clock by 15.36 ns on 32,552 of
-       111,820 endpoints, every one of them in the coincidence unit, in a
-       run made before its match stages were cut into several clocks (entry
-       above), and the whole design has not been synthesized since. Because that unit
-       misses by far, synthesis relaxes the whole run, and every other unit
-       meets the clock inside pcp_top all the same, the clock fit with the
-       least margin (+0.23 ns). ``make synth`` of the default build misses
-       by 15.38 ns on 32,938 of 173,434 endpoints. Besides the coincidence
-       unit, two endpoints of the ingress miss by 0.44 ns, on the path from
-       stage 2 through the calibration select and the gain product into
-       stage 3, and one of the beat classifier by 0.002 ns, on its 48-bit
-       work sum. Both paths meet the clock in the small build and with the
-       unit alone, and they have not been shortened. The figures are in
-       ``syn/README.rst``.
-   * - Progress proof of the merge
-     - ``make formal-progress`` does not decide the progress bound
-       (PROGRESS_BOUND = 16 clocks). Its bounded check of 17 clocks from a
-       constrained free state was stopped undecided in step 16 after 26
-       minutes, so the target fails and is left out of ``make formal`` and
-       ``make ci``. The invariants that constrain its start state are checked
-       from reset to a depth of 5 clocks only, and its environment assumes
-       that a sector goes stale only once the rejoin time has reached its
-       horizon. The bound is checked in simulation by ``p_progress``.
-   * - Open mutant survivor M071
-     - The row that keeps the prompt match's closing tags at zero survives its
-       five tests (the epoch commit and hold tests, coinc_random_init and
-       coinc_sliding_window). The closing tags keep a tag's prompt windows
-       counted as open for the clock in which the last of them is written
-       into the ring, so the mutant can let the old epoch end one clock
-       early. Whether any stream shows that at the ports has not been
-       worked out, and no test has been written for it.
+     - The unit misses the clock after three attempts: the cut of its match
+       stages, then the redesign of its delayed match (credits from
+       registered counts, free slots offered a clock ahead, the lane 1 stall
+       from registered terms) together with the restaged enumeration and
+       decision. Alone (``make synth-units SYNTH_UNITS=pcp_coinc
+       BUILDS=small``) it gives 370,210 cells, 5.06 mm\ :sup:`2` and a worst
+       slack of -0.26 ns on 78 of 42,337 endpoints, 66 cells deep, every one
+       a bit of the list of open delayed windows, reached from the read
+       pointer of the queue in front of the delayed match through the window
+       compares and the list shift. Inside pcp_top (``make synth``) it misses
+       by 1.04 ns on 488 endpoints in the small build and by 1.19 ns on 466
+       in the default build, nearly all in the same list update. This is the
+       best figure, and every other unit meets the clock in both builds.
+       Registering the compare results of the queue's head before the list
+       shift is what is left to try.
+   * - Margin of the R-wave detector
+     - Outside the coincidence unit the R-wave detector has the least margin
+       in ``make synth BUILDS=small``, +0.13 ns in the energy magnitude of its
+       metric. Its worst path moves from run to run, because synthesis
+       recovers area on paths that have slack.
+   * - Open mutant survivors M077, M078 and M083
+     - M077 adds a seventh pass to the loop that fills the heads of the
+       delay lines in pcp_coinc_delay_line. The extra pass reads a present
+       bit past the six sources, which is never set, so the copy behaves as
+       the design, but no equivalence proof was run. M078 freezes
+       ``closed_passed_r`` of the delayed match, which matters only when a
+       full epoch hold closes windows in a clock in which the waiting single
+       or the horizon passes windows of the held tag, and no test drives that
+       clock. M083 sets ``last_valid_r`` of the decision in reset, which makes
+       the last-time bound valid for one clock after reset while the
+       candidate queue is still empty, so nothing changes at the ports. The
+       one-step proof of ``dv/mutants/equiv`` frees one register, and two
+       differ here.
    * - ``make long``
      - Not run to its end on this design. In one run with two jobs on a
        shared machine, top_random_2 to top_random_5, top_default_build,
@@ -125,6 +103,45 @@ Weaknesses
 
    * - Area
      - Weakness
+   * - Storage of the coincidence unit
+     - The arrays of the unit add up to 35,784 bits against the 20,000 or so
+       of its first plan, because the partner buffer, the candidate queue, the
+       epoch hold and the output queue keep complete arrivals, records and
+       items, the delay-line slots are 80 of 50 bits, and the redesigned
+       delayed match keeps registered line heads (204 bits) and ranked energy
+       sums (208 bits). doc/microarchitecture.rst gives every array.
+   * - State read of the decision
+     - The decision registers the two records it takes and reads the narrow
+       state of their singles from the slot registers in the next clock, so
+       the read holds every write of the clock of the decision. It has no
+       separate bypass path, because that would need the write ports of the
+       delay-line slots. An assertion checks that the state read for a
+       record that needs it is final.
+   * - Progress proof of the merge
+     - ``make formal-progress`` (part of ``make formal``) proves the progress
+       bound of 16 clocks at 4 sectors on stamps cut to 8 bits, for every
+       start state that meets its nine invariants, and proves five of them by
+       k-induction. The order invariants ``a_sorted``, ``a_heap``,
+       ``a_frontier`` and ``a_stale`` are checked from reset to 5 clocks only
+       (``a_stale`` is not exercised there), so the bound rests on them. The
+       upper 40 bits of the merge's stamps are left out of this check and
+       covered by the order and epoch checks and by simulation. It took 559 s
+       of processor time, close to the aim of 10 minutes.
+   * - Stale rule of the progress proof
+     - The proof assumes that a sector goes stale only after its horizon has
+       held still for 8 clocks. The ingress does not guarantee this: after
+       long backpressure from the merge, a beat released from its stage 4
+       moves the horizon a few clocks before the stale declaration, and the
+       bound is not shown for that case. ``p_stale_horizon`` checks the rule
+       in the merge's simulations.
+   * - Netlist checks
+     - ``make netlist-smoke`` and ``make netlist-reset`` run on the small
+       build's netlist only, without cell delays. The default build's
+       netlist has not been simulated. The top-level testbench's reads
+       inside pcp_top (the gate tagger's mark and close clocks, the merge's
+       pending markers, the cover nets) come from the RTL run beside the
+       netlist, because synthesis renames those nets, so a new read needs a
+       line in ``dv/netlist/pcp_top_probed.sv``.
    * - Formal proofs of the merge
      - ``make formal-merge`` and ``make formal-epoch`` are bounded model
        checks of 11 clocks each on a 4-sector build with every
