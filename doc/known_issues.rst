@@ -84,16 +84,25 @@ Failing tests and unmet targets
        early. Whether any stream shows that at the ports has not been
        worked out, and no test has been written for it.
    * - ``make long``
-     - Not run to its end on this design. In one run with two jobs on a
-       shared machine, top_random_2 to top_random_5, top_default_build,
-       top_commit_tm_2, top_adaptive_band and ecg_detect_2 to ecg_detect_8
-       passed. top_ecg_leadoff_long (40.9 processor minutes), top_wrap (21)
-       and top_wrap_window (23) were stopped unfinished, the simulator having
-       restarted the two wrap runs from their start twice after an internal
-       fault of its own, and the long reconfiguration seeds,
-       top_commit_tm_full and the other top-level ECG runs did not start. On
-       a loaded machine the wall-clock limits of the ECG and wrap runs (2,400
-       s and 1,200 s) are too short for them.
+     - Run to its end on this design with three jobs (``make long
+       NPROC=3``) on an 8-core machine shared with other jobs, with the
+       coincidence unit as it stood at the run, so a change to that unit
+       calls for the run again. 28 of its 29 tests passed, in 134.7 processor
+       minutes in all and 2 h 8 min of wall time (the processor time of each is in
+       ``doc/test_plan.rst``). top_reconfig_load_4 failed and is listed in
+       ``dv/known_failures.mk``. The test reads COMMIT_STATUS and expects
+       the COMMIT write for a class that it shows pending, a few clocks
+       later, to be refused. At 52,878 clocks the pending R-wave class
+       commit applied between the read and the write, so the design took
+       the write as a new request, as the specification requires, and the
+       test counted 34 applied R-wave class commits against 33 requested.
+       The list-mode equalled the model. The check has to allow for a
+       commit that applies between the two accesses, and top_reconfig_load
+       and its other seeds can meet the same race. Every run is ended by
+       its testbench's cycle watchdog, and the wall-clock limits lie far
+       above the runs' times: 14,400 s for top_ecg_leadoff_long, 7,200 s for
+       the wrap, top-level ECG and long reconfiguration runs, 1,800 s for
+       the detection seeds and an hour for the rest.
    * - Cost of the top-level ECG tests
      - The simulator runs pcp_top with the ECG model at 8,000 to 9,000
        clocks a processor second (15,000 through the quiet lead-off of
@@ -195,7 +204,17 @@ Weaknesses
        testbench in 2.0 processor minutes against 4.0 with g++, but spent
        over 9 processor minutes on a single C++ file of each of the
        configuration and ingress testbenches without finishing, so the
-       builds stay with g++.
+       builds stay with g++. Measured since, each run alone on a shared
+       machine (the ``.cpu`` files), top_throughput took 2.5 processor
+       minutes, top_missed_beats 3.0, top_stress_8ns 2.4, top_stale_window
+       2.1 and merge_stale_jump 1.0, and the top-level ECG runs of
+       ``make long`` a third to a fifth of their earlier figures, so
+       top_ecg_beats_1 should now cost about 3 minutes instead of 13. The
+       steps have not been run again as a whole, so the present total is not
+       known. No test was moved to ``make long``. The top-level tests
+       measured here cost 1 to 3 minutes each, so a move saves little, and
+       top_reconfig_load (8.6) is the one reconfiguration under load that CI
+       keeps.
    * - Time of ``make test-verilator``
      - The testbench is built without C++ optimization. Without coverage
        counters the 4-sector build took 14.4 processor minutes and the runs

@@ -202,7 +202,7 @@ top_stale_commit_ARGS := +test=top_stale_commit $(TOP_SMALL) +max_cycles=400000
 # Commits of both classes at random times under full load. The CI run asserts at least 8
 # applied commits of each class, and the longer runs at least 32 and every gate count.
 # Measured by their .cpu files on a loaded machine, the CI run took 8.6 processor minutes
-# and the long runs 6.6 to 9.9 each.
+# and the long runs 8.9 to 10.4 each.
 TESTS += top_reconfig_load
 top_reconfig_load_FILES := $(TOP_DV)/tb_top.f
 top_reconfig_load_TOP := tb_top
@@ -250,7 +250,7 @@ top_refractory_trigger_ARGS := +test=top_refractory_trigger $(TOP_SMALL) +max_cy
 
 # In make ci, top_reconfig_load has verdicts of the adaptive band checked against
 # the model and beat_adaptive_band and beat_adaptive_band_2 test the band in the
-# classifier. This run costs 6 processor minutes.
+# classifier. This run took 8.9 processor minutes in make long.
 LONG_RUN += top_adaptive_band
 top_adaptive_band_FILES := $(TOP_DV)/tb_top.f
 top_adaptive_band_TOP := tb_top
@@ -282,9 +282,9 @@ top_sweep_16s_2048c_g32_SEED := 14
 top_sweep_16s_2048c_g32_ARGS := +test=top_sweep -GN_SECTORS=16 -GN_CRYSTALS=2048 +gate_count=32 +max_cycles=300000
 
 # top_wrap and top_wrap_window reach the wrap through all 1,125,899 time marks
-# before 2^48, three clocks each. They took 663 s and 576 s of processor time
-# on one thread, so they run in make long, where their watchdog of 4.5 million
-# clocks ends them and the wall-clock limit is only a guard.
+# before 2^48, three clocks each. They took 14.9 and 14.8 processor minutes in
+# make long, where their watchdog of 4.5 million clocks ends them and the
+# wall-clock limit is only a guard.
 top_wrap_TIMEOUT := 7200
 top_wrap_window_TIMEOUT := 7200
 run-test-top_wrap: export TEST_TIMEOUT := $(top_wrap_TIMEOUT)

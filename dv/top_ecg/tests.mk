@@ -1,6 +1,6 @@
 # Top-level ECG tests: pcp_top with the ECG ADC model on the SPI pins, a sample every 130
-# clocks. The simulator takes about 2,000 clocks a processor second on pcp_top, so a second
-# of ECG time costs about 2.2 processor minutes. The arguments are the watchdog in clocks
+# clocks. The simulator takes 8,000 to 9,000 clocks a processor second on pcp_top, so a
+# second of ECG time costs about half a processor minute. The arguments are the watchdog in clocks
 # and the wall-clock limit in seconds, which TOP_ECG_TIMEOUT overrides for a single run,
 # and the list the test joins. The watchdog ends a run that goes on too long, so the
 # limits of make long lie far above the runs' times and only guard against a hang.
@@ -25,7 +25,7 @@ $(eval $(call top_ecg_test,top_ecg_clockfit,1300000,7200,LONG_RUN))
 $(foreach seed,2 3 4,$(eval $(call top_ecg_test,top_ecg_beats_$(seed),2000000,7200,LONG_RUN)))
 $(eval $(call top_ecg_test,top_ecg_refractory,2600000,7200,LONG_RUN))
 # The lead-off alone must last 7.8 million clocks, so the run is 11.0 million clocks and took
-# 38 processor minutes (make run-test-top_ecg_leadoff_long), too long for make test.
+# 12.2 processor minutes in make long, too long for make test.
 $(eval $(call top_ecg_test,top_ecg_leadoff_long,12000000,14400,LONG_RUN))
 
 $(foreach t,$(TOP_ECG_TESTS),$(eval run-test-$(t): export TEST_TIMEOUT := $($(t)_TIMEOUT)))
@@ -43,8 +43,8 @@ top_ecg_reconfig_ARGS := +test=top_ecg_reconfig -GN_SECTORS=4 -GN_CRYSTALS=512 +
 top_ecg_reconfig_TIMEOUT := 7200
 run-test-top_ecg_reconfig: export TEST_TIMEOUT := $(top_ecg_reconfig_TIMEOUT)
 
-# the same with each trigger pulse 5 ms ahead of its R peak; each of the two took about
-# 15 processor minutes
+# the same with each trigger pulse 5 ms ahead of its R peak; the two took 5.7 and 5.9
+# processor minutes in make long
 LONG_RUN += top_ecg_reconfig_lead
 top_ecg_reconfig_lead_FILES := $(TOP_ECG_DV)/tb_top_ecg.f
 top_ecg_reconfig_lead_TOP := tb_top
