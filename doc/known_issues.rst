@@ -204,17 +204,15 @@ Weaknesses
        testbench in 2.0 processor minutes against 4.0 with g++, but spent
        over 9 processor minutes on a single C++ file of each of the
        configuration and ingress testbenches without finishing, so the
-       builds stay with g++. Measured since, each run alone on a shared
-       machine (the ``.cpu`` files), top_throughput took 2.5 processor
-       minutes, top_missed_beats 3.0, top_stress_8ns 2.4, top_stale_window
-       2.1 and merge_stale_jump 1.0, and the top-level ECG runs of
-       ``make long`` a third to a fifth of their earlier figures, so
-       top_ecg_beats_1 should now cost about 3 minutes instead of 13. The
-       steps have not been run again as a whole, so the present total is not
-       known. No test was moved to ``make long``. The top-level tests
-       measured here cost 1 to 3 minutes each, so a move saves little, and
-       top_reconfig_load (8.6) is the one reconfiguration under load that CI
-       keeps.
+       builds stay with g++. Measured since, each run alone or in
+       ``make test`` on a shared machine (the ``.cpu`` files),
+       top_ecg_beats_1 took 3.7 processor minutes instead of about 13 and
+       top_reconfig_load 5.3 instead of 8.6. top_throughput took 2.5 in one
+       run and 4.4 in another, top_missed_beats 3.0, top_stress_8ns 2.4,
+       top_stale_window 2.1 and merge_stale_jump 1.0 and 0.9. The steps have
+       not been run again as a whole, so the present total is not known. No
+       test was moved to ``make long``, because the top-level tests measured
+       here cost 1 to 5 minutes each, so a move saves little.
    * - Time of ``make test-verilator``
      - The testbench is built without C++ optimization. Without coverage
        counters the 4-sector build took 14.4 processor minutes and the runs
