@@ -67,16 +67,22 @@ Failing tests and unmet targets
        coincidence unit as it stood at the run, so a change to that unit
        calls for the run again. 28 of its 29 tests passed, in 134.7 processor
        minutes in all and 2 h 8 min of wall time (the processor time of each is in
-       ``doc/test_plan.rst``). top_reconfig_load_4 failed and is listed in
-       ``dv/known_failures.mk``. The test reads COMMIT_STATUS and expects
-       the COMMIT write for a class that it shows pending, a few clocks
-       later, to be refused. At 52,878 clocks the pending R-wave class
-       commit applied between the read and the write, so the design took
-       the write as a new request, as the specification requires, and the
-       test counted 34 applied R-wave class commits against 33 requested.
-       The list-mode equalled the model. The check has to allow for a
-       commit that applies between the two accesses, and top_reconfig_load
-       and its other seeds can meet the same race. Every run is ended by
+       ``doc/test_plan.rst``). top_reconfig_load_4 failed there. The test
+       reads COMMIT_STATUS and expected the COMMIT write for a class that it
+       shows pending, a few clocks later, to be refused. At 52,878 clocks the
+       pending R-wave class commit applied between the read and the write, so
+       the design took the write as a new request, as the specification
+       requires. The test now counts such a write as a request (at most two
+       a run). Run again with that change on the present design, the seed
+       fails at list-mode word 30,361: the model places an R-wave class
+       epoch marker (epoch 77) right after the flagged time mark at
+       12,000,000,000 and its time-mark class marker, and the design does
+       not. The run had one write accepted after its class applied. Whether
+       the design or the model is wrong has not been traced, so the test
+       stays listed in ``dv/known_failures.mk``. top_reconfig_load in
+       ``make ci`` passes with the change (no such write in its run). The
+       rest of ``make long`` was not run again on the present design. Every
+       run is ended by
        its testbench's cycle watchdog, and the wall-clock limits lie far
        above the runs' times: 14,400 s for top_ecg_leadoff_long, 7,200 s for
        the wrap, top-level ECG and long reconfiguration runs, 1,800 s for

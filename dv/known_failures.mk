@@ -7,10 +7,11 @@
 # loses markers
 KNOWN_FAIL += merge_marker_flood
 
-# the test reads COMMIT_STATUS and, for a pending class, expects the COMMIT write a few
-# clocks later to be refused; at 52,878 clocks the pending R-wave class commit applied
-# between the two, the write was rightly taken as a new request, and the test counted
-# 34 applied R-wave class commits against 33 requested
+# the COMMIT write of a class that COMMIT_STATUS showed pending can be accepted when
+# the class applies between the two accesses, and the test now takes that write as a
+# new request; with that, the seed fails at list-mode word 30,361, where the model
+# places an R-wave class epoch marker after the flagged mark at 12,000,000,000 and the
+# design does not, in a run with one such accepted write, not yet traced
 KNOWN_FAIL += top_reconfig_load_4
 
 # Cover points of dv/top/tb_top_cover.sv that no run of make ci hits. make coverage

@@ -1734,6 +1734,7 @@ endtask
 // every 4,000 clocks; the AXI sink is ready on every other clock
 task automatic test_reconfig_load(int traffic_clocks);
   int refused;
+  int raced;
   int tm_applied;
   int r_applied;
   longint deadline;
@@ -1794,6 +1795,7 @@ task automatic test_reconfig_load(int traffic_clocks);
   rwave_running = 1;
   strays_running = 1;
   refused = 0;
+  raced = 0;
   deadline = edge_now() + longint'(traffic_clocks);
   while (edge_now() < deadline) begin
     logic [31:0] status;
@@ -1803,9 +1805,23 @@ task automatic test_reconfig_load(int traffic_clocks);
     classes = (status[1:0] == 0 && $urandom_range(2) == 0) ? 2'b11 :
         2'($urandom_range(3, 1)) & ~status[1:0];
     if (classes == 0) begin
-      // a request for a pending class is refused whole
-      reg_write_expect(REG_COMMIT, {30'd0, status[1:0]}, 1);
-      refused++;
+      bit err;
+      // a request for a pending class is refused whole. The class can apply between the
+      // status read and the write, and the write is then a new request of its own.
+      apb.write(REG_COMMIT, {30'd0, status[1:0]}, err);
+      if (err) begin
+        refused++;
+      end else begin
+        raced++;
+        if (status[COMMIT_TIME_MARK_BIT]) begin
+          record_class(tm_class_regs, 0);
+          requested_tm++;
+        end
+        if (status[COMMIT_RWAVE_BIT]) begin
+          record_class(r_class_regs, 0);
+          requested_r++;
+        end
+      end
       continue;
     end
     if (classes[COMMIT_TIME_MARK_BIT]) reconfig_tm_settings($urandom_range(2) == 0);
@@ -1818,8 +1834,10 @@ task automatic test_reconfig_load(int traffic_clocks);
   drain(flush_timeout * 4);
   finish_and_check();
   check_epoch_structure(tm_applied, r_applied);
-  $display("commits requested: %0d time-mark class, %0d R-wave class, %0d refused while pending",
-           requested_tm, requested_r, refused);
+  $display("commits requested: %0d time-mark class, %0d R-wave class, %0d refused while pending, %0d accepted after the class applied",
+           requested_tm, requested_r, refused, raced);
+  // a class applies in the few clocks between the read and the write only now and then
+  check(raced <= 2 && raced <= refused, "requests for a pending class refused");
   check(tm_applied == requested_tm && r_applied == requested_r &&
         model.r_commits_applied == requested_r, "every requested commit applied once");
   report_reconfig(tm_applied, r_applied);

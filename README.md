@@ -88,23 +88,31 @@ make ci
 It runs `make lint` (Verilator `-Wall` and slang on the 4-sector 512-crystal
 build and the default build), `make elab` (synthesis front end, refusing
 latches, combinational loops, undriven and multiply driven nets),
-`make mutants`, `make formal` (bounded SymbiYosys checks of the merge and
-epoch invariants at four sectors and of the coincidence pairing rule on a
-coincidence unit of reduced sizes), `make coverage` (line, branch and cover
-point coverage from Verilator builds), `make test-verilator` (top-level tests
-with the testbench built by Verilator) and `make test`. Every run of these
-steps is a job of one make with a job slot per core, and each step's output
-is printed once all have ended, then the processor time of each step, with
-the test count last. The ECG reference scripts need Python with NumPy and
-SciPy, which `.ci/run` installs when they are missing.
+`make mutants`, `make formal` (SymbiYosys checks at four sectors of the
+merge's order, conservation and progress bound and of the epoch invariants,
+and of the coincidence pairing rule on a coincidence unit of reduced sizes),
+`make coverage` (line, branch and cover point coverage from Verilator builds),
+`make test-verilator` (top-level tests with the testbench built by Verilator)
+and `make test`. Every run of these steps is a job of one make with a job slot
+per core, and each step's output is printed once all have ended, then the
+processor time of each step, with the test count last. The ECG reference
+scripts need Python with NumPy and SciPy, which `.ci/run` installs when they
+are missing.
 
 `make long` runs the tests too long for CI (the walks to the 48-bit wrap, the
 top-level ECG runs beyond the first, the repeated top-level seeds, the
 default-build and adaptive-band runs and detection seeds 2 to 8) and must
-pass before a release. `make formal-progress` runs the check of the merge's
-progress bound, which is not yet decided (see the known issues).
-`make synth` and `make synth-units` synthesize the design and its
-units. The tools that run each step, and their versions, are listed in
+pass before a release. `make synth` and `make synth-units` synthesize the
+design and its units. `make pnr` lays out each unit of the small build alone
+(4 sectors, 512 crystals: pcp_trigger, pcp_timebase, pcp_crystal_table,
+pcp_ecg_frontend, pcp_listmode_fmt, pcp_config, pcp_rwave_filter,
+pcp_ecg_clockfit, pcp_dma_writer, pcp_ingress, pcp_beat_classifier,
+pcp_merge, pcp_rwave_detector, pcp_gate_tagger and pcp_coinc), because the
+whole small build is far past what one layout run takes, and checks each
+routed netlist against its RTL ([syn/README.rst](syn/README.rst)).
+`make netlist-smoke` and `make netlist-reset` run the release checks of the
+small build's synthesized netlist ([doc/test_plan.rst](doc/test_plan.rst)).
+The tools that run each step, and their versions, are listed in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -115,29 +123,32 @@ units. The tools that run each step, and their versions, are listed in
 | Throughput, 16 sectors, 4 ns, ALL, mask passing 40 of 136 sector pairs, sink ready on half the clocks | 96.5 Mcps offered, 95.7 Mcps accepted, 13.73 Mcps prompts and 5.50 Mcps delayeds, nothing lost, list-mode equal to the model word for word | `make test` (top_throughput) |
 | Overload, 8 ns, every pair passing, at most 8 singles in any 8 ns | 70.8 Mcps offered, 70.4 Mcps accepted, stamps at 119.8 Mcps, backpressure on the links only, no loss counter moved, list-mode equal to the model | `make test` (top_stress_8ns) |
 | Reconfiguration under load, 16 sectors at 96 Mcps, sink ready on half the clocks, commits at random times | 11 time-mark class commits (2 bank swaps) and 9 R-wave class commits (6 beat-source switches, 6 band mode switches with the adaptive band in force), list-mode equal to the model word for word, per-epoch counts summing to the totals | `make test` (top_reconfig_load) |
-| Reconfiguration under load, three long seeds | 140 time-mark class commits (45 bank swaps) and 107 R-wave class commits (41 beat-source switches, 50 band mode switches), every gate count from 1 to 32 in each seed, list-mode equal to the model; run on the design before the coincidence rebuild and the marker and refractory fixes | `make long` (top_reconfig_load_2 to top_reconfig_load_4) |
-| Beat source switched between the trigger and the ECG detector, ADC model on the SPI pins | 12 time-mark and 26 R-wave class commits with 5 source switches (top_ecg_reconfig_lead), and the same run with the trigger at the R peak (top_ecg_reconfig), list-mode equal to the model; run before the coincidence rebuild | `make long` |
-| R-wave detection, 4,000 synthetic beats in eight seeds of 500 with wander, hum, muscle noise, ectopic beats, pacing spikes, amplitude steps and a lead-off (seeds 5 to 8 not used while tuning) | sensitivity 99.80, 100.0, 100.0, 99.80, 99.60, 100.0, 100.0, 99.80 %; positive predictivity 99.80, 100.0, 99.80, 99.80, 99.60, 100.0, 99.80, 99.80 %; R time within 1 ms in at least 99.80 % of beats of every seed; latency at most 133.7 ms; measured before the R-wave timing changes, after which seed 1 passes in `make test` and seeds 2 to 8 passed in a partial `make long` run | `make test` (ecg_detect_1), `make long` (ecg_detect_2 to ecg_detect_8) |
+| Reconfiguration under load, three long seeds | seeds 2 and 3: 47 and 46 time-mark class commits (19 and 14 bank swaps) and 40 and 39 R-wave class commits (13 and 14 beat-source switches), every gate count from 1 to 32 in each seed, list-mode equal to the model; seed 4 fails at one list-mode word around a commit, not yet traced (listed in the known issues); run before the present coincidence unit | `make long` (top_reconfig_load_2 to top_reconfig_load_4) |
+| Beat source switched between the trigger and the ECG detector, ADC model on the SPI pins | 12 time-mark and 26 R-wave class commits with 5 source switches in each of top_ecg_reconfig_lead and top_ecg_reconfig (trigger at the R peak), list-mode equal to the model | `make long` |
+| R-wave detection, 4,000 synthetic beats in eight seeds of 500 with wander, hum, muscle noise, ectopic beats, pacing spikes, amplitude steps and a lead-off (seeds 5 to 8 not used while tuning) | seeds 2 to 8: sensitivity 100.0, 100.0, 99.80, 99.60, 100.0, 100.0, 99.80 %, positive predictivity 100.0, 99.80, 99.80, 99.60, 100.0, 99.80, 99.80 %, latency at most 133.3 ms; seed 1 passes the same targets in `make test`; R time within 1 ms in at least 99 % of beats of every seed | `make test` (ecg_detect_1), `make long` (ecg_detect_2 to ecg_detect_8) |
 | Top-level ECG path, 13 beats at 160 a minute through the ADC model on the SPI pins, with a few coincidences | every beat reported, R time within 1 ms of the true peak (worst 0.276 ms), list-mode equal to the model word for word | `make test` (top_ecg_beats_1) |
-| Lead-off longer than the histogram range | 11.0 million clocks, lead-off verdict and list-mode equal to the model, 38 processor minutes; run before the R-wave detector rework and not repeated since | `make long` (top_ecg_leadoff_long) |
-| make long as a whole | not run to its end on this design: top_random_2 to top_random_5, top_default_build, top_commit_tm_2, top_adaptive_band and ecg_detect_2 to ecg_detect_8 passed, and the wrap, ECG and long reconfiguration runs were stopped unfinished (see the known issues) | `make long` |
+| Lead-off longer than the histogram range | 11.0 million clocks, lead-off verdict and list-mode equal to the model, 12.2 processor minutes | `make long` (top_ecg_leadoff_long) |
+| make long as a whole | run to its end on the design before the present coincidence unit and timing changes: 28 of 29 tests passed in 134.7 processor minutes; top_reconfig_load_4 failed, and fails again on the present design (listed) | `make long` |
 | Clock fit against a real-valued least-squares fit | 0.513 LSB worst over 12,000 samples, every sample equal to the specification's integer rule | `make test` (ecg_fit) |
 | Merge output, 16 sectors loaded | 2.000 singles per clock | `make test` (merge_rate_16) |
 | Coincidence unit, 8 ns, every pair passing | 1.988 items per clock out over the busy clocks, 1.373 singles per clock in | `make test` (coinc_rate) |
 | Coincidence unit, 8 ns, uniform randoms, every pair passing | 1.998 items per clock out | `make test` (coinc_cr_rate_8ns) |
 | Coincidence unit, 96 Mcps, 4 ns, D = 256 ns | 1.500 singles per clock, all that was offered | `make test` (coinc_cr04_delay_rate) |
-| Review faults CR-01 to CR-05 (deliberate test bugs) | each of the five review tests fails on its fault | `dv/mutants/review_faults.sh` |
+| Review faults CR-01 to CR-05 (deliberate test bugs) | each of the five review tests fails on its fault and passes on the RTL | `dv/mutants/review_faults.sh` |
 | DMA writer | 2.000 words per clock, 1.000 with WREADY on half the clocks | `make test` (dma_full_rate, dma_half_ready_rate) |
 | Sorter, 1 us disorder | no forced release up to 16 Mcps in one sector, first at 20 Mcps | `make test` (ingress_sorter_rate) |
 | Mutants (deliberate one-line RTL faults) | 33 killed, 3 proved equivalent, 2 waived and 1 open survivor (M071) listed as a known issue, of 39 rows | `make mutants` |
-| Formal | merge order, conservation and payload, and epoch split, tag and flag at 4 sectors: bounded checks of 11 clocks pass (merge 407 s, epoch 213 s of processor time); pairing rule of the coincidence unit on reduced sizes: bounded check of 24 clocks passes (600 s of processor time); the merge's progress bound is undecided (`make formal-progress`) and checked in simulation | `make formal` |
+| Formal | at 4 sectors: merge order, conservation and payload, and epoch split, tag and flag, bounded checks of 11 clocks (merge 369 s, epoch 181 s of processor time); the merge's progress bound of 16 clocks on stamps cut to 8 bits, from every start state that meets its invariants, five of nine invariants proved by k-induction (559 s); pairing rule of the coincidence unit on reduced sizes, bounded check of 24 clocks (608 s) | `make formal` |
 | Line and branch coverage of rtl/ | 97.4 % of lines and 94.8 % of branches overall; every unit at 90 % or more of each, the coincidence unit at 96.5 % and 90.2 % from the top-level runs only | `make coverage` |
 | Cover points of the test plan | 42 of 45 hit; c_wrap_open_prompt, c_wrap_open_delayed and c_verdict_lead_off are not hit in CI (listed) | `make coverage` |
 | Top-level tests under Verilator | top_smoke, top_random and top_registers pass on the 4-sector build with coverage counters | `make test-verilator` |
-| Coincidence unit alone at 64 MHz, slow corner | 372,574 cells, 5.03 mm², clock missed by 2.01 ns on 10,693 of 41,736 endpoints (the prompt match alone meets by 1.46 ns, the delayed match alone misses by 1.20 ns) | `make synth-units` (pcp_coinc) |
-| Ingress alone at 64 MHz | +2.18 ns (small build), +2.38 ns (default build) | `make synth-units` (pcp_ingress) |
-| Synthesis at 64 MHz, slow corner, small build, before the coincidence unit's match stages were cut | 863,390 cells, 14.25 mm², clock missed by 15.36 ns on 32,552 of 111,820 endpoints, all in the coincidence unit; every other unit meets | `make synth` |
-| Synthesis at 64 MHz, slow corner, default build, same revision | 1,303,393 cells, 28.10 mm², clock missed by 15.38 ns; besides the coincidence unit, 2 ingress endpoints (-0.44 ns) and 1 beat classifier endpoint (-0.002 ns) | `make synth` |
+| Coincidence unit alone at 64 MHz, slow corner | 370,210 cells, 5.06 mm², clock missed by 0.26 ns on 78 of 42,337 endpoints, all in the list update of the open delayed windows | `make synth-units` (pcp_coinc) |
+| Ingress alone at 64 MHz | +2.29 ns (small build), +2.36 ns (default build) | `make synth-units` (pcp_ingress) |
+| Synthesis at 64 MHz, slow corner, small build | 808,854 cells, 13.68 mm², clock missed by 1.04 ns on 488 of 112,674 endpoints, all in the coincidence unit's delayed match; every other unit meets, the R-wave detector with the least margin (+0.13 ns) | `make synth` |
+| Synthesis at 64 MHz, slow corner, default build, one revision earlier (before the last R-wave detector change) | 1,244,819 cells, clock missed by 1.19 ns on 466 endpoints, all in the coincidence unit; every other unit meets | `make synth` |
+| Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 13 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL, the largest pcp_gate_tagger (111,560 cells, 1.58 mm², setup +6.56 ns slow, hold +0.175 ns fast); pcp_merge routed and timed clean with its equivalence check not finished; pcp_coinc not laid out | `make pnr` (run unit by unit as `make pnr-UNIT`) |
+| Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks; top_random, top_reset_mid and top_registers pass too | `make netlist-smoke`, `make netlist-test-NAME` |
+| Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks; an inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make netlist-reset`, `make netlist-smoke-fault`, `make netlist-reset-fault` |
 | CI run (`make ci` through `.ci/run`, clean clone, 8 cores) | passed twice on the final design: 21 min 37 s and 146.1 processor minutes, then 24 min 37 s and 167.5 processor minutes (test 86.8, coverage 21.9, test-verilator 22.2, formal 20.5, mutants 13.3, lint 2.5, elab 0.4); the aim is 30 minutes and about 150 processor minutes | `make ci` |
 
 ## Known issues
