@@ -227,15 +227,16 @@ Weaknesses
        testbench in 2.0 processor minutes against 4.0 with g++, but spent
        over 9 processor minutes on a single C++ file of each of the
        configuration and ingress testbenches without finishing, so the
-       builds stay with g++. Measured since, each run alone or in
-       ``make test`` on a shared machine (the ``.cpu`` files),
-       top_ecg_beats_1 took 3.7 processor minutes instead of about 13 and
-       top_reconfig_load 5.3 instead of 8.6. top_throughput took 2.5 in one
-       run and 4.4 in another, top_missed_beats 3.0, top_stress_8ns 2.4,
-       top_stale_window 2.1 and merge_stale_jump 1.0 and 0.9. The steps have
-       not been run again as a whole, so the present total is not known. No
-       test was moved to ``make long``, because the top-level tests measured
-       here cost 1 to 5 minutes each, so a move saves little.
+       builds stay with g++. On the present design, with the progress
+       proof of the merge in ``make formal`` and the new coincidence tests,
+       ``.ci/run`` on a clean clone passed in 33 min 20 s and 180.1
+       processor minutes (test 83.9, formal 29.2, test-verilator 23.3,
+       coverage 20.6, mutants 20.0, lint 2.7, elab 0.5), on an 8-core
+       machine that also ran an equivalence check on about 1.6 cores. That is
+       over the aim of 150 processor minutes, and on 2 cores it comes to
+       about 90 minutes or more. The top-level tests cost 1 to 5 processor
+       minutes each, so no single move to ``make long`` saves much, and none
+       was made.
    * - Time of ``make test-verilator``
      - The testbench is built without C++ optimization. Without coverage
        counters the 4-sector build took 14.4 processor minutes and the runs
@@ -273,8 +274,12 @@ Weaknesses
        stopped it on a zero delay and on widths in the coincidence model,
        which the waivers now cover.
    * - Coverage of the coincidence unit
-     - ``make ci`` measured 96.5 % of the coincidence unit's lines and
-       90.2 % of its branches, only from the top-level Verilator runs. The
+     - ``make ci`` measured 96.7 % of the coincidence unit's lines and
+       87.2 % of its branches, below the target of 90 %, only from the
+       top-level Verilator runs. The redesigned delayed match and the
+       restaged enumeration and decision brought new branches that those
+       runs do not reach (the credit deferral around full lines among them),
+       and the unit tests that reach them do not run under coverage. The
        coincidence unit testbench (tb_pcp_coinc) was built once with
        coverage, by ``make run-cov-coinc_sliding_window
        COVER_TESTS=coinc_sliding_window VL_JOBS=1``, and the C++ compiler was

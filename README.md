@@ -119,8 +119,8 @@ The tools that run each step, and their versions, are listed in
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Tests | 188 passed, 0 failed, 1 known failure (merge_marker_flood, listed in doc/known_issues.rst) | `make test` |
-| Throughput, 16 sectors, 4 ns, ALL, mask passing 40 of 136 sector pairs, sink ready on half the clocks | 96.5 Mcps offered, 95.7 Mcps accepted, 13.73 Mcps prompts and 5.50 Mcps delayeds, nothing lost, list-mode equal to the model word for word | `make test` (top_throughput) |
+| Tests | 192 passed, 0 failed, 1 known failure (merge_marker_flood, listed in doc/known_issues.rst) | `make test` |
+| Throughput, 16 sectors, 4 ns, ALL, mask passing 40 of 136 sector pairs, sink ready on half the clocks | 96.4 Mcps offered, 95.6 Mcps accepted, 13.57 Mcps prompts and 5.70 Mcps delayeds, nothing lost, list-mode equal to the model word for word | `make test` (top_throughput) |
 | Overload, 8 ns, every pair passing, at most 8 singles in any 8 ns | 70.8 Mcps offered, 70.4 Mcps accepted, stamps at 119.8 Mcps, backpressure on the links only, no loss counter moved, list-mode equal to the model | `make test` (top_stress_8ns) |
 | Reconfiguration under load, 16 sectors at 96 Mcps, sink ready on half the clocks, commits at random times | 11 time-mark class commits (2 bank swaps) and 9 R-wave class commits (6 beat-source switches, 6 band mode switches with the adaptive band in force), list-mode equal to the model word for word, per-epoch counts summing to the totals | `make test` (top_reconfig_load) |
 | Reconfiguration under load, three long seeds | seeds 2 and 3: 47 and 46 time-mark class commits (19 and 14 bank swaps) and 40 and 39 R-wave class commits (13 and 14 beat-source switches), every gate count from 1 to 32 in each seed, list-mode equal to the model; seed 4 fails at one list-mode word around a commit, not yet traced (listed in the known issues); run before the present coincidence unit | `make long` (top_reconfig_load_2 to top_reconfig_load_4) |
@@ -137,9 +137,9 @@ The tools that run each step, and their versions, are listed in
 | Review faults CR-01 to CR-05 (deliberate test bugs) | each of the five review tests fails on its fault and passes on the RTL | `dv/mutants/review_faults.sh` |
 | DMA writer | 2.000 words per clock, 1.000 with WREADY on half the clocks | `make test` (dma_full_rate, dma_half_ready_rate) |
 | Sorter, 1 us disorder | no forced release up to 16 Mcps in one sector, first at 20 Mcps | `make test` (ingress_sorter_rate) |
-| Mutants (deliberate one-line RTL faults) | 33 killed, 3 proved equivalent, 2 waived and 1 open survivor (M071) listed as a known issue, of 39 rows | `make mutants` |
-| Formal | at 4 sectors: merge order, conservation and payload, and epoch split, tag and flag, bounded checks of 11 clocks (merge 369 s, epoch 181 s of processor time); the merge's progress bound of 16 clocks on stamps cut to 8 bits, from every start state that meets its invariants, five of nine invariants proved by k-induction (559 s); pairing rule of the coincidence unit on reduced sizes, bounded check of 24 clocks (608 s) | `make formal` |
-| Line and branch coverage of rtl/ | 97.4 % of lines and 94.8 % of branches overall; every unit at 90 % or more of each, the coincidence unit at 96.5 % and 90.2 % from the top-level runs only | `make coverage` |
+| Mutants (deliberate one-line RTL faults) | 38 killed, 3 proved equivalent, 2 waived and 3 open survivors (M077, M078, M083) listed as known issues, of 46 rows | `make mutants` |
+| Formal | at 4 sectors: merge order, conservation and payload, and epoch split, tag and flag, bounded checks of 11 clocks (merge 410 s, epoch 206 s of processor time); the merge's progress bound of 16 clocks on stamps cut to 8 bits, from every start state that meets its invariants, five of nine invariants proved by k-induction (503 s in four tasks); pairing rule of the coincidence unit on reduced sizes, bounded check of 24 clocks (614 s) | `make formal` |
+| Line and branch coverage of rtl/ | 97.5 % of lines and 94.1 % of branches overall; every unit at 90 % or more of each but the coincidence unit, at 96.7 % of lines and 87.2 % of branches (listed) | `make coverage` |
 | Cover points of the test plan | 42 of 45 hit; c_wrap_open_prompt, c_wrap_open_delayed and c_verdict_lead_off are not hit in CI (listed) | `make coverage` |
 | Top-level tests under Verilator | top_smoke, top_random and top_registers pass on the 4-sector build with coverage counters | `make test-verilator` |
 | Coincidence unit alone at 64 MHz, slow corner | 370,210 cells, 5.06 mm², clock missed by 0.26 ns on 78 of 42,337 endpoints, all in the list update of the open delayed windows | `make synth-units` (pcp_coinc) |
@@ -149,7 +149,7 @@ The tools that run each step, and their versions, are listed in
 | Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 13 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL, the largest pcp_gate_tagger (111,560 cells, 1.58 mm², setup +6.56 ns slow, hold +0.175 ns fast); pcp_merge routed and timed clean with its equivalence check not finished; pcp_coinc not laid out | `make pnr` (run unit by unit as `make pnr-UNIT`) |
 | Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks; top_random, top_reset_mid and top_registers pass too | `make netlist-smoke`, `make netlist-test-NAME` |
 | Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks; an inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make netlist-reset`, `make netlist-smoke-fault`, `make netlist-reset-fault` |
-| CI run (`make ci` through `.ci/run`, clean clone, 8 cores) | passed twice on the final design: 21 min 37 s and 146.1 processor minutes, then 24 min 37 s and 167.5 processor minutes (test 86.8, coverage 21.9, test-verilator 22.2, formal 20.5, mutants 13.3, lint 2.5, elab 0.4); the aim is 30 minutes and about 150 processor minutes | `make ci` |
+| CI run (`make ci` through `.ci/run`, clean clone, 8 cores) | passed in 33 min 20 s and 180.1 processor minutes (test 83.9, formal 29.2, test-verilator 23.3, coverage 20.6, mutants 20.0, lint 2.7, elab 0.5), beside an equivalence check that took about 1.6 cores; the aim of 30 minutes and about 150 processor minutes is missed (listed) | `make ci` |
 
 ## Known issues
 
