@@ -38,15 +38,16 @@ Failing tests and unmet targets
        a bit of the list of open delayed windows, reached from the read
        pointer of the queue in front of the delayed match through the window
        compares and the list shift. Inside pcp_top (``make synth``) it misses
-       by 1.04 ns on 488 endpoints in the small build and by 1.19 ns on 466
-       in the default build, nearly all in the same list update. This is the
+       by 0.60 ns on 215 endpoints in the small build (1.04 ns on 488 in an
+       earlier run of nearly the same RTL) and by 1.19 ns on 466 in the
+       default build, nearly all in the same list update. This is the
        best figure, and every other unit meets the clock in both builds.
        Registering the compare results of the queue's head before the list
        shift is what is left to try.
    * - Margin of the R-wave detector
      - Outside the coincidence unit the R-wave detector has the least margin
-       in ``make synth BUILDS=small``, +0.13 ns in the energy magnitude of its
-       metric. Its worst path moves from run to run, because synthesis
+       in ``make synth BUILDS=small``, +0.48 ns in the last run and +0.13 ns
+       in the run before it, in the energy magnitude of its metric. Its worst path moves from run to run, because synthesis
        recovers area on paths that have slack.
    * - Open mutant survivors M077, M078 and M083
      - M077 adds a seventh pass to the loop that fills the heads of the
