@@ -15,8 +15,18 @@ Features not built
 
    * - Feature
      - State
-   * - Place and route
-     - Not run yet.
+   * - Place and route of the coincidence unit and the merge
+     - ``make pnr`` lays out each unit of the small build alone. The
+       coincidence unit was not laid out, because it misses the clock in
+       synthesis (below). The merge is routed with no DRC violation and no
+       negative setup or hold slack at either corner, but the equivalence
+       check of its routed netlist ended without an answer within its budget
+       of an hour in two runs (the second with the registers that no reset
+       sets chosen after reset), so the unit does not pass. The layout's DRC
+       count is the router's own, and the PDK's KLayout DRC and LVS decks
+       were not run on the GDS. pcp_config alone needs a core at 6 %
+       utilization (a 4.3 mm\ :sup:`2` die) to place its 8,141 port pins,
+       which comes only from laying it out alone.
 
 Failing tests and unmet targets
 -------------------------------

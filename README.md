@@ -146,8 +146,8 @@ The tools that run each step, and their versions, are listed in
 | Ingress alone at 64 MHz | +2.29 ns (small build), +2.36 ns (default build) | `make synth-units` (pcp_ingress) |
 | Synthesis at 64 MHz, slow corner, small build | 807,638 cells, 13.69 mm², clock missed by 0.60 ns on 215 endpoints, all in the coincidence unit's list of open delayed windows; every other unit meets, the R-wave detector with the least margin (+0.48 ns; +0.13 ns in an earlier run of nearly the same RTL) | `make synth` |
 | Synthesis at 64 MHz, slow corner, default build, one revision earlier (before the last R-wave detector change) | 1,244,819 cells, clock missed by 1.19 ns on 466 endpoints, all in the coincidence unit; every other unit meets | `make synth` |
-| Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 13 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL, the largest pcp_gate_tagger (111,560 cells, 1.58 mm², setup +6.56 ns slow, hold +0.175 ns fast); pcp_merge routed and timed clean with its equivalence check not finished; pcp_coinc not laid out; run on the RTL before the last timing changes of the ingress, beat classifier and R-wave units | `make pnr` (run unit by unit as `make pnr-UNIT`) |
-| Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks; top_random, top_reset_mid and top_registers pass too; run with the present coincidence unit, before the last timing changes of the ingress, beat classifier and R-wave units | `make netlist-smoke`, `make netlist-test-NAME` |
+| Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 13 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL, the largest pcp_gate_tagger (111,560 cells, 1.58 mm², setup +6.56 ns slow, hold +0.175 ns fast); pcp_merge routed and timed clean, but its equivalence check ended without an answer in its hour; pcp_coinc not laid out; run on the RTL before the last timing changes of the ingress, beat classifier and R-wave units | `make pnr` (run unit by unit as `make pnr-UNIT`) |
+| Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks, on the final RTL; top_random, top_reset_mid and top_registers passed on the RTL before the last timing changes of the ingress, beat classifier and R-wave units | `make netlist-smoke`, `make netlist-test-NAME` |
 | Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks; an inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make netlist-reset`, `make netlist-smoke-fault`, `make netlist-reset-fault` |
 | CI run (`make ci` through `.ci/run`, clean clone, 8 cores) | passed in 33 min 20 s and 180.1 processor minutes (test 83.9, formal 29.2, test-verilator 23.3, coverage 20.6, mutants 20.0, lint 2.7, elab 0.5), beside an equivalence check that took about 1.6 cores; the aim of 30 minutes and about 150 processor minutes is missed (listed) | `make ci` |
 
