@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
-"""Writes the R-wave unit test vectors into the folder given as argument.
+"""Writes the R-wave unit test vectors of dv/tests/cases/rwave_cases.json into the
+folder given as argument.
 
 Each case folder holds stim.txt (ADC code and flags per sample), truth.txt
 (true R peaks in samples, with a flag for beats that must be reported)
 and, for the filter case, ref.txt with SciPy's output for the same input.
 """
 
+import json
 import sys
 from pathlib import Path
 
@@ -100,48 +102,40 @@ def filter_reference(codes):
     return full, band, full_bound, band_bound
 
 
-def main():
-    out = Path(sys.argv[1])
-    # filter: noise, hum, spikes and a rail excursion
-    codes, _, k, peaks = ecg_synth.make(6, 11, spikes=2.0, hum_mv=0.3, noise_mv=0.05)
-    codes[7000:7100] = (1 << 23) - 1
-    codes[7100:7150] = -(1 << 23)
-    write_case(out / "filter", codes, peaks, k)
-    full, band, fb, bb = filter_reference(codes)
-    with open(out / "filter" / "ref.txt", "w") as f:
-        f.write(f"{fb:.6f} {bb:.6f}\n")
-        for i in range(len(codes)):
-            b = band[i // DECIMATE] if i % DECIMATE == DECIMATE - 1 else 0.0
-            f.write(f"{full[i]:.4f} {b:.4f}\n")
+RAIL = {"high": (1 << 23) - 1, "low": -(1 << 23)}
+CASES = Path(__file__).resolve().parents[1] / "tests" / "cases" / "rwave_cases.json"
 
-    cases = {
-        "basic": dict(seconds=24, seed=21),
-        "refractory": dict(seconds=24, seed=22, tall_t=5.0, t_offset=0.17),
-        "ectopic": dict(seconds=26, seed=23, ectopic_run=(13.0, 16.5)),
-        "gain": dict(seconds=30, seed=24, gain_steps=[(15.0, 0.1)], noise_mv=0.004, hum_mv=0.05),
-        "leadoff": dict(seconds=36, seed=25),
-    }
-    for name, kw in cases.items():
-        seconds = kw.pop("seconds")
-        seed = kw.pop("seed")
-        codes, r, k, peaks = ecg_synth.make(seconds, seed, **kw)
-        if name == "refractory":
-            # pacing spikes 120 ms after every beat, inside the refractory period
-            for t in r:
-                s = int((t + 0.12) * ecg_synth.FS)
-                if s + 2 < len(codes):
-                    codes[s:s + 2] += 100000
-        if name == "leadoff":
-            codes[16000:18000] = (1 << 23) - 1
-        write_case(out / name, codes, peaks, k)
 
-    # lead-offs 55 ms and 150 ms after a beat, whose R-waves must be kept
-    codes, _, k, peaks = ecg_synth.make(34, 26)
-    for after_s, near_s, rail in ((0.055, 12.0, (1 << 23) - 1), (0.150, 23.0, -(1 << 23))):
+def build_case(out, name, case):
+    codes, r, k, peaks = ecg_synth.make(**case["wave"])
+    for first, last, rail in case.get("rails", []):
+        codes[first:last] = RAIL[rail]
+    pacing = case.get("pacing")
+    if pacing:
+        for t in r:
+            s = int((t + pacing["after_s"]) * ecg_synth.FS)
+            if s + pacing["samples"] < len(codes):
+                codes[s:s + pacing["samples"]] += pacing["codes"]
+    for after_s, near_s, length, rail in case.get("rails_after_beat", []):
         beat = peaks[np.argmin(np.abs(peaks - near_s))]
         start = int(round((beat + after_s) * ecg_synth.FS))
-        codes[start:start + 2000] = rail
-    write_case(out / "leadoff_beat", codes, peaks, k, before=0)
+        codes[start:start + length] = RAIL[rail]
+    write_case(out / name, codes, peaks, k, before=case.get("before", MARGIN))
+    if case.get("reference"):
+        full, band, fb, bb = filter_reference(codes)
+        with open(out / name / "ref.txt", "w") as f:
+            f.write(f"{fb:.6f} {bb:.6f}\n")
+            for i in range(len(codes)):
+                b = band[i // DECIMATE] if i % DECIMATE == DECIMATE - 1 else 0.0
+                f.write(f"{full[i]:.4f} {b:.4f}\n")
+
+
+def main():
+    out = Path(sys.argv[1])
+    with open(CASES) as f:
+        cases = json.load(f)
+    for name, case in cases.items():
+        build_case(out, name, case)
 
 
 if __name__ == "__main__":

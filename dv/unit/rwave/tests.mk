@@ -1,11 +1,11 @@
 # Unit tests of the R-wave filter and detector. The stimulus, the true R peaks and
-# SciPy's filter outputs are written by dv/rwave/make_vectors.py before the first
-# of these tests runs.
+# SciPy's filter outputs are written by dv/rwave/make_vectors.py from the cases
+# of dv/tests/cases/rwave_cases.json before the first of these tests runs.
 UR := dv/unit/rwave
 RWAVE_VECTORS := $(BUILD)/rwave/vectors.done
 RWAVE_TESTS :=
 
-$(RWAVE_VECTORS): $(wildcard dv/rwave/*.py)
+$(RWAVE_VECTORS): $(wildcard dv/rwave/*.py) dv/tests/cases/rwave_cases.json
 	@mkdir -p $(dir $@)
 	cd dv/rwave && python3 make_vectors.py $(dir $@)
 	@touch $@
