@@ -9,7 +9,7 @@ def id_(name):
     return ys.IdString(name)
 
 
-def read_side(design, side, top, sources, boxes):
+def read_side(design, side, top, sources, boxes, unknown_false=()):
     boxed = " ".join(f"--blackboxed-module {b}" for b in boxes)
     ys.run_pass(f"read_slang -D SYNTHESIS --ignore-assertions --unroll-limit 1000000 {boxed} "
                 f"{sources.format(side=side)} --top {top}", design)
@@ -19,16 +19,42 @@ def read_side(design, side, top, sources, boxes):
     ys.run_pass(f"hierarchy -top {top}", design)
     ys.run_pass("memory -nordff", design)
     ys.run_pass("opt -keepdc -nodffe -nosdff", design)
+    if unknown_false:
+        false_unknown_terms(design.module(id_(f"\\{top}")), side, unknown_false)
     ys.run_pass(f"rename {top} {side}", design)
     ys.run_pass(f"design -stash {side}_d", design)
 
 
-def prove(top, sources, register=None, guard=(), boxes=()):
+# The language takes an if whose condition is unknown as not taken, but read_slang
+# leaves the unknown bit in the netlist, where it would become a free value. An
+# unknown operand of && on one of the named lines of the gate copy is therefore
+# set to 0, which gives the same branch.
+def false_unknown_terms(module, side, places):
+    found = 0
+    for cell in module.cells_.values():
+        if cell.type.str() != "$logic_and":
+            continue
+        src = cell.get_string_attribute(id_("\\src"))
+        if not any(src.startswith(f"{side}/{place}.") for place in places):
+            continue
+        for port in (id_("\\A"), id_("\\B")):
+            bits = cell.getPort(port).to_sigbit_vector()
+            if bits and all(b.wire is None and b.data == ys.State.Sx for b in bits):
+                cell.setPort(port, ys.SigSpec(ys.Const(0, len(bits))))
+                found += 1
+    if not found:
+        raise RuntimeError(f"no unknown term of && on {', '.join(places)} in {side}")
+    ys.log(f"step_equiv: {found} unknown terms of && set to 0 in {side}\n")
+
+
+# A freed register may differ between the copies while its guard holds on gold's
+# registers. register and guard name one, free a list of (register, guard) pairs.
+def prove(top, sources, register=None, guard=(), boxes=(), unknown_false=(), free=()):
     with open("status", "w") as out:
         out.write("FAIL\n")
     design = ys.Design()
     for side in ("gold", "gate"):
-        read_side(design, side, top, sources, boxes)
+        read_side(design, side, top, sources, boxes, unknown_false if side == "gate" else ())
     ys.run_pass("design -copy-from gold_d -as gold gold", design)
     ys.run_pass("design -copy-from gate_d -as gate gate", design)
     ys.run_pass("miter -equiv -flatten -make_assert gold gate miter", design)
@@ -60,41 +86,48 @@ def prove(top, sources, register=None, guard=(), boxes=()):
     if sorted(bits["gold"]) != sorted(bits["gate"]):
         only = sorted(set(bits["gold"]) ^ set(bits["gate"]))
         raise RuntimeError(f"the register bits of gold and gate differ, as {only[:6]}")
-    guarded = [k for k in bits["gold"] if k[0] == register]
-    if register is not None and not guarded:
-        raise RuntimeError(f"no register {register}")
+    frees = list(free) + ([(register, guard)] if register is not None else [])
+    freed = {name for name, _ in frees}
+    for name in freed:
+        if not any(k[0] == name for k in bits["gold"]):
+            raise RuntimeError(f"no register {name}")
+    guarded = [k for k in bits["gold"] if k[0] in freed]
 
     # guard on gold's registers, now and at the next clock
-    now_terms, next_terms = ys.SigSpec(), ys.SigSpec()
-    for name, value in guard:
-        keys = sorted(k for k in bits["gold"] if k[0] == name)
-        if not keys:
-            raise RuntimeError(f"no register {name} for the guard")
-        q, d = ys.SigSpec(), ys.SigSpec()
-        for k in keys:
-            q.append(bits["gold"][k][2])
-            d.append(bits["gold"][k][3])
-        constant = ys.SigSpec(ys.Const(value, len(keys)))
-        now_terms.append(miter.Eq(fresh("guard_now"), q, constant))
-        next_terms.append(miter.Eq(fresh("guard_next"), d, constant))
-    if guard:
-        guard_now = miter.ReduceAnd(fresh("guard_now"), now_terms)
-        guard_next = miter.ReduceAnd(fresh("guard_next"), next_terms)
+    def guard_terms(terms):
+        now_terms, next_terms = ys.SigSpec(), ys.SigSpec()
+        for name, value in terms:
+            keys = sorted(k for k in bits["gold"] if k[0] == name)
+            if not keys:
+                raise RuntimeError(f"no register {name} for the guard")
+            q, d = ys.SigSpec(), ys.SigSpec()
+            for k in keys:
+                q.append(bits["gold"][k][2])
+                d.append(bits["gold"][k][3])
+            constant = ys.SigSpec(ys.Const(value, len(keys)))
+            now_terms.append(miter.Eq(fresh("guard_now"), q, constant))
+            next_terms.append(miter.Eq(fresh("guard_next"), d, constant))
+        if not terms:
+            zero = ys.SigSpec(ys.Const(0, 1))
+            return zero, zero
+        return (miter.ReduceAnd(fresh("guard_now"), now_terms),
+                miter.ReduceAnd(fresh("guard_next"), next_terms))
 
     # invariant at the next clock
-    gold_d, gate_d, gold_rd, gate_rd, gold_rq, gate_rq = (ys.SigSpec() for _ in range(6))
+    gold_d, gate_d = ys.SigSpec(), ys.SigSpec()
     for k in sorted(bits["gold"]):
-        g, t = bits["gold"][k], bits["gate"][k]
-        if k[0] == register:
-            gold_rd.append(g[3])
-            gate_rd.append(t[3])
-            gold_rq.append(g[2])
-            gate_rq.append(t[2])
-        else:
-            gold_d.append(g[3])
-            gate_d.append(t[3])
+        if k[0] not in freed:
+            gold_d.append(bits["gold"][k][3])
+            gate_d.append(bits["gate"][k][3])
     miter.addAssert(fresh("assert"), miter.Eq(fresh("next_same"), gold_d, gate_d), one)
-    if guarded:
+    for name, terms in frees:
+        guard_now, guard_next = guard_terms(terms)
+        gold_rd, gate_rd, gold_rq, gate_rq = (ys.SigSpec() for _ in range(4))
+        for k in sorted(k for k in bits["gold"] if k[0] == name):
+            gold_rd.append(bits["gold"][k][3])
+            gate_rd.append(bits["gate"][k][3])
+            gold_rq.append(bits["gold"][k][2])
+            gate_rq.append(bits["gate"][k][2])
         miter.addAssert(fresh("assert"),
                         miter.LogicOr(fresh("next_ok"), guard_next, miter.Eq(fresh("next_reg"), gold_rd, gate_rd)),
                         one)
@@ -108,7 +141,7 @@ def prove(top, sources, register=None, guard=(), boxes=()):
     for cell in ffs:
         miter.remove(cell)
     for k in sorted(bits["gate"]):
-        if k[0] != register:
+        if k[0] not in freed:
             miter.connect(bits["gate"][k][2], bits["gold"][k][2])
 
     # one free value for the outputs of a black box and its twin
