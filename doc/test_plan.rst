@@ -246,6 +246,35 @@ model counts them. ``make coverage`` does not read this line. The three
 directed tests fail unless their second single after the closer is one of
 them.
 
+Epoch hold
+----------
+
+coinc_epoch_hold fills the hold with new-epoch prompts while sparse old-epoch
+windows are open. Because the windows that the hold closes depend on clock
+timing, the test checks conservation: every item out is one of the model's,
+only old-epoch delayed pairs are missing, HOLD_CLOSED is counted and the
+flagged mark is released once.
+
+coinc_hold_pass and coinc_hold_pass_slow (``+scenario=hold_pass``) drive the
+clock in which the full hold closes old windows while the single waiting at
+the delayed match passes one of them. 54 old-epoch openers 1,000 LSBs apart
+(W = 1 ns, D = 256 ns) are followed by new-epoch singles 1,000 LSBs apart
+(W = 4 ns, D = 32 ns), each inside one old window and past the one before it.
+The new singles pair among themselves and fill the hold while about 20 old
+windows are still open. Every old window holds one live single, so it yields
+one delayed pair unless the hold closes it first. Besides the conservation
+checks above, the testbench checks that the old delayed pairs out are those of
+the first E windows, and that HOLD_CLOSED lies between N - E and N - E + 1 for
+the N old windows. The upper value is reached when the single that passes
+window E - 1 has not reached the delayed match when the hold closes. The two
+tests offer a single on 40 % and 25 % of the clocks in each lane, and both
+reach the clock on the present design.
+
+The count of that clock is not visible at the ports, because a count that took
+in the passed window would be the one of a single arriving a clock later. The
+delayed match therefore asserts that the hold counts exactly the windows whose
+credits it returns to the pool, and this assertion is what kills mutant M078.
+
 Coverage
 --------
 

@@ -666,6 +666,12 @@ module pcp_coinc_delay_match
   // a dropped single closes nothing
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       waiting |-> i_lanes[waiting_lane].single);
+
+  // the hold counts as closed the windows whose credits it gave to the pool, not
+  // those passed in its clock, whose credits count as early
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_close_all != '0 |->
+      o_closed_count == closed_count_r - CREDIT_W'(pool_ahead_r[0]) - CREDIT_W'(pool_ahead_r[1]));
 `endif
 
 endmodule

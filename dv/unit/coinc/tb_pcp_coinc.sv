@@ -89,6 +89,7 @@ module tb_pcp_coinc;
 
   bit coarse_energy;
   int n_tokens;
+  int old_windows;
 
   // delay-line credits: stream place of the closing single and the two after it, and the
   // lane and clock offset that each must be taken in
@@ -264,6 +265,24 @@ module tb_pcp_coinc;
     endcase
   endfunction
 
+  // Old-epoch window j ends at e_j = C + 1000 (j + 1) and holds one live single, the
+  // new-epoch single at e_j - 100, which also passes window j - 1. Every single after
+  // the flagged mark therefore passes an old window, so a full hold finds one in its
+  // clock whichever single waits there. The new singles pair among themselves in
+  // prompt and delayed windows and fill the hold long before the last old window ends.
+  function automatic void build_hold_pass();
+    commit = 1;
+    no_tokens = 1;
+    commit_time = 48'd250_000_000 * 4;
+    start_at(commit_time - 48'd70000);
+    for (int j = 0; j < old_windows; j++) begin
+      add_single(commit_time - 48'd63250 + time_t'(1000 * j), j % 16, urand(0, 2047), pick_energy(), 0);
+    end
+    for (int j = 0; j < old_windows + 20; j++) begin
+      add_single(commit_time + 48'd900 + time_t'(1000 * j), urand(0, 15), urand(0, 2047), pick_energy(), 1);
+    end
+  endfunction
+
   function automatic void build();
     stream.delete();
     commit = 0;
@@ -331,6 +350,7 @@ module tb_pcp_coinc;
           random_singles(500, 0, 600, 10);
         end
       end
+      "hold_pass": build_hold_pass();
       "commit_close": begin
         // The last old-epoch single comes after the flagged mark and before a gap,
         // so the horizon closes its windows while the old epoch is otherwise
@@ -644,6 +664,46 @@ module tb_pcp_coinc;
     check(coinc >= min_coinc, $sformatf("only %0d coincidences", coinc));
   endtask
 
+  // Each old window holds one live single, so it yields one delayed pair unless the hold
+  // closes it first. Singles move in stream order, so the pairs that leave are those of
+  // the first E windows. The hold closes every window from E on, and window E - 1 too
+  // when the single that passes it has not moved by then.
+  task automatic check_hold_pass();
+    int openers;
+    int emitted;
+    int first_missing;
+    int late;
+    int held;
+    item_t pairs[$];
+    bit seen[string];
+    openers = 0;
+    foreach (model.opened[a]) begin
+      if (!model.opened[a] || model.stream[model.single_pos[a]].tag != 0) continue;
+      openers++;
+      check(model.open_mult[a] == 1, $sformatf("old window of single %0d holds one live single", a));
+    end
+    check(openers == old_windows, $sformatf("%0d old windows opened, expected %0d", openers, old_windows));
+    foreach (got[i]) if (got[i].kind == ITEM_DELAYED && got[i].tag == 0) seen[show(got[i])] = 1;
+    foreach (model.expected[i]) begin
+      if (model.expected[i].kind == ITEM_DELAYED && model.expected[i].tag == 0) pairs.push_back(model.expected[i]);
+    end
+    emitted = 0;
+    first_missing = -1;
+    late = 0;
+    foreach (pairs[i]) begin
+      if (!seen.exists(show(pairs[i]))) begin
+        if (first_missing < 0) first_missing = i;
+      end else if (first_missing >= 0) late++;
+      else emitted++;
+    end
+    check(late == 0, $sformatf("%0d old delayed pairs left after one that the hold lost", late));
+    held = int'(counts[pcp_reg_pkg::COINC_COUNT_HOLD_CLOSED]);
+    $display("old windows %0d, their pairs out %0d, HOLD_CLOSED %0d", openers, emitted, held);
+    check(held >= openers - emitted && held <= openers - emitted + 1, $sformatf(
+          "HOLD_CLOSED %0d for %0d old windows with %0d pairs out", held, openers, emitted));
+    check(emitted > 0 && emitted < openers, "the hold closed old windows in the middle of the stream");
+  endtask
+
   // The closer and the single after it must find the entry taken and the next one must
   // take it. The singles must also have come in the lanes and clocks under test.
   task automatic check_credit_return();
@@ -694,6 +754,7 @@ module tb_pcp_coinc;
     coarse_energy = $test$plusargs("coarse_energy");
     if (!$value$plusargs("tokens=%d", n_tokens)) n_tokens = 40;
     if (!$value$plusargs("credit_case=%s", credit_case)) credit_case = "same_clock";
+    if (!$value$plusargs("old_windows=%d", old_windows)) old_windows = 40;
     no_tokens = 0;
 
     mid_rst_n = 1'b1;
@@ -721,6 +782,12 @@ module tb_pcp_coinc;
       settings[0].fov_mask[4][10] = 1'b1;
     end
     if (scenario == "hold") settings[1] = make_settings(2000, 8000, 1, 0);
+    if (scenario == "hold_pass") begin
+      int new_window, new_delay;
+      if (!$value$plusargs("new_window=%d", new_window)) new_window = 2000;
+      if (!$value$plusargs("new_delay=%d", new_delay)) new_delay = 8000;
+      settings[1] = make_settings(new_window, new_delay, 1, 0);
+    end
     model.settings = settings;
     model.old_tag  = 0;
 
@@ -759,9 +826,10 @@ module tb_pcp_coinc;
     delayeds_seen = 0;
     run_stream();
 
-    if (scenario == "hold") compare_hold();
+    if (scenario inside {"hold", "hold_pass"}) compare_hold();
     else compare_exact();
-    if (commit && scenario != "hold") check(retires == 1, "o_epoch_retire pulsed once");
+    if (scenario == "hold_pass") check_hold_pass();
+    if (commit && !(scenario inside {"hold", "hold_pass"})) check(retires == 1, "o_epoch_retire pulsed once");
     if (scenario == "commit") begin
       $display(
           "around the flagged mark: %0d old-epoch coincidences anchored after it, %0d new-epoch ones anchored before it",

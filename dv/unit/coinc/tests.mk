@@ -180,3 +180,18 @@ coinc_credit_return_dropped_FILES := $(UCO)/coinc.f
 coinc_credit_return_dropped_TOP   := tb_pcp_coinc
 coinc_credit_return_dropped_SEED  := 1
 coinc_credit_return_dropped_ARGS  := +scenario=credit_return +credit_case=dropped +window=250 +delay=64000 +policy=1 +offer=100 +min_coinc=3
+
+# Every single after the flagged mark passes an old window, so the full hold
+# closes windows in a clock where the waiting single passes one. The clock is
+# reached at both input rates on the present design.
+TESTS += coinc_hold_pass
+coinc_hold_pass_FILES := $(UCO)/coinc.f
+coinc_hold_pass_TOP   := tb_pcp_coinc
+coinc_hold_pass_SEED  := 1
+coinc_hold_pass_ARGS  := +scenario=hold_pass +window=250 +delay=64000 +policy=1 +new_window=1000 +new_delay=8000 +old_windows=54 +offer=40 +min_coinc=100
+
+TESTS += coinc_hold_pass_slow
+coinc_hold_pass_slow_FILES := $(UCO)/coinc.f
+coinc_hold_pass_slow_TOP   := tb_pcp_coinc
+coinc_hold_pass_slow_SEED  := 1
+coinc_hold_pass_slow_ARGS  := +scenario=hold_pass +window=250 +delay=64000 +policy=1 +new_window=1000 +new_delay=8000 +old_windows=54 +offer=25 +min_coinc=100
