@@ -241,7 +241,9 @@ run-cov-%: $$(call vl_binary,$$*)
 # make coverage alone reads as it finds them. Points that no run hits are in
 # COVER_KNOWN_MISS in dv/known_failures.mk. The two merge tests share the
 # 4-sector build of the merge testbench, about 4 processor minutes, and lift the
-# merge's branches above the target that the top-level runs alone miss.
+# merge's branches above the target that the top-level runs alone miss. The
+# coincidence tests do the same for that unit on one build of its testbench
+# (4 to 6 processor minutes) and take about a minute to run.
 COV_OUT := $(BUILD)/coverage
 COVER_TESTS := ecg_frames ecg_frames_slow ecg_fit ecg_leadoff ecg_reset ecg_gap ecg_boundary \
                ecg_reenable rwave_refractory rwave_leadoff beat_missed beat_adaptive_band beat_leadoff \
@@ -253,7 +255,9 @@ COVER_TESTS := ecg_frames ecg_frames_slow ecg_fit ecg_leadoff ecg_reset ecg_gap 
                ingress_equal_times ingress_time_wrap ingress_bank_swap_tags \
                ingress_range_check ingress_invalid_kinds ingress_late_commit ingress_stale_rejoin \
                ingress_stale_long_silence ingress_merge_backpressure ingress_table_access \
-               ingress_reset_mid_traffic merge_unused_leaves_4 merge_rejoin_race
+               ingress_reset_mid_traffic merge_unused_leaves_4 merge_rejoin_race \
+               coinc_credit_return_dropped coinc_hold_pass coinc_hold_pass_slow coinc_hold_pass_idle \
+               coinc_epoch_commit coinc_token_stall
 cov_binaries = $(sort $(foreach t,$(COVER_TESTS),$(call vl_binary,$(t))))
 cov_dirs = $(sort $(foreach t,$(COVER_TESTS),$(call vl_dir,$(t))))
 COVER_REPORT = dv/coverage/report.py --out $(COV_OUT) --exclusions dv/coverage/exclusions.txt \

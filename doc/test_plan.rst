@@ -268,7 +268,13 @@ the first E windows, and that HOLD_CLOSED lies between N - E and N - E + 1 for
 the N old windows. The upper value is reached when the single that passes
 window E - 1 has not reached the delayed match when the hold closes. The two
 tests offer a single on 40 % and 25 % of the clocks in each lane, and both
-reach the clock on the present design.
+reach the clock on the present design. coinc_hold_pass_idle offers a single
+on 10 % of the clocks, so the hold fills while the unit is idle, where only the
+horizon could pass a window, and with the output ready on half the clocks the
+hold drains into a full output queue. It and coinc_epoch_hold_backpressure,
+the hold of coinc_epoch_hold with the output ready on a fifth of the clocks,
+end past the next time mark and check that the HOLD_CLOSED loss word after it
+carries the count.
 
 The count of that clock is not visible at the ports, because a count that took
 in the passed window would be the one of a single arriving a clock later. The
@@ -292,11 +298,27 @@ over all instances of its module.
 The unit tests in ``COVER_TESTS`` are those of the ECG front end and clock
 fit, the R-wave detector (rwave_refractory and rwave_leadoff), the beat
 classifier (beat_missed, beat_adaptive_band and beat_leadoff), the DMA
-writer, the configuration block, the ingress and the merge
+writer, the configuration block, the ingress, the merge
 (merge_unused_leaves_4 and merge_rejoin_race, which share the 4-sector build
-of the merge testbench). The top-level testbench
-does not drive the ECG pins, so the ECG and R-wave figures come from the unit
-testbenches alone.
+of the merge testbench) and the coincidence unit (coinc_credit_return_dropped,
+coinc_hold_pass, coinc_hold_pass_slow, coinc_hold_pass_idle,
+coinc_epoch_commit and coinc_token_stall, on one build of tb_pcp_coinc). The
+top-level testbench does not drive the ECG pins, so the ECG and R-wave figures
+come from the unit testbenches alone. The top-level runs miss the branches of
+the coincidence unit's epoch hold, of its loss reports after a hold, of the
+delayed match's stall behind a full enumeration buffer and of the state reads
+that fall past the 80 delay-line slots, which the coincidence tests reach.
+coinc_token_stall puts three tokens after each of 40
+pairs and has the output ready on 5 % of the clocks. Tokens take entries of
+the enumeration's buffer but no slots of the ring, so the buffer fills first
+and the delayed match waits.
+
+Verilator does not count the arm of an if whose only statement is a return
+inside a function. The three such arms of the coincidence unit
+(``pcp_coinc_delay_compare.sv`` lines 43 and 44, ``pcp_coinc_prompt.sv`` line
+111) are listed as missed, although the counts of the function and of its
+else arm show that they run, for example 1,176,000 calls of the window test of
+the prompt match against 910,163 through its else arm.
 
 The exclusions are in ``dv/coverage/exclusions.txt``:
 
@@ -379,7 +401,12 @@ The figures below come from the coverage step of ``make ci`` on a clean clone
 (top_smoke, top_registers and top_random under Verilator and the unit runs of
 ``COVER_TESTS``, 48 runs), merged by ``dv/coverage/report.py``. The cover
 points add the logs of 32 top-level tests of ``make test``. The coincidence
-unit's figures come from the top-level runs only.
+unit's figures come from the top-level runs only. The runs of
+``make coverage`` for the three top-level tests and the six coincidence tests
+now in ``COVER_TESTS``, merged by ``dv/coverage/report.py``, give the unit
+1,477 of 1,477 lines (100 %) and 341 of 344 branches (99.1 %), against 96.7 %
+and 87.2 % from the top-level runs alone. The whole of ``make coverage`` has
+not been run with them.
 
 .. list-table::
    :header-rows: 1

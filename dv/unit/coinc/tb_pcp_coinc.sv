@@ -89,6 +89,7 @@ module tb_pcp_coinc;
 
   bit coarse_energy;
   int n_tokens;
+  bit end_mark;
   int old_windows;
 
   // delay-line credits: stream place of the closing single and the two after it, and the
@@ -351,6 +352,19 @@ module tb_pcp_coinc;
         end
       end
       "hold_pass": build_hold_pass();
+      "token_stall": begin
+        // Tokens take entries of the enumeration's buffer but no slots of the ring,
+        // so with the output rarely ready the buffer fills before the ring does.
+        start_at(48'd17_000_000);
+        no_tokens = 1;
+        for (int r = 0; r < 40; r++) begin
+          time_t pair;
+          pair = last_time + 48'd5000;
+          add_single(pair, urand(0, 15), urand(0, 2047), pick_energy());
+          add_single(pair + 48'd100, urand(0, 15), urand(0, 2047), pick_energy());
+          for (int k = 0; k < 3; k++) add_token(item_kind_e'(urand(4, 6)), pair + 48'd100, urand(0, 15));
+        end
+      end
       "commit_close": begin
         // The last old-epoch single comes after the flagged mark and before a gap,
         // so the horizon closes its windows while the old epoch is otherwise
@@ -407,8 +421,9 @@ module tb_pcp_coinc;
       add_single(last_time + time_t'(window / 2), 6, 60, 1000);
     end
 
-    // the end of the stream
-    add_single(last_time + 48'd300000, 0, 0, 0);
+    // the end of the stream, past the next time mark when its loss reports are checked
+    if (end_mark) add_single(next_mark + 48'd1000, 0, 0, 0);
+    else add_single(last_time + 48'd300000, 0, 0, 0);
   endfunction
 
   // first single at or after stream position p, as a horizon
@@ -630,12 +645,17 @@ module tb_pcp_coinc;
     int coinc;
     int missing_old_delayed;
     int other_missing;
+    int hold_words;
     coinc = 0;
     foreach (model.expected[i]) expected_index[show(model.expected[i])] += 1;
+    hold_words = 0;
     foreach (got[i]) begin
       string key;
       key = show(got[i]);
-      if (got[i].kind == ITEM_LOSS && got[i].code == LOSS_HOLD_CLOSED) continue;
+      if (got[i].kind == ITEM_LOSS && got[i].code == LOSS_HOLD_CLOSED) begin
+        hold_words += int'(got[i].value);
+        continue;
+      end
       check(expected_index.exists(key) && expected_index[key] > 0, $sformatf(
             "unexpected item %s", key));
       if (expected_index.exists(key)) expected_index[key] -= 1;
@@ -657,6 +677,10 @@ module tb_pcp_coinc;
           "%0d items missing that the hold may not drop", other_missing));
     check(missing_old_delayed > 0, "the closed windows lost delayeds");
     check(counts[pcp_reg_pkg::COINC_COUNT_HOLD_CLOSED] != 0, "HOLD_CLOSED counted");
+    if (end_mark)
+      check(hold_words == int'(counts[pcp_reg_pkg::COINC_COUNT_HOLD_CLOSED]), $sformatf(
+            "HOLD_CLOSED loss words after the next mark carry %0d, the count is %0d", hold_words,
+            counts[pcp_reg_pkg::COINC_COUNT_HOLD_CLOSED]));
     check(retires == 1, "flagged mark released once");
     check(model.delay_full_total == 0, "no delay-full loss in the hold scenario");
     $display("coincidences checked: %0d, old delayeds lost to the hold: %0d, HOLD_CLOSED %0d",
@@ -755,6 +779,7 @@ module tb_pcp_coinc;
     if (!$value$plusargs("tokens=%d", n_tokens)) n_tokens = 40;
     if (!$value$plusargs("credit_case=%s", credit_case)) credit_case = "same_clock";
     if (!$value$plusargs("old_windows=%d", old_windows)) old_windows = 40;
+    end_mark = $test$plusargs("end_mark");
     no_tokens = 0;
 
     mid_rst_n = 1'b1;

@@ -182,8 +182,9 @@ coinc_credit_return_dropped_SEED  := 1
 coinc_credit_return_dropped_ARGS  := +scenario=credit_return +credit_case=dropped +window=250 +delay=64000 +policy=1 +offer=100 +min_coinc=3
 
 # Every single after the flagged mark passes an old window, so the full hold
-# closes windows in a clock where the waiting single passes one. The clock is
-# reached at both input rates on the present design.
+# closes windows in a clock where the waiting single passes one. At the slowest
+# rate the hold fills while the unit is idle instead, and with the output ready
+# on half the clocks it drains into a full output queue.
 TESTS += coinc_hold_pass
 coinc_hold_pass_FILES := $(UCO)/coinc.f
 coinc_hold_pass_TOP   := tb_pcp_coinc
@@ -195,3 +196,24 @@ coinc_hold_pass_slow_FILES := $(UCO)/coinc.f
 coinc_hold_pass_slow_TOP   := tb_pcp_coinc
 coinc_hold_pass_slow_SEED  := 1
 coinc_hold_pass_slow_ARGS  := +scenario=hold_pass +window=250 +delay=64000 +policy=1 +new_window=1000 +new_delay=8000 +old_windows=54 +offer=25 +min_coinc=100
+
+TESTS += coinc_hold_pass_idle
+coinc_hold_pass_idle_FILES := $(UCO)/coinc.f
+coinc_hold_pass_idle_TOP   := tb_pcp_coinc
+coinc_hold_pass_idle_SEED  := 1
+coinc_hold_pass_idle_ARGS  := +scenario=hold_pass +window=250 +delay=64000 +policy=1 +new_window=1000 +new_delay=8000 +old_windows=54 +offer=10 +ready=50 +min_coinc=100 +end_mark
+
+# the output ready on a fifth of the clocks while the hold drains, and a time
+# mark after it, so the HOLD_CLOSED loss word is checked against the count
+TESTS += coinc_epoch_hold_backpressure
+coinc_epoch_hold_backpressure_FILES := $(UCO)/coinc.f
+coinc_epoch_hold_backpressure_TOP   := tb_pcp_coinc
+coinc_epoch_hold_backpressure_SEED  := 1
+coinc_epoch_hold_backpressure_ARGS  := +scenario=hold +window=2000 +delay=64000 +min_coinc=100 +ready=20 +end_mark
+
+# the output ready on 5 % of the clocks, with three tokens after each pair
+TESTS += coinc_token_stall
+coinc_token_stall_FILES := $(UCO)/coinc.f
+coinc_token_stall_TOP   := tb_pcp_coinc
+coinc_token_stall_SEED  := 1
+coinc_token_stall_ARGS  := +scenario=token_stall +ready=5 +min_coinc=30
