@@ -108,6 +108,11 @@ module pcp_ecg_frontend
   logic [ECG_INDEX_W-INDEX_LOW_W-1:0] catch_high;
   logic catch_start_r;
   time_t deadline_time;
+  time_t pending_time_nxt;
+  time_t deadline_ahead;
+  logic deadline_moved_r;
+  logic pending_after_r;
+  logic arrival_after_r;
   logic pending_late;
   logic deadline_passed;
   logic deciding;
@@ -315,9 +320,33 @@ module pcp_ecg_frontend
   assign catch_high = catch_index_high_r + ~catch_line_high_r +
       (ECG_INDEX_W - INDEX_LOW_W)'(catch_carry_r);
   assign deciding = armed && !catching_r && !line_update_r && !catch_start_r && !push_step_r &&
-      !deadline_carry_r && !deadline_mid_carry_r;
-  assign pending_late = pending_r && deadline_ok_r && time_after(pending_time_r, deadline_time);
-  assign deadline_passed = deadline_ok_r && time_after(arrival_time, deadline_time);
+      !deadline_carry_r && !deadline_mid_carry_r && !deadline_moved_r;
+
+  // The compares against the deadline are registered a clock ahead, from the
+  // times and the carried deadline of the next clock, so no decision waits on a
+  // 48-bit compare. A step or a new line moves the deadline otherwise, and a
+  // decision waits for the clock after it.
+  assign pending_time_nxt = (armed && drdy_fall) ? arrival_time : pending_time_r;
+  assign deadline_ahead = {
+    deadline_top_carried,
+    deadline_mid_carried[DEADLINE_MID_W-1:0],
+    deadline_low_r[DEADLINE_LOW_W-1:ECG_PERIOD_FRAC_W]
+  };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deadline_moved_r <= 1'b1;
+      pending_after_r  <= 1'b0;
+      arrival_after_r  <= 1'b0;
+    end else begin
+      deadline_moved_r <= (line_update_r && !restart_r) || deadline_step;
+      pending_after_r <= time_after(pending_time_nxt, deadline_ahead);
+      arrival_after_r <= time_after(time_delay_r[ARRIVAL_DELAY-2], deadline_ahead);
+    end
+  end
+
+  assign pending_late = pending_r && deadline_ok_r && pending_after_r;
+  assign deadline_passed = deadline_ok_r && arrival_after_r;
   assign take_arrival = deciding && pending_r && !pending_late;
   assign take_missing = deciding && !take_arrival && (pending_late || deadline_passed);
 
@@ -597,6 +626,17 @@ module pcp_ecg_frontend
   end
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (ARRIVAL_DELAY >= 2)
+    else $fatal(1, "pcp_ecg_frontend: ARRIVAL_DELAY %0d", ARRIVAL_DELAY);
+  end
+
+  a_compares_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      deciding |-> pending_after_r == time_after(pending_time_r, deadline_time) &&
+          arrival_after_r == time_after(arrival_time, deadline_time))
+  else $error("pcp_ecg_frontend: a registered deadline compare is stale");
+
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> !queue_full)
   else $error("pcp_ecg_frontend: index taken with the sample queue full");
