@@ -958,10 +958,14 @@ assertion). The timeline waits meanwhile, so no arrival is judged against a
 stale deadline.
 
 The deadline is held in three parts of 32, 16 and 16 bits, and each part
-takes the carry of the part below one clock later. The timeline also waits
-for the step of the last decision and for those carries, so no compare of the
-48-bit times runs into an adder. A decision therefore takes three clocks, or
-four when the middle part carries, far below the 128 clocks of a sample. The
+takes the carry of the part below one clock later. The compares of the pending
+arrival and of the delayed local time with the deadline are registered a clock
+ahead, from the times of the next clock and the deadline with its carries
+applied. The timeline waits for the step of the last decision, for those
+carries and for one clock after a step or a new line, so no compare of the
+48-bit times runs into an adder or into a decision. A decision therefore takes
+four clocks, or five when a carry reaches the top part, far below the 128
+clocks of a sample. The
 distance from a new line's index to the next index, which sets the number of
 steps, is formed in two 16-bit halves over the clock of the update and the
 clock after it. The counters count from registered events, one clock after
