@@ -7,11 +7,10 @@
 # loses markers
 KNOWN_FAIL += merge_marker_flood
 
-# the COMMIT write of a class that COMMIT_STATUS showed pending can be accepted when
-# the class applies between the two accesses, and the test now takes that write as a
-# new request; with that, the seed fails at list-mode word 30,361, where the model
-# places an R-wave class epoch marker after the flagged mark at 12,000,000,000 and the
-# design does not, in a run with one such accepted write, not yet traced
+# an R-wave class commit requested after the miss of beat 52 was decided, with no beat
+# open, applies at the mark at 12,000,000,000, which lies before the key of that missed
+# close; the specification puts its epoch marker after the mark, the design writes it
+# after the missed verdict, so 70 words from list-mode word 30,361 differ
 KNOWN_FAIL += top_reconfig_load_4
 
 # Cover points of dv/top/tb_top_cover.sv that no run of make ci hits. make coverage
