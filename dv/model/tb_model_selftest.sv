@@ -71,6 +71,33 @@ module tb_model_selftest;
     end
   endtask
 
+  // marks, beat records and epoch markers of the expected words, in order
+  task automatic expect_mark_words(string name, pcp_model model, logic [63:0] words[$]);
+    logic [63:0] kept[$];
+    foreach (model.expected[i])
+      if (model.expected[i][63:60] inside {WORD_TIME_MARK, WORD_RWAVE, WORD_VERDICT, WORD_EPOCH})
+        kept.push_back(model.expected[i]);
+    checks++;
+    if (kept.size() != words.size()) begin
+      failures++;
+      $display("%s: %0d words, expected %0d", name, kept.size(), words.size());
+    end
+    foreach (words[i]) begin
+      if (i < kept.size() && kept[i] !== words[i]) begin
+        failures++;
+        $display("%s: word %0d is %s, expected %s", name, i, word_text(kept[i]),
+                 word_text(words[i]));
+      end
+    end
+  endtask
+
+  function automatic longint first_edge_at(pcp_model model, longint local_time);
+    longint edge_n;
+    edge_n = 0;
+    while (model.local_time(edge_n) < local_time) edge_n++;
+    return edge_n;
+  endfunction
+
   task automatic expect_value(string name, longint actual, longint expected);
     checks++;
     if (actual != expected) begin
@@ -349,6 +376,56 @@ module tb_model_selftest;
       expect_value("lead-off: entries", model.leadoff_entries, 2);
       expect_value("lead-off: gate count of beat 3", model.spans[2].gates, 4);
       expect_value("lead-off: intervals held", model.rr_history.size(), 2);
+    end
+
+    // commit after a decided miss: beat 1 has no R-wave after it, so its miss is decided at
+    // t1 + 11,886 units and its close is keyed at t1 + 12,490, past the mark at 1.25e9.
+    // Commit 2, requested while beat 1 is open, applies at that close. Commit 3, requested
+    // 118 clocks after the decision with no beat open, applies at the mark, and its marker
+    // follows the mark, ahead of the missed verdict and of the marker of commit 2.
+    begin
+      longint t1;
+      longint decision;
+      longint rwave_edge;
+      longint request_edge;
+      model = new(4, 512);
+      model.add_apb_write(0, REG_TIME_STEP, 32'hF424_0000, 0);
+      model.add_apb_write(1, REG_BEAT_SOURCE, 1, 0);
+      model.add_apb_write(2, REG_GATE_DELAY, 770, 0);
+      model.add_apb_write(3, REG_MISSED_LIMIT, 11720, 0);
+      model.add_apb_write(4, REG_DETECT_LATENCY, 166, 0);
+      model.add_apb_write(5, REG_COMMIT, 2, 0);
+      t1 = 460_654_549;
+      decision = t1 + longint'(11886) * 65536;
+      rwave_edge = first_edge_at(model, t1) + 100;
+      request_edge = first_edge_at(model, decision) + 118;
+      model.add_ecg_rwave(rwave_edge, t1);
+      model.add_apb_write(rwave_edge + 50, REG_GATE_COUNT, 4, 0);
+      model.add_apb_write(rwave_edge + 51, REG_COMMIT, 2, 0);
+      model.add_apb_write(request_edge, REG_GATE_COUNT, 6, 0);
+      model.add_apb_write(request_edge + 1, REG_COMMIT, 2, 0);
+      idles(model, 4, 30, 1_600_000_000);
+      model.end_edge = request_edge + 1000;
+      model.run();
+      words = '{
+          mark(250_000_000, 0),
+          rclass_epoch(1),
+          mark(500_000_000, 0),
+          rwave(1, t1),
+          mark(750_000_000, 0),
+          mark(1_000_000_000, 0),
+          mark(1_250_000_000, 0),
+          rclass_epoch(2),
+          verdict(VERDICT_MISSED, 0, 1),
+          rclass_epoch(3),
+          mark(1_500_000_000, 0)
+      };
+      expect_mark_words("commit after a decided miss", model, words);
+      expect_value("commit after a decided miss: mark of commit 3", model.r_mark[2],
+                   1_250_000_000);
+      expect_value("commit after a decided miss: close time", model.spans[0].stop,
+                   t1 + longint'(12490) * 65536);
+      expect_value("commit after a decided miss: commits applied", model.r_commits_applied, 3);
     end
 
     // refractory: a trigger 300 clocks after the last is inside RR_SETTLE, one 1,000
