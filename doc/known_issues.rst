@@ -73,31 +73,38 @@ Failing tests and unmet targets
        one-step proof of ``dv/mutants/equiv`` frees one register, and two
        differ here.
    * - ``make long``
-     - Run to its end on this design with three jobs (``make long
-       NPROC=3``) on an 8-core machine shared with other jobs, with the
-       coincidence unit as it stood at the run, so a change to that unit
-       calls for the run again. 28 of its 29 tests passed, in 134.7 processor
-       minutes in all and 2 h 8 min of wall time (the processor time of each is in
-       ``doc/test_plan.rst``). top_reconfig_load_4 failed there. The test
-       reads COMMIT_STATUS and expected the COMMIT write for a class that it
-       shows pending, a few clocks later, to be refused. At 52,878 clocks the
-       pending R-wave class commit applied between the read and the write, so
-       the design took the write as a new request, as the specification
-       requires. The test now counts such a write as a request (at most two
-       a run). Run again with that change on the present design, the seed
-       fails at list-mode word 30,361: the model places an R-wave class
-       epoch marker (epoch 77) right after the flagged time mark at
-       12,000,000,000 and its time-mark class marker, and the design does
-       not. The run had one write accepted after its class applied. Whether
-       the design or the model is wrong has not been traced, so the test
-       stays listed in ``dv/known_failures.mk``. top_reconfig_load in
-       ``make ci`` passes with the change (no such write in its run). The
-       rest of ``make long`` was not run again on the present design. Every
-       run is ended by
-       its testbench's cycle watchdog, and the wall-clock limits lie far
-       above the runs' times: 14,400 s for top_ecg_leadoff_long, 7,200 s for
-       the wrap, top-level ECG and long reconfiguration runs, 1,800 s for
-       the detection seeds and an hour for the rest.
+     - Run to its end on the present design with two jobs (``make long
+       NPROC=2``) on an 8-core machine that other jobs kept at a load of
+       about 30. 28 of its 29 tests passed, in 135.4 processor minutes
+       in all and 1 h 52 min of wall time, which includes 19 minutes in which
+       top_ecg_leadoff_long was held while a traced run of
+       top_reconfig_load_4 took its core. The processor times of the tests
+       are in ``doc/test_plan.rst``. A change to the coincidence unit calls for
+       the run again. top_reconfig_load_4 fails at list-mode word 30,361,
+       where the design and the specification differ. Beat 52 is started by
+       the trigger R-wave that applies a switch of BEAT_SOURCE to the ECG
+       detector, and no R-wave follows. Its miss is decided at local time
+       11,989,615,445, the design queues the close at clock 191,854, and the
+       close is keyed at 12,029,199,189, later than the decision because the
+       beat's GATE_DELAY of 770 units is 604 more than its DETECT_LATENCY. The close applies the
+       R-wave class commit requested at clock 179,716. COMMIT_STATUS shows
+       the class applied at clock 191,898, and the test requests another
+       R-wave class commit at clock 191,972 (L(n) = 11,997,078,125). No beat
+       is open then, so it applies at the mark T = 12,000,000,000, and the
+       specification places its epoch marker right after that flagged mark
+       and its time-mark class marker. The design writes the marker after
+       the missed verdict of beat 52 instead, right behind the marker of the
+       commit that the close applied, so 70 words differ. The model follows
+       the specification, and its self-test ``commit after a decided miss``
+       holds the case. The test stays listed in ``dv/known_failures.mk``
+       until the design changes. The one COMMIT write of the run that was
+       accepted after its class applied (clock 52,874, a clock after R-wave 29
+       applied the pending commit) is taken as a new request and applies at
+       R-wave 30, as the specification requires. Every run is ended by its
+       testbench's cycle watchdog, and the wall-clock limits lie far above
+       the runs' times: 14,400 s for top_ecg_leadoff_long, 7,200 s for the
+       wrap, top-level ECG and long reconfiguration runs, 1,800 s for the
+       detection seeds and an hour for the rest.
    * - Cost of the top-level ECG tests
      - The simulator runs pcp_top with the ECG model at 8,000 to 9,000
        clocks a processor second (15,000 through the quiet lead-off of

@@ -21,7 +21,8 @@ and of every top-level feature, top_throughput, one reconfiguration under load
 seed (ecg_detect_1). The tests below run in ``make long`` instead. Each run is
 ended by its testbench's cycle watchdog, and its wall-clock limit of half an
 hour or more only guards against a hung simulator. The processor minutes are
-those of one ``make long`` run with three jobs on a shared 8-core machine.
+those of one ``make long`` run on the present design with two jobs, on an 8-core
+machine that other jobs kept at a load of about 30.
 
 .. list-table::
    :header-rows: 1
@@ -31,39 +32,39 @@ those of one ``make long`` run with three jobs on a shared 8-core machine.
      - Processor minutes
      - Reason
    * - top_wrap, top_wrap_window
-     - 14.9, 14.8
+     - 16.0, 15.1
      - They walk through all 1,125,899 time marks before the 48-bit wrap.
    * - top_commit_tm_full
      - 2.9
      - top_reconfig_load commits both classes on 16 sectors in ``make ci``.
    * - top_reconfig_load_2 to top_reconfig_load_4
-     - 8.9 to 10.4
+     - 6.6 to 7.5
      - At least 32 commits of each class and every gate count in each seed.
        top_reconfig_load asks for 8 of each class in ``make ci``.
    * - top_ecg_frontend, top_ecg_clockfit, top_ecg_beats_2 to
        top_ecg_beats_4, top_ecg_refractory
-     - 1.9 to 4.7
+     - 1.7 to 4.2
      - A second of ECG time costs about half a processor minute.
        top_ecg_beats_1 runs the whole ECG path in ``make ci``.
    * - top_ecg_leadoff_long
-     - 12.2
+     - 12.4
      - The lead-off alone must last 7.8 million clocks.
    * - top_ecg_reconfig, top_ecg_reconfig_lead
-     - 5.7, 5.9
+     - 7.0, 13.1
      - Beat-source switches under commits of both classes over 26 beats.
    * - top_random_2 to top_random_5
-     - 1.8 to 2.2
+     - 1.7 to 2.2
      - top_random runs on seed 1 under both simulators, and the four builds
        of the sweep run the same traffic.
    * - top_default_build
-     - 2.3
+     - 2.6
      - top_sweep_16s_2048c_g32 runs the same traffic, longer, on the same
        16-sector, 2,048-crystal build.
    * - top_commit_tm_2
-     - 2.5
+     - 1.6
      - top_commit_tm runs on seed 1.
    * - top_adaptive_band
-     - 8.9
+     - 3.7
      - top_reconfig_load checks verdicts of the adaptive band against the
        model at the top level, and beat_adaptive_band and
        beat_adaptive_band_2 test the band in the classifier.
