@@ -73,9 +73,13 @@ Failing tests and unmet targets
        one-step proof of ``dv/mutants/equiv`` frees one register, and two
        differ here.
    * - ``make long``
-     - Run to its end on the present design with two jobs (``make long
-       NPROC=2``) on an 8-core machine that other jobs kept at a load of
-       about 30. 28 of its 29 tests passed, in 135.4 processor minutes
+     - Run to its end with two jobs (``make long NPROC=2``) on an 8-core
+       machine that other jobs kept at a load of about 30, on the design
+       before the ECG front end's deadline compares were registered a clock
+       ahead and before the last change of the delayed match. On the design
+       with both changes, top_reconfig_load_4 fails in the same way and
+       top_ecg_beats_2 passes (``make test-one``), and the rest was not run
+       again. 28 of its 29 tests passed, in 135.4 processor minutes
        in all and 1 h 52 min of wall time, which includes 19 minutes in which
        top_ecg_leadoff_long was held while a traced run of
        top_reconfig_load_4 took its core. The processor times of the tests

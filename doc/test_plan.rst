@@ -21,8 +21,9 @@ and of every top-level feature, top_throughput, one reconfiguration under load
 seed (ecg_detect_1). The tests below run in ``make long`` instead. Each run is
 ended by its testbench's cycle watchdog, and its wall-clock limit of half an
 hour or more only guards against a hung simulator. The processor minutes are
-those of one ``make long`` run on the present design with two jobs, on an 8-core
-machine that other jobs kept at a load of about 30.
+those of one ``make long`` run with two jobs, on an 8-core machine that other
+jobs kept at a load of about 30, on the design before the ECG front end's
+deadline compares were registered a clock ahead.
 
 .. list-table::
    :header-rows: 1
