@@ -23,7 +23,8 @@ ended by its testbench's cycle watchdog, and its wall-clock limit of half an
 hour or more only guards against a hung simulator. The processor minutes are
 those of one ``make long`` run with two jobs, on an 8-core machine that other
 jobs kept at a load of about 30, on the design before the ECG front end's
-deadline compares were registered a clock ahead.
+deadline compares were registered a clock ahead and before the last change of
+the delayed match.
 
 .. list-table::
    :header-rows: 1
