@@ -13,7 +13,7 @@ export RTL_DIR=${RTL_DIR:-$root/rtl}
 out=${TEST_OUT:-$root/build/tests}
 timeout_s=${TEST_TIMEOUT:-600}
 read -r -a sim <<<"${SIM:-poppy sim}"
-read -r -a sim_flags <<<"${SIM_FLAGS:---timescale 1ns/1ps --threads 1}"
+read -r -a sim_flags <<<"${SIM_FLAGS:---timescale 1ns/1ps --threads 1 --build-threads 1}"
 read -r -a extra_args <<<"$extra"
 
 mkdir -p "$out"

@@ -3,8 +3,10 @@
 # first line of the --status file ("refused" when the design did not build)
 SIM          := poppy sim
 # one simulation thread a run, because make ci gives each run one job slot of a
-# slot per core; tools/README.rst has the processor times measured both ways
-SIM_FLAGS    := --timescale 1ns/1ps --threads 1
+# slot per core; tools/README.rst has the processor times measured both ways.
+# The compilation is held to one thread as well, which cut the processor time of
+# the short top-level runs by half on a loaded machine.
+SIM_FLAGS    := --timescale 1ns/1ps --threads 1 --build-threads 1
 SIM_STATUS    = --status $(1) --status-ended
 SIM_RANDINIT  = --two-state=random:$(1) --two-state-module $(2)
 
