@@ -154,6 +154,7 @@ TEST_ORDER = $(call run_order,$(TESTS))
 test:
 	@rm -rf $(TEST_OUT); mkdir -p $(TEST_OUT)
 	@$(MAKE) -k -j$(NPROC) $(addprefix run-test-,$(TEST_ORDER)) || true
+	@dv/step_time.sh "test=$(addprefix $(TEST_OUT)/,$(addsuffix .cpu,$(TESTS)))"
 	@tools/summarize.sh "$(TEST_OUT)" "$(KNOWN_FAIL)" $(TESTS)
 
 # The cycle watchdog of each testbench ends a run that goes on too long. The
