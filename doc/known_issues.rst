@@ -196,7 +196,9 @@ Weaknesses
    * - Top-level tests under Verilator
      - Only top_smoke, top_random and top_registers run there
        (``make test-verilator``), on the one 4-sector build that
-       ``make coverage`` also reads. top_throughput needs a 16-sector build,
+       ``make coverage`` also reads. top_random runs in ``make ci`` under
+       Verilator only, and its run under the simulator is in ``make long``.
+       top_throughput needs a 16-sector build,
        whose 16.9 processor minutes do not fit the time of ``make ci``, so it
        runs under the simulator of ``make test`` only. Verilator's
        ``$urandom`` gives other streams than the simulator of ``make test``,

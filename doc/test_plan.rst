@@ -51,10 +51,11 @@ those of one ``make long`` run with three jobs on a shared 8-core machine.
    * - top_ecg_reconfig, top_ecg_reconfig_lead
      - 5.7, 5.9
      - Beat-source switches under commits of both classes over 26 beats.
-   * - top_random_2 to top_random_5
+   * - top_random, top_random_2 to top_random_5
      - 1.8 to 2.2
-     - top_random runs on seed 1 under both simulators, and the four builds
-       of the sweep run the same traffic.
+     - ``make ci`` runs top_random on seed 1 under Verilator, and the four
+       builds of the sweep run the same traffic under the simulator.
+       top_random took 1.5 processor minutes in ``make test``.
    * - top_default_build
      - 2.3
      - top_sweep_16s_2048c_g32 runs the same traffic, longer, on the same

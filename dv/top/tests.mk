@@ -10,14 +10,15 @@ top_smoke_TOP := tb_top
 top_smoke_SEED := 1
 top_smoke_ARGS := +test=top_smoke $(TOP_SMALL) +max_cycles=200000
 
-TESTS += top_random
+# make ci runs top_random on seed 1 under Verilator, and the same traffic on
+# the four builds of the sweep under the simulator, so the simulator's runs of
+# top_random, seeds 1 to 5, are in make long
+LONG_RUN += top_random
 top_random_FILES := $(TOP_DV)/tb_top.f
 top_random_TOP := tb_top
 top_random_SEED := 1
 top_random_ARGS := +test=top_random $(TOP_SMALL) +max_cycles=400000
 
-# make ci runs top_random on seed 1 in both simulators and the same traffic on
-# the four builds of the sweep, so seeds 2 to 5 run in make long
 LONG_RUN += top_random_2
 top_random_2_FILES := $(TOP_DV)/tb_top.f
 top_random_2_TOP := tb_top
