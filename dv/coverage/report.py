@@ -241,6 +241,8 @@ def main():
         lines = total_lines if unit == "all" else lines_by_unit[unit]
         branches = total_branch if unit == "all" else branch[unit]
         flag = "" if percent(lines) >= TARGET and percent(branches) >= TARGET else "  below target"
+        if flag:
+            errors.append(f"{unit} below the target of {TARGET:.0f} % of lines and of branches")
         print(f"{unit:<10} {lines[0]:>7}/{lines[1]:<7} {percent(lines):6.1f} "
               f"{branches[0]:>7}/{branches[1]:<7} {percent(branches):6.1f}{flag}")
     print(f"uncovered lines and branches: {os.path.join(args.out, 'misses.txt')}")
