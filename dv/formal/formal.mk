@@ -3,7 +3,8 @@ FORMAL_OUT := $(BUILD)/formal
 FORMAL_LIMIT := 1500
 PROGRESS_TASKS := progress stale invariant reach
 
-.PHONY: formal formal-merge formal-epoch formal-progress $(addprefix formal-progress-,$(PROGRESS_TASKS))
+.PHONY: formal formal-merge formal-epoch formal-progress $(addprefix formal-progress-,$(PROGRESS_TASKS)) \
+        formal-progress-order
 
 -include dv/formal/coinc/coinc.mk
 
@@ -17,3 +18,8 @@ formal-progress: $(addprefix formal-progress-,$(PROGRESS_TASKS))
 
 $(addprefix formal-progress-,$(PROGRESS_TASKS)): formal-progress-%:
 	@dv/formal/run_sby.sh dv/formal/merge/progress.sby $(FORMAL_OUT)/progress-$* $(FORMAL_LIMIT) $*
+
+# The order lemmas' k-induction stays out of make formal until it ends in a
+# proof (doc/formal.rst).
+formal-progress-order:
+	@dv/formal/run_sby.sh dv/formal/merge/progress.sby $(FORMAL_OUT)/progress-order $(FORMAL_LIMIT) order

@@ -441,6 +441,335 @@ module pcp_merge_progress_formal
     end
   end
 
+`ifdef ORDER_LEMMAS
+  // Order lemmas, which the order task asserts with the invariants for a
+  // k-induction from reset. They read the environment's records of each
+  // sector and are elaborated only for that task.
+  localparam int NODE_HEIGHT[PRESENT_NODES] = '{4, 3, 2, 1, 1};
+
+  function automatic logic [10:0] bound_key(bound_t b);
+    return {order_of(b.stamp), b.sector};
+  endfunction
+
+  function automatic logic respects(logic [10:0] key, bound_t b);
+    return !b.valid || (b.incl ? key >= bound_key(b) : key > bound_key(b));
+  endfunction
+
+  function automatic logic below(int upper, int lower);
+    for (int k = 1; k <= 4; k++) begin
+      if ((lower >> k) == upper) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic order_t later(order_t a, order_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic order_t earlier(order_t a, order_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // lowest order any single a sector has still to hand over
+  order_t future[N_SECTORS];
+  logic [N_SECTORS-1:0] pending;
+  logic [N_SECTORS-1:0] drained;
+  order_t lead_order;
+  order_t floor_order;
+  order_t rejoin_prev_order;
+
+  assign lead_order = order_of(dut.lead_r);
+  assign floor_order = order_of(dut.floor_r);
+  assign rejoin_prev_order = order_of(u_env.frontier_prev_r);
+
+  always_comb begin
+    for (int s = 0; s < N_SECTORS; s++) begin
+      pending[s] = u_env.valid_prev_r[s] && !u_env.ready_prev_r[s];
+      drained[s] = u_env.stale_prev_r[s] && !u_env.valid_prev_r[s];
+      if (pending[s]) begin
+        future[s] = order_of(u_env.single_prev_r[s].stamp);
+      end else if (drained[s]) begin
+        future[s] = earlier(lead_order, rejoin_prev_order) + 1'b1;
+      end else begin
+        future[s] = later(u_env.promise_r[s] + 1'b1, u_env.taken_r[s]);
+      end
+    end
+  end
+
+  // clocks since reset, up to 7; a bound shows no promise until its subtree's
+  // leaves have reached it
+  logic [2:0] age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      age_r <= '0;
+    end else if (age_r != 3'd7) begin
+      age_r <= age_r + 1'b1;
+    end
+  end
+
+  function automatic logic fresh(bound_t b, int height);
+    return !b.valid && !b.stale && 32'(age_r) <= height;
+  endfunction
+
+  // a stale sector may be passed up to the floor, for as long as its stale
+  // bound can still sit at that height
+  function automatic logic stale_pass(int s, int height);
+    logic recent;
+    recent = height > 0 && 32'(u_env.quiet_r[s]) >= 7 - height &&
+        32'(dut.guard_r) >= 10 - height;
+    return (drained[s] || recent) && future[s] > floor_order;
+  endfunction
+
+  logic pending_ok;
+  logic taken_ok;
+  logic deep_ok;
+  logic ahead_ok;
+  logic held_bound_ok;
+  logic future_bound_ok;
+  logic floor_ok;
+  logic cand_ok;
+  logic out_ok;
+  logic newest_ok;
+  logic stale_lead_ok;
+
+  always_comb begin
+    pending_ok = 1'b1;
+    taken_ok = 1'b1;
+    stale_lead_ok = 1'b1;
+    for (int s = 0; s < N_SECTORS; s++) begin
+      if (pending[s]) begin
+        pending_ok &= order_of(u_env.single_prev_r[s].stamp) > u_env.promise_r[s] &&
+            order_of(u_env.single_prev_r[s].stamp) >= u_env.taken_r[s];
+      end
+      pending_ok &= u_env.promise_r[s] <= u_env.horizon_prev_r[s];
+      if (!u_env.stale_prev_r[s]) begin
+        taken_ok &= u_env.taken_r[s] <= u_env.horizon_prev_r[s];
+      end else begin
+        stale_lead_ok &= u_env.promise_r[s] <= earlier(lead_order, rejoin_prev_order) &&
+            u_env.taken_r[s] <= earlier(lead_order, rejoin_prev_order);
+      end
+      for (int i = 0; i < LEAF_DEPTH; i++) begin
+        if (i < 32'(leaf_count[s])) begin
+          taken_ok &= order_of(leaf_entry[s][i].single.stamp) <= u_env.taken_r[s];
+        end
+      end
+    end
+    for (int n = 0; n < PRESENT_NODES; n++) begin
+      for (int i = 0; i < NODE_DEPTH; i++) begin
+        if (i < 32'(node_count[n])) begin
+          taken_ok &= order_of(node_entry[n][i].single.stamp) <=
+              u_env.taken_r[node_entry[n][i].sector[1:0]];
+          taken_ok &= below(NODE_ID[n], LEAF_BASE + 32'(node_entry[n][i].sector));
+        end
+      end
+    end
+
+    // the environment's settling counts against the clocks since reset and the guard
+    if (age_r < 3'd6) begin
+      taken_ok &= u_env.settle_r == 3'd6 - age_r;
+    end else begin
+      taken_ok &= u_env.settle_r == '0;
+    end
+    for (int s = 0; s < N_SECTORS; s++) begin
+      taken_ok &= u_env.quiet_r[s] <= 3'd6;
+      if (u_env.quiet_r[s] != '0) begin
+        taken_ok &= 32'(dut.guard_r) >= 32'(u_env.quiet_r[s]) + 3 && !u_env.stale_prev_r[s] &&
+            !u_env.valid_prev_r[s];
+      end
+    end
+
+    // the harness's copies of the sector inputs agree with the environment's
+    taken_ok &= stale_prev_r == u_env.stale_prev_r;
+    if (started_r) begin
+      for (int s = 0; s < N_SECTORS; s++) begin
+        taken_ok &= u_env.horizon_prev_r[s] == order_of(horizon_prev_r[s]);
+      end
+    end
+
+    for (int s = 0; s < N_SECTORS; s++) begin
+      taken_ok &= 32'(still_r[s]) <= STALE_QUIET;
+      if (age_r != 3'd7) begin
+        taken_ok &= 32'(still_r[s]) <= 32'(age_r);
+      end
+    end
+
+    // the first clock after reset
+    if (!started_r) begin
+      taken_ok &= age_r == '0 && dut.lead_r == '1 && dut.floor_r == '1 && dut.frontier_r == '1 &&
+          !dut.cand_valid_r && dut.valid_r == '0 && dut.guard_r == '0 &&
+          in_window(dut.local_time_r - DISORDER) && dut.leaf_newest_valid == '0;
+      for (int n = 1; n < LEAF_BASE; n++) begin
+        taken_ok &= !dut.newest_valid[n];
+      end
+    end
+
+    // nothing has climbed above the clocks since reset
+    for (int s = 0; s < N_SECTORS; s++) begin
+      if (age_r == '0) begin
+        taken_ok &= leaf_count[s] == '0 && dut.bound[LEAF_BASE+s] == '0;
+      end
+    end
+    for (int n = 0; n < PRESENT_NODES; n++) begin
+      if (32'(age_r) <= NODE_HEIGHT[n]) begin
+        taken_ok &= node_count[n] == '0 && dut.bound[NODE_ID[n]] == '0;
+      end
+    end
+    if (32'(age_r) <= 5) begin
+      for (int l = 0; l < 2; l++) begin
+        taken_ok &= !(dut.valid_r[l] && dut.items_r[l].kind == ITEM_SINGLE);
+      end
+    end
+
+    // every node entry before everything below it and every later single
+    deep_ok  = 1'b1;
+    ahead_ok = 1'b1;
+    for (int n = 0; n < PRESENT_NODES; n++) begin
+      for (int i = 0; i < NODE_DEPTH; i++) begin
+        if (i < 32'(node_count[n])) begin
+          for (int d = 0; d < PRESENT_NODES; d++) begin
+            if (below(NODE_ID[n], NODE_ID[d])) begin
+              for (int j = 0; j < NODE_DEPTH; j++) begin
+                if (j < 32'(node_count[d])) begin
+                  deep_ok &= key_of(node_entry[n][i]) <= key_of(node_entry[d][j]);
+                end
+              end
+            end
+          end
+          for (int s = 0; s < N_SECTORS; s++) begin
+            if (below(NODE_ID[n], LEAF_BASE + s)) begin
+              ahead_ok &= key_of(node_entry[n][i]) <= {future[s], 2'(s)};
+              for (int j = 0; j < LEAF_DEPTH; j++) begin
+                if (j < 32'(leaf_count[s])) begin
+                  deep_ok &= key_of(node_entry[n][i]) <= key_of(leaf_entry[s][j]);
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // each bound against what is held below it and what is still to come
+    held_bound_ok   = 1'b1;
+    future_bound_ok = 1'b1;
+    for (int s = 0; s < N_SECTORS; s++) begin
+      future_bound_ok &= (dut.bound[LEAF_BASE+s].valid &&
+          respects({future[s], 4'(s)}, dut.bound[LEAF_BASE+s])) ||
+          (dut.bound[LEAF_BASE+s].stale && stale_pass(s, 0)) || fresh(dut.bound[LEAF_BASE+s], 0);
+    end
+    for (int n = 0; n < PRESENT_NODES; n++) begin
+      for (int s = 0; s < N_SECTORS; s++) begin
+        if (below(NODE_ID[n], LEAF_BASE + s)) begin
+          future_bound_ok &= (dut.bound[NODE_ID[n]].valid &&
+              respects({future[s], 4'(s)}, dut.bound[NODE_ID[n]])) ||
+              (dut.bound[NODE_ID[n]].stale && stale_pass(s, NODE_HEIGHT[n])) ||
+              fresh(dut.bound[NODE_ID[n]], NODE_HEIGHT[n]);
+          for (int j = 0; j < LEAF_DEPTH; j++) begin
+            if (j < 32'(leaf_count[s])) begin
+              held_bound_ok &= (dut.bound[NODE_ID[n]].valid && respects(
+                  {order_of(leaf_entry[s][j].single.stamp), leaf_entry[s][j].sector},
+                  dut.bound[NODE_ID[n]])) || fresh(dut.bound[NODE_ID[n]], NODE_HEIGHT[n]);
+            end
+          end
+        end
+      end
+      for (int d = 0; d < PRESENT_NODES; d++) begin
+        if (below(NODE_ID[n], NODE_ID[d])) begin
+          for (int j = 0; j < NODE_DEPTH; j++) begin
+            if (j < 32'(node_count[d])) begin
+              held_bound_ok &= (dut.bound[NODE_ID[n]].valid && respects(
+                  {order_of(node_entry[d][j].single.stamp), node_entry[d][j].sector},
+                  dut.bound[NODE_ID[n]])) || fresh(dut.bound[NODE_ID[n]], NODE_HEIGHT[n]);
+            end
+          end
+        end
+      end
+    end
+
+    floor_ok = floor_order <= lead_order && floor_order <= rejoin_prev_order;
+
+    // a horizon bound is after every sector at its time, a single's names its sector
+    for (int n = 1; n < TREE_SLOTS; n++) begin
+      if (present_slot(n) && dut.bound[n].valid) begin
+        held_bound_ok &= dut.bound[n].incl ? dut.bound[n].sector < sector_t'(N_SECTORS) :
+            dut.bound[n].sector == sector_t'(MAX_SECTORS - 1);
+      end
+    end
+
+    // the registered frontier candidate
+    cand_ok = 1'b1;
+    if (dut.cand_valid_r) begin
+      for (int s = 0; s < N_SECTORS; s++) begin
+        cand_ok &= future[s] > order_of(dut.cand_r) ||
+            (dut.cand_stale_r && future[s] > floor_order);
+        for (int j = 0; j < LEAF_DEPTH; j++) begin
+          if (j < 32'(leaf_count[s])) begin
+            cand_ok &= order_of(leaf_entry[s][j].single.stamp) > order_of(dut.cand_r);
+          end
+        end
+      end
+      for (int n = 0; n < PRESENT_NODES; n++) begin
+        for (int j = 0; j < NODE_DEPTH; j++) begin
+          if (j < 32'(node_count[n])) begin
+            cand_ok &= order_of(node_entry[n][j].single.stamp) > order_of(dut.cand_r);
+          end
+        end
+      end
+    end
+    for (int s = 0; s < N_SECTORS; s++) begin
+      cand_ok &= future[s] > order_of(dut.frontier_r);
+    end
+
+    // singles in the output stage before everything held and to come
+    out_ok = 1'b1;
+    for (int l = 0; l < 2; l++) begin
+      if (dut.valid_r[l] && dut.items_r[l].kind == ITEM_SINGLE) begin
+        for (int s = 0; s < N_SECTORS; s++) begin
+          out_ok &= {order_of(dut.items_r[l].stamp), dut.items_r[l].sector[1:0]} <=
+              {future[s], 2'(s)};
+          for (int j = 0; j < LEAF_DEPTH; j++) begin
+            if (j < 32'(leaf_count[s])) begin
+              out_ok &= {order_of(dut.items_r[l].stamp), dut.items_r[l].sector[1:0]} <=
+                  key_of(leaf_entry[s][j]);
+            end
+          end
+        end
+        for (int n = 0; n < PRESENT_NODES; n++) begin
+          for (int j = 0; j < NODE_DEPTH; j++) begin
+            if (j < 32'(node_count[n])) begin
+              out_ok &= {order_of(dut.items_r[l].stamp), dut.items_r[l].sector[1:0]} <=
+                  key_of(node_entry[n][j]);
+            end
+          end
+        end
+      end
+    end
+
+    // a horizon that held still climbs the latest-promise tree, a level a clock
+    newest_ok = 1'b1;
+    if (started_r) begin
+      for (int s = 0; s < N_SECTORS; s++) begin
+        if (!stale_prev_r[s]) begin
+          newest_ok &= dut.leaf_newest_valid[s] && dut.leaf_newest[s] == horizon_prev_r[s];
+        end
+        for (int n = 0; n < PRESENT_NODES; n++) begin
+          if (below(NODE_ID[n], LEAF_BASE + s) && 32'(still_r[s]) >= NODE_HEIGHT[n] + 1) begin
+            newest_ok &= dut.newest_valid[NODE_ID[n]] &&
+                order_of(dut.newest[NODE_ID[n]]) >= order_of(horizon_prev_r[s]);
+          end
+        end
+        if (32'(still_r[s]) >= 6) begin
+          newest_ok &= lead_order >= order_of(horizon_prev_r[s]);
+        end
+      end
+    end
+  end
+
+`endif
+
   logic state_ok;
 
   assign state_ok = counts_ok && sorted_ok && heap_ok && window_ok && frontier_ok && guard_ok &&
@@ -473,6 +802,20 @@ module pcp_merge_progress_formal
       a_mark : assert (mark_ok);
       a_promise : assert (promise_ok);
       a_stale : assert (stale_ok);
+`ifdef ORDER_LEMMAS
+      a_pending : assert (pending_ok);
+      a_taken : assert (taken_ok);
+      a_stale_lead : assert (stale_lead_ok);
+      a_deep : assert (deep_ok);
+      a_ahead : assert (ahead_ok);
+      a_held_bound : assert (held_bound_ok);
+      a_future_bound : assert (future_bound_ok);
+      a_floor : assert (floor_ok);
+      a_cand : assert (cand_ok);
+      a_out : assert (out_ok);
+      a_newest : assert (newest_ok);
+      a_stale_horizon : assert ((stale_rise & ~horizon_reached) == '0);
+`endif
     end
   end
 `endif

@@ -3,6 +3,7 @@ progress
 stale
 invariant
 reach
+order
 
 [options]
 progress: mode bmc
@@ -13,6 +14,8 @@ invariant: mode prove
 invariant: depth 3
 reach: mode bmc
 reach: depth 5
+order: mode prove
+order: depth 3
 multiclock off
 
 [engines]
@@ -20,11 +23,13 @@ progress: abc bmc3
 stale: abc bmc3
 invariant: smtbmc yices
 reach: abc bmc3
+order: smtbmc yices
 
 [script]
 progress: read_slang -D SYNTHESIS -D START_FREE pcp_pkg.sv pcp_merge_pkg.sv pcp_merge_queue.sv pcp_merge_leaf.sv pcp_merge_node.sv pcp_merge_markers.sv pcp_merge.sv pcp_merge_env.sv pcp_merge_progress_formal.sv --top pcp_merge_progress_formal
 stale: read_slang -D SYNTHESIS -D START_FREE -D PART_STALE pcp_pkg.sv pcp_merge_pkg.sv pcp_merge_queue.sv pcp_merge_leaf.sv pcp_merge_node.sv pcp_merge_markers.sv pcp_merge.sv pcp_merge_env.sv pcp_merge_progress_formal.sv --top pcp_merge_progress_formal
 invariant: read_slang -D SYNTHESIS pcp_pkg.sv pcp_merge_pkg.sv pcp_merge_queue.sv pcp_merge_leaf.sv pcp_merge_node.sv pcp_merge_markers.sv pcp_merge.sv pcp_merge_env.sv pcp_merge_progress_formal.sv --top pcp_merge_progress_formal
+order: read_slang -D SYNTHESIS -D ORDER_LEMMAS pcp_pkg.sv pcp_merge_pkg.sv pcp_merge_queue.sv pcp_merge_leaf.sv pcp_merge_node.sv pcp_merge_markers.sv pcp_merge.sv pcp_merge_env.sv pcp_merge_progress_formal.sv --top pcp_merge_progress_formal
 reach: read_slang -D SYNTHESIS pcp_pkg.sv pcp_merge_pkg.sv pcp_merge_queue.sv pcp_merge_leaf.sv pcp_merge_node.sv pcp_merge_markers.sv pcp_merge.sv pcp_merge_env.sv pcp_merge_progress_formal.sv --top pcp_merge_progress_formal
 prep -top pcp_merge_progress_formal
 invariant: chformal -remove */a_sorted */a_heap */a_frontier */a_stale
