@@ -6,3 +6,4 @@ ${RTL_DIR}/pkg/pcp_pkg.sv
 ../../common/pcp_tb_clk.sv
 tb_pcp_merge.sv
 pcp_merge_props_sva.sv
+pcp_merge_order_sva.sv
