@@ -126,6 +126,12 @@ the second after it.
      - ``a_sorted``, ``a_heap``, ``a_frontier`` and ``a_stale``, 5 clocks,
        ABC's ``bmc3``
      - hold to depth 5 only, which reaches four clocks after reset
+   * - ``order``
+     - reset
+     - the nine invariants, the order lemmas and ``a_stale_horizon``,
+       k-induction of depth 3 (``smtbmc`` with Yices)
+     - base case holds, induction undecided (see below); not part of
+       ``make formal``
 
 The progress bound is therefore proved on the cut harness for every state
 that meets the invariants, and five of the nine invariants are proved for
@@ -142,6 +148,35 @@ not written as invariants. These four are checked from reset only, to the
 depth of ``reach``, and ``a_stale`` not even there, because no sector can go
 stale that early. A fault that breaks one of them later is not excluded by
 the progress proof.
+
+Order lemmas
+~~~~~~~~~~~~
+
+The ``order`` task writes that chain as lemmas, listed in
+``dv/formal/merge/README.rst``, and asserts them with the nine invariants and
+``a_stale_horizon`` under the quiet rule. Each sector's lowest later time is
+kept from the environment's records: the held offer, else one past the
+rejoin time while the sector is drained and stale, else the later of one past
+its last promise and its last accepted single. Every bound that a node tests
+against must let through only singles at or before that time, or, when it is
+stale, only singles at or before the floor while that sector cannot yet show
+a newer bound. ``make formal-progress-order`` runs the task on its own. It is
+not part of ``make formal``, because its induction has not ended in a proof:
+
+* the base case of 3 clocks from reset holds;
+* one-step induction fails: ABC's ``ind -F 1`` on the task's model finds a
+  counterexample in under a second, and Yices found none in 5 minutes;
+* two-step induction with ABC's ``ind -F 2`` was stopped undecided after
+  280 s;
+* the task's own three-step induction with Yices ran to the limit of
+  ``make formal-progress-order`` (1500 s of wall time) without an answer,
+  after its base case had passed;
+* ABC's ``pdr`` was stopped undecided in its second frame after about
+  3 minutes, and a one-step check from any state that meets the lemmas, on a
+  copy of the harness, after 12 minutes of ``bmc3``.
+
+The four order invariants therefore still rest on the ``reach`` task alone.
+``make formal`` and its times are unchanged.
 
 The check was also split in time. A first part followed a stall to its
 eighth clock and asserted that every bound the nodes test against, the rejoin
@@ -170,6 +205,50 @@ in stage 4 for as long as a full sorter waits on the merge, and the horizon
 moves when that beat goes on. After long merge backpressure a sector can
 therefore go stale a few clocks after its horizon moved, before the merge has
 taken that horizon into its rejoin time.
+
+The ingress guarantees no still clock before the declaration. The clock in
+which the last beat leaves stage 4 moves the horizon and empties the
+pipeline, and ``go_stale`` can rise in the next clock, so the horizon is
+unchanged only on the clock of the declaration itself. A horizon takes six clocks to reach the
+rejoin time (the leaf, four node levels and ``lead_r``). Runs of the
+``stale`` and ``progress`` tasks and of a bounded check from reset, on copies
+of the harness with the quiet length changed, gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Rule
+     - Check
+     - Result
+   * - 6 still clocks
+     - ``stale``, 9 clocks
+     - ``a_stale_horizon`` holds (68 s)
+   * - 5 still clocks
+     - ``stale``, 9 clocks
+     - ``a_stale_horizon`` fails at step 5 (66 s)
+   * - 1 still clock
+     - ``stale``, 9 clocks
+     - ``a_stale_horizon`` fails at step 1 (58 s)
+   * - horizon unchanged on the clock of the declaration, no stale rule
+     - ``progress``, 17 clocks
+     - ``a_progress`` holds (468 s)
+   * - horizon unchanged on the clock of the declaration
+     - bounded check from reset of ``a_stale``, 11 clocks
+     - ``a_stale`` fails at step 8 (55 s)
+
+The progress task itself needs only the nine invariants, but they do not
+hold under the rule that the ingress meets. In the failing trace every
+horizon moves to the top of the window one clock before all four sectors go
+stale, sector 1 holds a single at offset 26 and the rejoin time follows
+local time less DISORDER_BOUND at offset 24. The nodes pass a stale side only
+up to the floor, which follows the rejoin time, so that single waits until
+local time less DISORDER_BOUND reaches it. The merge sets no limit on that
+wait and the harness lets local time stand still, so no larger bound holds
+either. Without the rule, the bound is therefore not shown. It would need
+the ingress to hold its horizon for at least 6 clocks before a declaration,
+or a merge whose rejoin time keeps the latest promise of the tree while every
+sector is stale. Neither change was tried.
 
 Times
 ~~~~~
@@ -246,6 +325,10 @@ Properties
      - progress (``stale``)
      - A sector whose horizon held still for 8 clocks while live goes stale
        with the rejoin time at or after that horizon.
+   * - order lemmas
+     - progress (``order``)
+     - Listed in ``dv/formal/merge/README.rst``; the ``order`` task has not
+       proved them.
 
 Harness limits
 --------------
@@ -316,12 +399,62 @@ The checks are made at each clock edge from the state before it and
 registered, so an assertion reports one clock after its event. The
 Verilator builds of the top-level testbench leave the checker out.
 
+``dv/unit/merge/pcp_merge_order_sva.sv`` is bound into every ``pcp_merge``
+of the merge unit testbench only. It reads the tree's queues, bounds and
+latest promises and keeps each sector's records as the formal environment
+does, and it states the order invariants and lemmas of the ``order`` task on
+the full 16-leaf tree at 48 bits, modulo 2^48.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Formal counterpart
+   * - ``p_queue_sorted``
+     - ``a_sorted``, and node entries under their own node
+   * - ``p_heap``
+     - ``a_heap`` and ``a_deep``
+   * - ``p_frontier_held``
+     - ``a_frontier``
+   * - ``p_stale_lead``
+     - ``a_stale``
+   * - ``p_pending``, ``p_taken``
+     - ``a_pending``, ``a_taken`` and ``a_stale_lead``
+   * - ``p_ahead``, ``p_held_bound``, ``p_future_bound``
+     - ``a_ahead``, ``a_held_bound`` and ``a_future_bound``
+   * - ``p_floor``, ``p_cand``, ``p_out``, ``p_newest``
+     - ``a_floor``, ``a_cand``, ``a_out`` and ``a_newest``
+
+The lemmas hold only for sector inputs that keep the formal environment's
+rules, the quiet rule among them, so the checker stops at the first clock on
+which a test breaks one of them and prints that clock and the number of
+clocks it checked. The tests that drive stale sectors, rejoins, local time
+jumps or random start states break a rule within the first few clocks, so
+there the checks cover little:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Tests
+     - Clocks checked after the last reset
+   * - merge_random, merge_ties, merge_watermarks, merge_marks, merge_loss,
+       merge_backpressure, merge_reset, merge_rate_16
+     - all
+   * - merge_all_stale, merge_stale_jump, merge_marker_stall
+     - 6,432 of 13,253, 3,385 of 1,806,819 and 1,233 of 30,132
+   * - merge_wrap, merge_stale_rejoin, merge_unused_leaves_4,
+       merge_unused_leaves_5, merge_random_init, merge_quick_rejoin,
+       merge_rejoin_race, merge_marker_flood
+     - fewer than 60
+
 Deliberate faults
 -----------------
 
-To show that the progress checks can fail, deliberate test bugs were applied
-to copies of ``rtl/merge`` and run against them. They are not part of the
-product or of any target.
+To show that the progress and order checks can fail, deliberate test bugs
+were applied to copies of ``rtl/merge`` and run against them. They are not
+part of the product or of any target.
 
 .. list-table::
    :header-rows: 1
@@ -349,6 +482,30 @@ product or of any target.
      - merge_stale_rejoin (seed 8) with ``RTL_DIR`` at the copy
      - fails, ``p_stale_horizon`` fires 4 times beside the order and
        progress checks
+   * - A node's second pick takes the second single of the first pick's
+       side without comparing it (``second_a`` is 1).
+     - merge_random (seed 1) with ``RTL_DIR`` at the copy
+     - fails, ``p_queue_sorted`` fires 6,248 times and ``p_heap`` 6,285
+       times, beside every other order check and ``p_order``
+   * - ``clears_bound`` lets every single pass a side that has no head.
+     - merge_random (seed 1) with ``RTL_DIR`` at the copy
+     - fails, ``p_heap`` fires 3,083 times and ``p_held_bound`` 2,370 times,
+       beside the other order checks and ``p_order``
+   * - The frontier candidate keeps the stamp of an inclusive bound instead
+       of the time before it.
+     - merge_ties (seed 2) with ``RTL_DIR`` at the copy
+     - fails, ``p_frontier_held`` fires 595 times and ``p_cand`` 1,233
+       times, beside the RTL's ``a_after_frontier`` (merge_random fails on
+       ``a_after_frontier`` alone, having no ties)
+   * - A stale leaf takes any offered single, not only those at or before
+       ``lead_r``.
+     - merge_all_stale (seed 9) with ``RTL_DIR`` at the copy
+     - passes: the checker stops at clock 6,431, where the test breaks the
+       quiet rule, so ``p_stale_lead`` is not exercised while every sector
+       is stale
+
+The ``order`` task was not run on these copies, because it does not end in
+a proof on the unchanged RTL either.
 
 Pairing proof of the coincidence unit
 -------------------------------------
