@@ -198,21 +198,20 @@ still, so the single waited for ``L - DISORDER_BOUND`` to pass it.
 
 The ``stale`` task proves the rule as ``a_stale_horizon`` from a weaker
 assumption, that a sector goes stale only after its horizon has held still for
-STALE_QUIET (8) clocks while live. That assumption is about the ingress and is
-not proved. The ingress declares a sector stale after STALE_TIMEOUT clocks (64
-or more) without a beat and with an empty pipeline, but its last beat can wait
-in stage 4 for as long as a full sorter waits on the merge, and the horizon
-moves when that beat goes on. After long merge backpressure a sector can
-therefore go stale a few clocks after its horizon moved, before the merge has
-taken that horizon into its rejoin time.
+STALE_QUIET (8) clocks while live. The ingress meets that assumption: its
+stale declaration waits, besides STALE_TIMEOUT clocks without a beat and an
+empty pipeline, until its horizon output has not changed for 8 clocks, and
+its assertion ``a_stale_quiet`` checks in every simulation that the horizon
+at a declaration equals the one 8 clocks before. The ingress rule itself is
+not part of a formal check.
 
-The ingress guarantees no still clock before the declaration. The clock in
-which the last beat leaves stage 4 moves the horizon and empties the
-pipeline, and ``go_stale`` can rise in the next clock, so the horizon is
-unchanged only on the clock of the declaration itself. A horizon takes six clocks to reach the
-rejoin time (the leaf, four node levels and ``lead_r``). Runs of the
-``stale`` and ``progress`` tasks and of a bounded check from reset, on copies
-of the harness with the quiet length changed, gave:
+Before that wait was added, the last beat of a sector could wait in stage 4
+for as long as a full sorter waited on the merge, and the clock in which it
+left moved the horizon and emptied the pipeline, so ``go_stale`` could rise in
+the next clock. A horizon takes six clocks to reach the rejoin time (the
+leaf, four node levels and ``lead_r``). Runs of the ``stale`` and
+``progress`` tasks and of a bounded check from reset, on copies of the
+harness with the quiet length changed, gave:
 
 .. list-table::
    :header-rows: 1
@@ -237,18 +236,12 @@ of the harness with the quiet length changed, gave:
      - bounded check from reset of ``a_stale``, 11 clocks
      - ``a_stale`` fails at step 8 (55 s)
 
-The progress task itself needs only the nine invariants, but they do not
-hold under the rule that the ingress meets. In the failing trace every
-horizon moves to the top of the window one clock before all four sectors go
-stale, sector 1 holds a single at offset 26 and the rejoin time follows
-local time less DISORDER_BOUND at offset 24. The nodes pass a stale side only
-up to the floor, which follows the rejoin time, so that single waits until
-local time less DISORDER_BOUND reaches it. The merge sets no limit on that
-wait and the harness lets local time stand still, so no larger bound holds
-either. Without the rule, the bound is therefore not shown. It would need
-the ingress to hold its horizon for at least 6 clocks before a declaration,
-or a merge whose rejoin time keeps the latest promise of the tree while every
-sector is stale. Neither change was tried.
+In the failing trace every horizon moves to the top of the window one clock
+before all four sectors go stale, sector 1 holds a single at offset 26 and
+the rejoin time follows local time less DISORDER_BOUND at offset 24. The
+nodes pass a stale side only up to the floor, which follows the rejoin time,
+so that single waits until local time less DISORDER_BOUND reaches it, with no
+bound in clocks. The 8 still clocks of the ingress exclude that trace.
 
 Times
 ~~~~~

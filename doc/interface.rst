@@ -230,8 +230,8 @@ A sector whose TVALID stays low for STALE_TIMEOUT consecutive clocks is
 declared stale. Its latest timestamp and its horizon terms are discarded, its
 sorter drains into the merge without waiting for the horizon, and it no
 longer holds back the merge. A sector is declared stale only once no beat
-of it is still in the ingress pipeline, which can delay the declaration by a
-few clocks. The first beat offered (TVALID high) by a stale sector rejoins
+of it is still in the ingress pipeline and its horizon has not changed for 8
+clocks, which can delay the declaration by a few clocks. The first beat offered (TVALID high) by a stale sector rejoins
 it. The sector's horizon restarts at the merge's rejoin bound (the rejoin
 time), and singles at or before it are dropped as STALE_LATE. The rejoin
 bound is at or after the frontier F: it is the latest time promised by any

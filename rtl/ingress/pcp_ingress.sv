@@ -39,6 +39,7 @@ module pcp_ingress
   localparam sector_t SECTOR_ID = sector_t'(SECTOR);
   localparam int unsigned COUNTS = pcp_reg_pkg::SECTOR_COUNTS;
   localparam int unsigned LIMIT_SPLIT = (TIME_W + $clog2(OFFSET_SPAN)) / 2;
+  localparam int unsigned STALE_QUIET = 8;
 
   // run state
   logic run_r;
@@ -82,6 +83,9 @@ module pcp_ingress
   logic           stale_timeout_reached;
   logic           pipe_empty;
   logic           go_stale;
+  time_t          horizon_out_r;
+  logic     [3:0] still_r;
+  logic           horizon_still;
   logic           rejoin;
 
   // latest accepted raw time, for late commits
@@ -438,8 +442,21 @@ module pcp_ingress
   assign stale_timeout = i_tm_settings[i_tm_cur_tag].stale_timeout;
   assign stale_timeout_reached = elapsed_r >= {(stale_timeout == '0), stale_timeout};
 
-  // stale waits for an empty pipeline, so no beat is in flight at a rejoin
-  assign go_stale = !stale_r && !i_tvalid && stale_timeout_reached && pipe_empty && !i_marker_busy;
+  // stale waits for an empty pipeline, so no beat is in flight at a rejoin,
+  // and for a horizon held for STALE_QUIET clocks, so that it has reached the
+  // merge's rejoin bound before the merge stops waiting on the sector
+  assign horizon_still = 32'(still_r) == STALE_QUIET && o_horizon == horizon_out_r;
+  assign go_stale = !stale_r && !i_tvalid && stale_timeout_reached && pipe_empty && horizon_still &&
+      !i_marker_busy;
+
+  always_ff @(posedge i_clk) begin
+    horizon_out_r <= o_horizon;
+    if (!i_rst_n || o_horizon != horizon_out_r) begin
+      still_r <= '0;
+    end else if (32'(still_r) < STALE_QUIET) begin
+      still_r <= still_r + 4'd1;
+    end
+  end
   assign rejoin = stale_r && i_tvalid && !i_marker_busy;
 
   always_ff @(posedge i_clk) begin
@@ -696,6 +713,12 @@ module pcp_ingress
       $past(tag_horizon_r), tag_horizon_r
   ))
   else $error("pcp_ingress: tag horizon moved backward");
+
+  a_stale_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) go_stale |-> o_horizon == $past(
+      o_horizon, STALE_QUIET
+  ))
+  else $error("pcp_ingress: stale declared while the horizon moves");
 
   a_empty_at_rejoin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rejoin |-> pipe_empty)
