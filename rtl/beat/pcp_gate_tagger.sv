@@ -54,6 +54,16 @@ module pcp_gate_tagger
   beat_event_t head;
   logic [RECORD_CW-1:0] event_count;
   logic event_drop;
+  logic is_mark_commit;
+
+  // commits applied at a time mark, queued apart from the beat records
+  logic commit_push;
+  logic commit_full;
+  logic commit_pop;
+  logic commit_empty;
+  time_t commit_start;
+  logic [RECORD_CW-1:0] commit_count;
+  logic [RECORD_CW-1:0] record_total;
 
   // order stage
   order_lane_t insert_r[INSERT_DEPTH], insert_nxt[INSERT_DEPTH];
@@ -69,13 +79,14 @@ module pcp_gate_tagger
   item_t b_item;
   logic a_avail;
   logic b_avail;
-  logic head_commit;
   logic head_late;
+  logic commit_late;
   logic a_due;
   logic b_due;
   logic take_a;
   logic take_b;
   logic pop_record;
+  logic pop_commit;
   logic take_mark_commit;
   order_lane_t order_lane[LANES];
   logic [LANES-1:0] order_valid;
@@ -165,7 +176,7 @@ module pcp_gate_tagger
 
   function automatic logic record_due(beat_event_t record, item_t item);
     if (kind_is_coinc(item.kind)) begin
-      return (record.kind != BEAT_EVENT_COMMIT) && earlier_or_equal(record.start, item.stamp);
+      return earlier_or_equal(record.start, item.stamp);
     end
     return kind_is_token(item.kind) && earlier(record.start, item.stamp);
   endfunction
@@ -190,7 +201,7 @@ module pcp_gate_tagger
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic unused_bits;
-  assign unused_bits = ^{pair_count};
+  assign unused_bits = ^{pair_count, event_full, commit_full};
 
   // input pairs
   assign pair_push = i_valid[0] && !pair_full;
@@ -216,14 +227,21 @@ module pcp_gate_tagger
   assign pair_item1 = pair_data[2*ITEM_W-1:ITEM_W];
   assign pair_valid1 = pair_data[2*ITEM_W];
 
-  // beat record queue
+  // beat record queues
   // The last entry is kept for a record that carries a commit, and the
-  // classifier applies a commit only when the queue has room for it, so the
+  // classifier applies a commit only when the queues have room for it, so the
   // epoch marker of an applied commit always reaches the stream.
-  assign event_push = i_event_valid &&
-      ((event_count < RECORD_CW'(EVENT_QUEUE_DEPTH - 1)) || (i_event.commit && !event_full));
-  assign event_drop = i_event_valid && !event_push;
-  assign o_record_count = event_count;
+  // A commit applied at a time mark goes to a queue of its own, because the
+  // missed close before it can be keyed after its mark and must not hold it back.
+  assign record_total = event_count + commit_count;
+  assign is_mark_commit = (i_event.kind == BEAT_EVENT_COMMIT);
+  assign event_push = i_event_valid && !is_mark_commit &&
+      ((record_total < RECORD_CW'(EVENT_QUEUE_DEPTH - 1)) ||
+       (i_event.commit && (record_total < RECORD_CW'(EVENT_QUEUE_DEPTH))));
+  assign commit_push = i_event_valid && is_mark_commit &&
+      (record_total < RECORD_CW'(EVENT_QUEUE_DEPTH));
+  assign event_drop = i_event_valid && !event_push && !commit_push;
+  assign o_record_count = record_total;
 
   pcp_fifo #(
       .WIDTH(EVENT_W),
@@ -240,24 +258,36 @@ module pcp_gate_tagger
       .o_count(event_count)
   );
 
+  pcp_fifo #(
+      .WIDTH(TIME_W),
+      .DEPTH(EVENT_QUEUE_DEPTH)
+  ) u_commits (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (commit_push),
+      .i_data (i_event.start),
+      .o_full (commit_full),
+      .i_pop  (commit_pop),
+      .o_data (commit_start),
+      .o_empty(commit_empty),
+      .o_count(commit_count)
+  );
+
   // order stage
   assign advance = i_ready || !valid_r[STAGES-1][0];
   assign a_item = lane_ptr_r ? pair_item1 : pair_item0;
   assign b_item = pair_item1;
   assign a_avail = !pair_empty;
   assign b_avail = !pair_empty && !lane_ptr_r && pair_valid1;
-  assign head_commit = (head.kind == BEAT_EVENT_COMMIT);
-  assign head_late = !event_empty && (head_commit ? (token_seen_r && earlier_or_equal(
-      head.start, token_max_r
-  )) : ((coinc_seen_r && earlier_or_equal(
-      head.start, coinc_max_r
-  )) || (token_seen_r && earlier(
-      head.start, token_max_r
-  ))));
+  assign head_late = !event_empty &&
+      ((coinc_seen_r && earlier_or_equal(head.start, coinc_max_r)) ||
+       (token_seen_r && earlier(head.start, token_max_r)));
+  assign commit_late = !commit_empty && token_seen_r &&
+      earlier_or_equal(commit_start, token_max_r);
   assign a_due = !event_empty && record_due(head, a_item);
   assign b_due = !event_empty && record_due(head, b_item);
-  assign take_mark_commit = !event_empty && head_commit && (a_item.kind == ITEM_TIME_MARK) &&
-      (head.start == a_item.stamp);
+  assign take_mark_commit = !commit_empty && (a_item.kind == ITEM_TIME_MARK) &&
+      (commit_start == a_item.stamp);
 
   always_comb begin
     order_lane[0] = '0;
@@ -266,6 +296,7 @@ module pcp_gate_tagger
     take_a = 1'b0;
     take_b = 1'b0;
     pop_record = 1'b0;
+    pop_commit = 1'b0;
     build[0] = '0;
     build[1] = '0;
     build[2] = '0;
@@ -344,6 +375,11 @@ module pcp_gate_tagger
       end
       insert_nxt = build;
       insert_count_nxt = build_count;
+    end else if (commit_late) begin
+      pop_commit = 1'b1;
+      build[0] = epoch_lane(EPOCH_CLASS_RWAVE);
+      insert_nxt = build;
+      insert_count_nxt = INSERT_CW'(1);
     end else if (a_avail) begin
       order_lane[0] = plain_lane(a_item);
       order_valid[0] = 1'b1;
@@ -355,7 +391,7 @@ module pcp_gate_tagger
           build_count = build_count + 1'b1;
         end
         if (take_mark_commit) begin
-          pop_record = 1'b1;
+          pop_commit = 1'b1;
           build[build_count] = epoch_lane(EPOCH_CLASS_RWAVE);
           build_count = build_count + 1'b1;
         end
@@ -381,6 +417,7 @@ module pcp_gate_tagger
       take_a = 1'b0;
       take_b = 1'b0;
       pop_record = 1'b0;
+      pop_commit = 1'b0;
       insert_nxt = insert_r;
       insert_count_nxt = insert_count_r;
       drop_pending_nxt = drop_pending_r + count_t'(event_drop_r);
@@ -392,6 +429,7 @@ module pcp_gate_tagger
   end
 
   assign event_pop = pop_record;
+  assign commit_pop = pop_commit;
   assign pair_pop  = take_b || (take_a && (lane_ptr_r || !pair_valid1));
 
   always_comb begin
@@ -634,8 +672,13 @@ module pcp_gate_tagger
 
   a_commit_record_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event_valid && i_event.commit |->
-                   event_push)
+                   event_push || commit_push)
   else $error("pcp_gate_tagger: record with a commit dropped");
+
+  a_record_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   record_total <= RECORD_CW'(EVENT_QUEUE_DEPTH))
+  else $error("pcp_gate_tagger: more records queued than the queue holds");
 
   a_close_verdict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -646,6 +689,10 @@ module pcp_gate_tagger
   a_record_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) event_pop |-> !event_empty)
   else $error("pcp_gate_tagger: record taken from an empty queue");
+
+  a_commit_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_pop |-> !commit_empty)
+  else $error("pcp_gate_tagger: commit taken from an empty queue");
 `endif
 
 endmodule
