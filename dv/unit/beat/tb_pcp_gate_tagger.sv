@@ -1,7 +1,8 @@
 module tb_pcp_gate_tagger #(
     // 0 random beats with backpressure and reset, 1 flagged mark before a beat
     // start, 2 order at one event time, 3 late records, 4 queue overflow and
-    // the entry kept for a commit record
+    // the entry kept for a commit record, 5 commit at a mark before a missed
+    // close queued ahead of it
     parameter int unsigned SCENARIO = 0,
     parameter int unsigned N_BEATS  = 30
 );
@@ -60,6 +61,8 @@ module tb_pcp_gate_tagger #(
 
   // stream model; events are pushed only while the tagger is drained, so the
   // place where a record arrives is defined
+  // A commit applied at a mark follows that mark whatever beat records are
+  // queued, so it waits in a list of its own.
   typedef struct {
     bit has_start;
     bit is_beat;
@@ -74,6 +77,7 @@ module tb_pcp_gate_tagger #(
   item_t expected[$];
   int unsigned gate_nominal[int unsigned];
   beat_event_t queue[$];
+  beat_event_t mark_commits[$];
   time_t hist_coinc[$];
   time_t hist_token[$];
   region_t cur, prev;
@@ -86,6 +90,7 @@ module tb_pcp_gate_tagger #(
   task automatic model_reset();
     expected.delete();
     queue.delete();
+    mark_commits.delete();
     hist_coinc.delete();
     hist_token.delete();
     cur = '{default: 0};
@@ -197,15 +202,28 @@ module tb_pcp_gate_tagger #(
     if (e.commit) expected.push_back(epoch_item(2));
   endtask
 
+  function automatic int unsigned records_queued();
+    return queue.size() + mark_commits.size();
+  endfunction
+
+  task automatic emit_late_commits();
+    while (mark_commits.size() != 0 && is_late(mark_commits[0])) begin
+      emit_record(mark_commits.pop_front(), 1);
+    end
+  endtask
+
   // the last queue entry is kept for a record with a commit
   task automatic model_event(beat_event_t e);
-    if (queue.size() >= (e.commit ? 8 : 7)) begin
+    if (records_queued() >= (e.commit ? 8 : 7)) begin
       m_counts[BEAT_COUNT_RWAVE_DROPPED]++;
       drops_pending++;
+    end else if (e.kind == BEAT_EVENT_COMMIT) begin
+      mark_commits.push_back(e);
     end else begin
       queue.push_back(e);
     end
     while (queue.size() != 0 && is_late(queue[0])) emit_record(queue.pop_front(), 1);
+    emit_late_commits();
   endtask
 
   task automatic model_item(item_t it);
@@ -219,6 +237,7 @@ module tb_pcp_gate_tagger #(
       late = is_late(queue[0]);
       emit_record(queue.pop_front(), late);
     end
+    emit_late_commits();
     out = it;
     if (is_coinc(it)) begin
       region_t r;
@@ -255,9 +274,8 @@ module tb_pcp_gate_tagger #(
     expected.push_back(out);
     if (it.kind == ITEM_TIME_MARK) begin
       if (it.flag) expected.push_back(epoch_item(1));
-      if (queue.size() != 0 && queue[0].kind == BEAT_EVENT_COMMIT && queue[0].start == it.stamp)
-      begin
-        void'(queue.pop_front());
+      if (mark_commits.size() != 0 && mark_commits[0].start == it.stamp) begin
+        void'(mark_commits.pop_front());
         expected.push_back(epoch_item(2));
       end
       if (drops_pending != 0) begin
@@ -407,8 +425,8 @@ module tb_pcp_gate_tagger #(
     ev_valid <= 1'b0;
     model_event(e);
     repeat (4) @(posedge clk);
-    check(record_count == 4'(queue.size()), $sformatf(
-          "record count %0d, model %0d", record_count, queue.size()));
+    check(record_count == 4'(records_queued()), $sformatf(
+          "record count %0d, model %0d", record_count, records_queued()));
   endtask
 
   function automatic beat_event_t rwave_event(time_t x, bit close, verdict_e verdict,
@@ -621,6 +639,43 @@ module tb_pcp_gate_tagger #(
         beat_open = 1;
         traffic_to(x + time_t'(5000 * COARSE));
         check(m_counts[BEAT_COUNT_RWAVE_DROPPED] == 3, "model did not drop three records");
+        random_beats(N_BEATS / 3);
+      end
+      5: begin
+        // beat n misses with a close keyed after mark T, and a commit is then
+        // requested with no beat open, so it applies at T
+        push_event(rwave_event(cursor + time_t'(100 * COARSE), 0, VERDICT_ACCEPTED));
+        beat_open = 1;
+        traffic_to(time_t'(MARK - 300 * COARSE));
+        t = time_t'(MARK);
+        x = t + time_t'(40 * COARSE);
+        push_event(missed_event(x, 1));
+        beat_open = 0;
+        push_event(commit_event(t));
+        check(record_count == 4'd2, "missed close and commit not both queued");
+        // keys before X after the mark keep beat n
+        pending_items.push_back(coinc(t - time_t'(2 * COARSE), 0));
+        pending_items.push_back(token(ITEM_TIME_MARK, t, 1));
+        pending_items.push_back(token(ITEM_LOSS, t));
+        pending_items.push_back(coinc(t, 1, 1));
+        pending_items.push_back(coinc(t + time_t'(20 * COARSE), 0, 1));
+        pending_items.push_back(coinc(x - 1, 1, 1));
+        pending_items.push_back(token(ITEM_STALE, x));
+        pending_items.push_back(coinc(x, 0, 1));
+        pending_items.push_back(coinc(x + time_t'(5 * COARSE), 1, 1));
+        cursor = x + time_t'(5 * COARSE);
+        send();
+        drain();
+        // the same with the missed close still queued when the next mark
+        // passes, and a commit at that mark
+        t = time_t'(2 * MARK);
+        push_event(rwave_event(t - time_t'(900 * COARSE), 0, VERDICT_ACCEPTED));
+        beat_open = 1;
+        traffic_to(t - time_t'(200 * COARSE));
+        push_event(missed_event(t + time_t'(300 * COARSE)));
+        beat_open = 0;
+        push_event(commit_event(t));
+        traffic_to(t + time_t'(1000 * COARSE));
         random_beats(N_BEATS / 3);
       end
       default: begin

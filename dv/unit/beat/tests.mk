@@ -153,6 +153,15 @@ beat_queue_overflow_SEED := 1
 beat_queue_overflow_ARGS := -G SCENARIO=4
 beat_queue_overflow_RANDINIT :=
 
+# a commit with no beat open applies at its mark ahead of a missed close keyed
+# after that mark and queued before it
+TESTS += beat_mark_commit_order
+beat_mark_commit_order_FILES := $(UB)/tagger.f
+beat_mark_commit_order_TOP := tb_pcp_gate_tagger
+beat_mark_commit_order_SEED := 1
+beat_mark_commit_order_ARGS := -G SCENARIO=5
+beat_mark_commit_order_RANDINIT :=
+
 # list-mode formatter
 TESTS += fmt_words
 fmt_words_FILES := $(UB)/fmt.f
