@@ -632,7 +632,7 @@ Beat source and gate tagger
    i_r_active            in    r_settings_t
    i_r_pending_valid     in    logic
    i_r_pending           in    r_settings_t
-   i_record_count        in    logic [3:0]                     Records in the tagger's queue
+   i_record_count        in    logic [3:0]                     Records in the tagger's queues
    o_r_applied           out   logic                           Pulse; config copies pending to active
    o_event               out   beat_event_t
    o_event_valid         out   logic                           Pulse, no backpressure
@@ -700,7 +700,7 @@ has no room for the commit's record.
    o_ready               out   logic
    i_event               in    beat_event_t
    i_event_valid         in    logic                             Pushed into an 8-entry queue
-   o_record_count        out   logic [3:0]                       Records queued, to the classifier
+   o_record_count        out   logic [3:0]                       Records in both queues, to the classifier
    o_items               out   item_t [LANES]
    o_valid               out   logic [1:0]
    i_ready               in    logic
@@ -710,11 +710,24 @@ has no room for the commit's record.
 
 The tagger emits the EPOCH item of the time-mark class after every flagged
 time mark, and the EPOCH item of the R-wave class where the classifier's event
-carries the commit. The last entry of its record queue is kept for a record
-that carries a commit, and the classifier applies a commit only when the
-queue count, plus its own record still in flight, leaves room for it. A
+carries the commit. R-wave, missed-beat and lead-off records wait in one queue
+and are placed in the order in which they arrive. A commit that applies at a
+time mark because no beat is open waits in a second queue, which holds only
+the mark time. Its EPOCH item follows that mark and the mark's own EPOCH item,
+ahead of the loss report of dropped records, whatever records are queued
+before it. A missed close is keyed at ``X_n + MISSED_LIMIT * 2^16`` but
+decided at ``t_Rn + (MISSED_LIMIT + DETECT_LATENCY) * 2^16``, so when
+GATE_DELAY exceeds DETECT_LATENCY a commit requested just after the decision
+can apply at a mark that comes before the close. A commit record whose mark
+has already passed the order stage is placed at once.
+
+The two queues share 8 entries. The last entry is kept for a record that
+carries a commit, and the classifier applies a commit only when the count of
+both queues, plus its own record still in flight, leaves room for it. A
 record with a commit is therefore never dropped, and the formatter's epoch
-number stays equal to the count of applied commits. Its per-gate counts are kept in ``pcp_gate_counts``, fed by
+number stays equal to the count of applied commits.
+
+The tagger's per-gate counts are kept in ``pcp_gate_counts``, fed by
 registered events, so every count reaches its register one clock after the
 coincidence passes.
 
