@@ -7,13 +7,6 @@
 # loses markers
 KNOWN_FAIL += merge_marker_flood
 
-# the COMMIT write of a class that COMMIT_STATUS showed pending can be accepted when
-# the class applies between the two accesses, and the test now takes that write as a
-# new request; with that, the seed fails at list-mode word 30,361, where the model
-# places an R-wave class epoch marker after the flagged mark at 12,000,000,000 and the
-# design does not, in a run with one such accepted write, not yet traced
-KNOWN_FAIL += top_reconfig_load_4
-
 # Cover points of dv/top/tb_top_cover.sv that no run of make ci hits. make coverage
 # lists them as KNOWN and does not fail on them. Each is listed in doc/known_issues.rst.
 
