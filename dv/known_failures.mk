@@ -7,12 +7,6 @@
 # loses markers
 KNOWN_FAIL += merge_marker_flood
 
-# an R-wave class commit requested after the miss of beat 52 was decided, with no beat
-# open, applies at the mark at 12,000,000,000, which lies before the key of that missed
-# close; the specification puts its epoch marker after the mark, the design writes it
-# after the missed verdict, so 70 words from list-mode word 30,361 differ
-KNOWN_FAIL += top_reconfig_load_4
-
 # Cover points of dv/top/tb_top_cover.sv that no run of make ci hits. make coverage
 # lists them as KNOWN and does not fail on them. Each is listed in doc/known_issues.rst.
 
