@@ -434,6 +434,19 @@ pnr-%:
 	@echo "layout $* ($(PNR_BUILD): $(PARAMS_$(PNR_BUILD)))"
 	@$(call LAYOUT_RUN,$(PNR_OUT)/$*,$*,syn/layout,$(DESIGN_F),$(PARAMS_$(PNR_BUILD))) || true
 
+# KLayout DRC and LVS of the routed units of make pnr, one after another
+SIGNOFF_UNITS ?= $(PNR_UNITS)
+
+.PHONY: signoff
+signoff:
+	@$(MAKE) -k $(addprefix signoff-,$(SIGNOFF_UNITS)) || true
+	@syn/layout/signoff.py $(PNR_OUT) $(SIGNOFF_UNITS) > $(PNR_OUT)/signoff.rst; \
+	rc=$$?; cat $(PNR_OUT)/signoff.rst; exit $$rc
+
+signoff-%:
+	@echo "signoff $*"
+	@$(call SIGNOFF_RUN,$(PNR_OUT)/$*,$*,syn/layout) || true
+
 # format and clean
 FORMAT_FILES = $(shell git ls-files '*.sv' 2>/dev/null)
 format:
