@@ -36,11 +36,12 @@ for lib in $SYNTH_LIBS; do libs+=(--lib "$lib"); done
 for lef in $SYNTH_LEFS; do lefs+=(--lef "$lef"); done
 for box in $SYNTH_BLACKBOXES; do boxes+=(--blackbox "$box"); done
 for cell in $SYNTH_DONT_USE; do dont_use+=(--dont-use "$cell"); done
+read -ra unit_flags <<< "${LAYOUT_SYNTH_FLAGS:-}"
 
 if [[ $steps == all ]]; then
   # synthesis, with the stages that guide the equivalence check
   gatesyn --top "$unit" "${libs[@]}" "${lefs[@]}" "${boxes[@]}" "${dont_use[@]}" \
-    --sdc "$layout/pcp_layout.sdc" --same-polarity --threads "$LAYOUT_CORES" \
+    --sdc "$layout/pcp_layout.sdc" --same-polarity "${unit_flags[@]}" --threads "$LAYOUT_CORES" \
     --stages "$out/equiv/in/stages" "${params[@]}" -F "$list" \
     -o "$out/synth/$unit.v" > "$out/synth/synth.log" 2>&1 \
     || fail "synthesis stopped: $(grep -m1 '^ERROR' "$out/synth/synth.log" | cut -c1-300)"

@@ -2,12 +2,16 @@
 # equivalence check of the routed netlist (tools/layout.sh)
 export FLOW_HOME ?= /opt/orfs/flow
 LAYOUT_RUN = LAYOUT_CORES=$(LAYOUT_CORES) EQUIV_UNSET_REGISTERS=$(EQUIV_UNSET_$(2)) \
-             tools/layout.sh $(1) $(2) $(3) $(4) $(5)
+             LAYOUT_SYNTH_FLAGS="$(LAYOUT_SYNTH_$(2))" tools/layout.sh $(1) $(2) $(3) $(4) $(5)
 
-# The merge's queues hold data registers that no reset sets, and without this
-# the check of its routed netlist found no relation between the registers in
-# 49 minutes (exit 2).
-EQUIV_UNSET_pcp_merge := chosen_after_reset
+# Without --keep-power-up gatesyn gives the merge's unreset queue registers a
+# power-up value and with it folds some 8,900 register bits, most of them in
+# the twelve leaves that the small build leaves empty and the nodes above
+# them, into constants. eqcheck found no relation between the registers of
+# that netlist within an hour, twice, also with unset_registers set to
+# chosen_after_reset. With every register kept the merge has three times the
+# cells, and the check passes in minutes without that key.
+LAYOUT_SYNTH_pcp_merge := --keep-power-up
 
 # DRC and LVS of a routed unit with the PDK's KLayout decks (tools/signoff.sh)
 export KLAYOUT_TECH ?= $(PDK_ROOT)/ihp-sg13g2/libs.tech/klayout/tech
