@@ -38,8 +38,8 @@ awk 'toupper($1) == ".SUBCKT" { skip = ($2 in seen); seen[$2] = 1 }
 # The deck's extra rules are left out, because they run on one core. They took
 # 244 s on pcp_trigger, the smallest unit, and found nothing there.
 drc=("$python" "$KLAYOUT_TECH/drc/run_drc.py" --path="$results/6_final.gds" --topcell="$unit")
-timeout "$wall" "${drc[@]}" --run_dir="$signoff/drc" --mp="$cores" --no_density \
-  --disable_extra_rules > "$signoff/drc.log" 2>&1
+timeout "$wall" "${drc[@]}" --run_dir="$signoff/drc" --mp="$cores" --density_thr="$cores" \
+  --no_density --disable_extra_rules > "$signoff/drc.log" 2>&1
 echo $? > "$signoff/drc/rc"
 timeout "$wall" "${drc[@]}" --run_dir="$signoff/density" --density_only --density_thr="$cores" \
   > "$signoff/density.log" 2>&1
