@@ -903,8 +903,9 @@ is closed as missed at event time ``M_n = X_n + MISSED_LIMIT * 2^16``. The
 miss is decided once local time reaches
 ``t_Rn + (MISSED_LIMIT + DETECT_LATENCY) * 2^16``, so an R-wave detected late
 is not taken for a miss. An R-wave later than the limit closes the open beat
-as missed first, and then starts its own beat without a verdict. After a miss,
-and before the first R-wave, no beat is open. A beat start is never placed
+as missed first, and then starts its own beat without a verdict. From the
+decision of a miss, even while its close is keyed later, and before the first
+R-wave, no beat is open. A beat start is never placed
 before the previous beat start or the previous missed-beat or lead-off close.
 
 Lead-off. With BEAT_SOURCE = 1, a lead-off reported by the ECG front end at

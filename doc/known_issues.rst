@@ -15,18 +15,9 @@ Features not built
 
    * - Feature
      - State
-   * - Place and route of the coincidence unit and the merge
-     - ``make pnr`` lays out each unit of the small build alone. The
-       coincidence unit was not laid out, because it misses the clock in
-       synthesis (below). The merge is routed with no DRC violation and no
-       negative setup or hold slack at either corner, but the equivalence
-       check of its routed netlist ended without an answer within its budget
-       of an hour in two runs (the second with the registers that no reset
-       sets chosen after reset), so the unit does not pass. The layout's DRC
-       count is the router's own, and the PDK's KLayout DRC and LVS decks
-       were not run on the GDS. pcp_config alone needs a core at 6 %
-       utilization (a 4.3 mm\ :sup:`2` die) to place its 8,141 port pins,
-       which comes only from laying it out alone.
+   * - None
+     - Every feature of the specification is built and tested at the top
+       level.
 
 Failing tests and unmet targets
 -------------------------------
@@ -37,41 +28,50 @@ Failing tests and unmet targets
 
    * - Test or target
      - Reason
-   * - Coincidence unit at 64 MHz
-     - The unit misses the clock after three attempts: the cut of its match
-       stages, then the redesign of its delayed match (credits from
+   * - Coincidence unit at 64 MHz in synthesis
+     - The unit misses the clock in synthesis after four attempts: the cut of
+       its match stages, the redesign of its delayed match (credits from
        registered counts, free slots offered a clock ahead, the lane 1 stall
        from registered terms) together with the restaged enumeration and
-       decision. Alone (``make synth-units SYNTH_UNITS=pcp_coinc
-       BUILDS=small``) it gives 370,210 cells, 5.06 mm\ :sup:`2` and a worst
-       slack of -0.26 ns on 78 of 42,337 endpoints, 66 cells deep, every one
-       a bit of the list of open delayed windows, reached from the read
-       pointer of the queue in front of the delayed match through the window
-       compares and the list shift. Inside pcp_top (``make synth``) it misses
-       by 0.60 ns on 215 endpoints in the small build (1.04 ns on 488 in an
-       earlier run of nearly the same RTL) and by 1.19 ns on 466 in the
-       default build, nearly all in the same list update. This is the
-       best figure, and every other unit meets the clock in both builds.
-       Registering the compare results of the queue's head before the list
-       shift is what is left to try.
+       decision, and a hand-over queue in front of the delayed match with its
+       two oldest items in flops. The best figure is that of the present RTL,
+       with the redesigned delayed match: alone (``make synth-units
+       SYNTH_UNITS=pcp_coinc BUILDS=small``) 370,210 cells,
+       5.06 mm\ :sup:`2` and a worst slack of -0.26 ns on 78 of 42,337
+       endpoints, 66 cells deep, every one a bit of the list of open delayed
+       windows, reached from the read pointer of the queue in front of the
+       delayed match through the window compares and the list shift. Inside
+       pcp_top (``make synth``) it misses by 0.60 ns on 215 endpoints in the
+       small build (1.04 ns on 488 in an earlier run of nearly the same RTL)
+       and by 1.19 ns on 466 in the default build, nearly all in the same
+       list update. The fourth attempt took the queue's read pointer off the
+       worst paths but gave -0.43 ns on 107 endpoints alone and -1.20 ns and
+       -1.47 ns inside the small and default builds, from the list's valid
+       bits through the refill, the window compares and the OPEN_MAX limit
+       into the scores, so it was not kept. Applying each window's score
+       update a clock later from registered take and win bits, so that the
+       OPEN_MAX limit no longer feeds the scores in the same clock, is what
+       is left to try. Every other unit meets the clock in both builds. The
+       router's own timing of the routed unit (``make pnr``, below) has no
+       negative setup slack at the slow corner.
+   * - Layout of the coincidence unit
+     - ``make pnr-pcp_coinc`` routes the unit whole (438,141 cells,
+       5.74 mm\ :sup:`2`, 44 minutes on two cores, 3.9 GB) with every net
+       routed, no router DRC violation and no negative setup or hold slack at
+       either corner (setup +3.84 ns slow, hold +0.118 ns fast), but the
+       equivalence check of its routed netlist ended at its limit of an hour
+       without an answer, so the unit does not pass ``make pnr``. The merge
+       failed the same way until its synthesis kept every register (see
+       Layout of the merge).
    * - Margin of the R-wave detector
      - Outside the coincidence unit the R-wave detector has the least margin
-       in ``make synth BUILDS=small``, +0.48 ns in the last run and +0.13 ns
-       in the run before it, in the energy magnitude of its metric. Its worst path moves from run to run, because synthesis
-       recovers area on paths that have slack.
-   * - Open mutant survivors M077, M078 and M083
-     - M077 adds a seventh pass to the loop that fills the heads of the
-       delay lines in pcp_coinc_delay_line. The extra pass reads a present
-       bit past the six sources, which is never set, so the copy behaves as
-       the design, but no equivalence proof was run. M078 freezes
-       ``closed_passed_r`` of the delayed match, which matters only when a
-       full epoch hold closes windows in a clock in which the waiting single
-       or the horizon passes windows of the held tag, and no test drives that
-       clock. M083 sets ``last_valid_r`` of the decision in reset, which makes
-       the last-time bound valid for one clock after reset while the
-       candidate queue is still empty, so nothing changes at the ports. The
-       one-step proof of ``dv/mutants/equiv`` frees one register, and two
-       differ here.
+       in ``make synth BUILDS=small``: +0.48 ns and +0.13 ns in two runs on
+       the present detector, +0.64 ns in a third, and -0.0002 ns on one
+       endpoint (the held window to the refinement's scaled entries,
+       ``u_refine.point_r``) in a fourth, run with the hand-over queue that
+       was not kept. Its worst path moves from run to run, because synthesis
+       recovers area on paths that have slack. The scaled entries have not
+       been shortened.
    * - ``make long``
      - Run to its end with two jobs (``make long NPROC=2``) on an 8-core
        machine that other jobs kept at a load of about 30, on the design
@@ -129,7 +129,10 @@ Failing tests and unmet targets
        drives the merge's stale and rejoin inputs without that wait and
        declares sectors stale at random, faster than STALE_TIMEOUT allows,
        so a sector that flaps faster than the token walk loses markers and
-       ``a_marker_overrun`` fires. The ingress cannot produce this stimulus.
+       ``a_marker_overrun`` fires. The ingress cannot produce this stimulus,
+       because it waits on ``o_marker_busy`` (``ingress_marker_busy``), so the
+       failure is the merge's own check of that rule and not a loss in the
+       integrated design.
 
 Weaknesses
 ----------
@@ -160,17 +163,28 @@ Weaknesses
        start state that meets its nine invariants, and proves five of them by
        k-induction. The order invariants ``a_sorted``, ``a_heap``,
        ``a_frontier`` and ``a_stale`` are checked from reset to 5 clocks only
-       (``a_stale`` is not exercised there), so the bound rests on them. The
-       upper 40 bits of the merge's stamps are left out of this check and
-       covered by the order and epoch checks and by simulation. It took 559 s
-       of processor time, close to the aim of 10 minutes.
+       (``a_stale`` is not exercised there), so the bound rests on them.
+       Their lemmas are written (``make formal-progress-order``, outside
+       ``make formal``), but that k-induction stopped undecided after its
+       1,500 s limit, and ABC found the set not one-step inductive, so the
+       target fails. The upper 40 bits of the merge's stamps are left out of
+       this check and covered by the order and epoch checks and by
+       simulation. The four tasks took 580 s of processor time.
    * - Stale rule of the progress proof
      - The proof assumes that a sector goes stale only after its horizon has
-       held still for 8 clocks. The ingress does not guarantee this: after
-       long backpressure from the merge, a beat released from its stage 4
-       moves the horizon a few clocks before the stale declaration, and the
-       bound is not shown for that case. ``p_stale_horizon`` checks the rule
-       in the merge's simulations.
+       held still for 8 clocks. The ingress now waits for that before a
+       stale declaration, and its assertion ``a_stale_quiet`` checks it in
+       every simulation, but the ingress rule is not part of a formal check.
+       With a horizon still only on the clock of the declaration, as before,
+       a bounded check from reset finds ``a_stale`` false at step 8, and no
+       bound in clocks holds (doc/formal.rst).
+   * - Order checks in the merge simulations
+     - ``pcp_merge_order_sva`` checks the order invariants and lemmas in the
+       merge unit tests, and stops at the first clock at which a test breaks
+       the formal environment's rules, so 8 of the 19 merge tests are checked
+       for fewer than 60 clocks. A stale leaf that accepts singles beyond
+       ``lead_r``, on a copy, was not caught, because the check stops before
+       every sector is stale.
    * - Netlist checks
      - ``make netlist-smoke`` and ``make netlist-reset`` run on the small
        build's netlist only, without cell delays. The default build's
@@ -302,18 +316,49 @@ Weaknesses
        stopped it on a zero delay and on widths in the coincidence model,
        which the waivers now cover.
    * - Coverage of the coincidence unit
-     - ``make ci`` measured 96.7 % of the coincidence unit's lines and
-       87.2 % of its branches, below the target of 90 %, only from the
-       top-level Verilator runs. The redesigned delayed match and the
-       restaged enumeration and decision brought new branches that those
-       runs do not reach (the credit deferral around full lines among them),
-       and the unit tests that reach them do not run under coverage. The
-       coincidence unit testbench (tb_pcp_coinc) was built once with
-       coverage, by ``make run-cov-coinc_sliding_window
-       COVER_TESTS=coinc_sliding_window VL_JOBS=1``, and the C++ compiler was
-       killed on one file, at about 4.5 GB, after 18 processor minutes of the
-       build, so no unit test of the coincidence unit runs under coverage.
-       The uncovered arms are listed in ``build/coverage/misses.txt``.
+     - Six unit tests of the coincidence unit run under coverage, on one
+       build of ``tb_pcp_coinc`` that takes 4 to 6 processor minutes and
+       3 GB. Three arms of ``if`` statements that only return from a function
+       (``pcp_coinc_delay_compare.sv`` and ``pcp_coinc_prompt.sv``) are
+       listed as missed, because Verilator does not count them, although
+       they run.
+   * - HOLD_CLOSED in the clock of a waiting single
+     - When the full epoch hold closes windows while the single waiting at
+       the delayed match passes one, the count leaves out the passed window.
+       The ports cannot show this, because the other count is that of a
+       single arriving a clock later, so only the delayed match's assertion
+       checks it (``coinc_hold_pass``, ``coinc_hold_pass_slow``, which kill
+       M078 through it). The same case with the horizon passing a window while
+       the unit is idle is reached by no test.
+   * - Layout of the merge
+     - The merge is synthesized for layout with every register kept. Without
+       that, synthesis gives the unreset queue registers a power-up value and
+       folds some 8,900 register bits, most of them in the twelve leaves that
+       the small build leaves empty, into constants, and the equivalence
+       check found no relation between the registers within an hour, twice.
+       Kept, the merge has 113,390 cells instead of about 30,000 in the small
+       build. In the default build every leaf has a sector.
+   * - KLayout DRC and LVS
+     - ``make signoff`` runs the PDK's KLayout DRC and LVS decks on the
+       routed units. It was run on the five smallest only, because the main
+       deck takes hours on one core for units over 30,000 cells:
+       pcp_trigger, pcp_timebase, pcp_ecg_frontend and pcp_listmode_fmt are
+       clean with LVS matching. pcp_crystal_table fails with 8
+       ``metal1_pin_Offgrid`` violations and an LVS mismatch, all inside the
+       PDK's SRAM macro (``RM_IHPSG13_1P_BLDRV``, ``RSC_IHPSG13_WLDRVX8``),
+       so its top cell is not compared. Every unit checked fails 6 to 9
+       global density rules, because the unit layouts carry no fill, and
+       density does not decide the result. The antenna rules and the deck's
+       extra rules (beyond pcp_trigger) were not run.
+   * - Layout on earlier RTL
+     - The layouts of ``make pnr`` were run unit by unit while the RTL
+       changed. pcp_ingress (the shorter gain product and the wait for a
+       still horizon before a stale declaration), pcp_beat_classifier (the
+       shorter work sum), pcp_rwave_filter and pcp_rwave_detector (margin),
+       pcp_ecg_frontend (deadline compares a clock ahead) and pcp_gate_tagger
+       (the queue of commits at a time mark) changed after their layouts
+       passed, and were not laid out again. The other units' RTL for
+       synthesis is the one laid out.
    * - Cover points not hit in ``make ci``
      - Three points of ``dv/top/tb_top_cover.sv`` are hit by no top-level run
        of ``make ci`` and are listed in ``COVER_KNOWN_MISS``.
