@@ -55,6 +55,13 @@ back its frontier (``i_frontier``), which the ingress uses when it rejoins.
 ``o_rejoin`` pulses for one clock at a rejoin, with ``o_horizon`` holding the
 rejoin time in that clock.
 
+The ingress declares a sector stale only when its horizon output has held for
+8 clocks (``still_r``), besides the silence of STALE_TIMEOUT and an empty
+pipeline. A beat held in stage 4 by a full sorter moves the horizon when it
+leaves, and the wait lets that horizon pass the merge's six clocks (leaf,
+four node levels and ``lead_r``) into the rejoin time before the merge stops
+waiting on the sector.
+
 The merge keeps one pending stale and one pending recovery marker per sector
 (``stale_pend_r``, ``recover_pend_r`` of ``pcp_merge_markers``). To keep a
 sector to one marker at a time, it returns ``o_marker_busy`` for each sector,
