@@ -253,32 +253,28 @@ Weaknesses
    * - Time of ``make ci``
      - The aim is under 30 minutes on 8 cores and under 90 on 2, about 150
        processor minutes in all, with no job over 25 minutes. The last run of
-       ``.ci/run`` on a clean clone passed in 33 min 20 s and 180.1
-       processor minutes (test 83.9, formal 29.2, test-verilator 23.3,
-       coverage 20.6, mutants 20.0, lint 2.7, elab 0.5), on an 8-core
-       machine that also ran an equivalence check on about 1.6 cores. Since
-       then the simulator compiles each run on one thread, which leaves every
-       log as it was, and its run of top_random has moved to ``make long``.
-       Measured step by step with two jobs on an 8-core machine shared with
-       other work, ``make test NPROC=2`` took 77.8 processor minutes for 193
-       runs before these changes and 60.0 for 192 after them (61.5 with
-       top_random), and ``make ci-mutants`` took 20.3 and 15.6. With the
-       other steps as in the last run and ``make formal`` at about 25, the
-       whole comes to about 148, close to the aim with little room to spare.
-       ``make ci`` has not been run as a whole since. The largest parts left
-       are the top-level Verilator build and top_random under it (most of
-       the 23.3 of test-verilator), the unit builds of the coverage runs,
-       the pairing proof of the coincidence unit (about 10) and
-       top_reconfig_load (3.5). In ``make ci`` test-verilator and coverage
-       share the one 4-sector build. The unit runs of ``COVER_TESTS`` under
-       the simulator cost 1.2 processor minutes in all, so they stay in
-       ``make test``. The open mutant survivors M077, M078 and M083 run
-       every test of their rows, about 7.5 processor minutes at the times of
-       ``make test`` before the change. clang 14 compiled the merge
-       testbench in 2.0 processor minutes against 4.0 with g++, but spent
-       over 9 processor minutes on a single C++ file of each of the
-       configuration and ingress testbenches without finishing, so the
-       builds stay with g++.
+       ``.ci/run`` on a clean clone of the present design passed in 31 min
+       58 s and 166.8 processor minutes (test 66.2, formal 31.2, coverage
+       29.0, test-verilator 25.1, mutants 11.9, lint 3.0, elab 0.5), on an
+       8-core machine that ran ``make long`` with three jobs and a layout on
+       two cores beside it. That is over the aim of 150 processor minutes,
+       and on 2 cores it comes to about 85 minutes or more. The run before,
+       on the design of the last release notes, took 180.1 processor
+       minutes. Since then the simulator compiles each run on one thread,
+       which leaves every log as it was and took ``make test`` from 77.8 to
+       60.0 processor minutes for the same runs, its run of top_random has
+       moved to ``make long`` (top_random still runs under Verilator), and
+       the mutants of the former survivors stop at their kill or proof.
+       Coverage grew by the coincidence unit's testbench build (4 to 6
+       processor minutes) and its six runs, which lift that unit over the
+       target. The largest parts left are the top-level Verilator build and
+       top_random under it, the pairing proof of the coincidence unit (about
+       10), the merge's progress proof (about 10) and top_reconfig_load
+       (3.5). In ``make ci`` test-verilator and coverage share the one
+       4-sector build. clang 14 compiled the merge testbench in 2.0
+       processor minutes against 4.0 with g++, but spent over 9 processor
+       minutes on a single C++ file of each of the configuration and ingress
+       testbenches without finishing, so the builds stay with g++.
    * - Time of ``make test-verilator``
      - The testbench is built without C++ optimization. Without coverage
        counters the 4-sector build took 14.4 processor minutes and the runs

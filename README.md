@@ -110,6 +110,7 @@ pcp_ecg_clockfit, pcp_dma_writer, pcp_ingress, pcp_beat_classifier,
 pcp_merge, pcp_rwave_detector, pcp_gate_tagger and pcp_coinc), because the
 whole small build is far past what one layout run takes, and checks each
 routed netlist against its RTL ([syn/README.rst](syn/README.rst)).
+`make signoff` runs the PDK's KLayout DRC and LVS decks on the routed units.
 `make netlist-smoke` and `make netlist-reset` run the release checks of the
 small build's synthesized netlist ([doc/test_plan.rst](doc/test_plan.rst)).
 The tools that run each step, and their versions, are listed in
@@ -119,7 +120,7 @@ The tools that run each step, and their versions, are listed in
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Tests | 192 passed, 0 failed, 1 known failure (merge_marker_flood, listed in doc/known_issues.rst) | `make test` |
+| Tests | 197 passed, 0 failed, 1 known failure (merge_marker_flood, listed in doc/known_issues.rst) | `make test` |
 | Throughput, 16 sectors, 4 ns, ALL, mask passing 40 of 136 sector pairs, sink ready on half the clocks | 96.4 Mcps offered, 95.6 Mcps accepted, 13.57 Mcps prompts and 5.70 Mcps delayeds, nothing lost, list-mode equal to the model word for word | `make test` (top_throughput) |
 | Overload, 8 ns, every pair passing, at most 8 singles in any 8 ns | 70.8 Mcps offered, 70.4 Mcps accepted, stamps at 119.8 Mcps, backpressure on the links only, no loss counter moved, list-mode equal to the model | `make test` (top_stress_8ns) |
 | Reconfiguration under load, 16 sectors at 96 Mcps, sink ready on half the clocks, commits at random times | 11 time-mark class commits (2 bank swaps) and 9 R-wave class commits (6 beat-source switches, 6 band mode switches with the adaptive band in force), list-mode equal to the model word for word, per-epoch counts summing to the totals | `make test` (top_reconfig_load) |
@@ -137,19 +138,20 @@ The tools that run each step, and their versions, are listed in
 | Review faults CR-01 to CR-05 (deliberate test bugs) | each of the five review tests fails on its fault and passes on the RTL | `dv/mutants/review_faults.sh` |
 | DMA writer | 2.000 words per clock, 1.000 with WREADY on half the clocks | `make test` (dma_full_rate, dma_half_ready_rate) |
 | Sorter, 1 us disorder | no forced release up to 16 Mcps in one sector, first at 20 Mcps | `make test` (ingress_sorter_rate) |
-| Mutants (deliberate one-line RTL faults) | 38 killed, 3 proved equivalent, 2 waived and 3 open survivors (M077, M078, M083) listed as known issues, of 46 rows | `make mutants` |
-| Formal | at 4 sectors: merge order, conservation and payload, and epoch split, tag and flag, bounded checks of 11 clocks (merge 410 s, epoch 206 s of processor time); the merge's progress bound of 16 clocks on stamps cut to 8 bits, from every start state that meets its invariants, five of nine invariants proved by k-induction (503 s in four tasks); pairing rule of the coincidence unit on reduced sizes, bounded check of 24 clocks (614 s) | `make formal` |
-| Line and branch coverage of rtl/ | 97.5 % of lines and 94.1 % of branches overall; every unit at 90 % or more of each but the coincidence unit, at 96.7 % of lines and 87.2 % of branches (listed) | `make coverage` |
+| Mutants (deliberate one-line RTL faults) | 39 killed, 5 proved equivalent, 2 waived (M034, M036, with their reasons in dv/mutants/README.rst), no open survivor, of 46 rows | `make mutants` |
+| Formal | at 4 sectors: merge order, conservation and payload, and epoch split, tag and flag, bounded checks of 11 clocks; the merge's progress bound of 16 clocks on stamps cut to 8 bits, from every start state that meets its invariants, five of nine invariants proved by k-induction (580 s in four tasks); pairing rule of the coincidence unit on reduced sizes, bounded check of 24 clocks (640 s); the order invariants of the merge's progress proof not proved (their k-induction undecided after 1,500 s, listed) | `make formal`, `make formal-progress-order` |
+| Line and branch coverage of rtl/ | 98.2 % of lines and 96.8 % of branches overall, every unit at 91 % or more of each (the coincidence unit at 100 % of lines and 99.1 % of branches) | `make coverage` |
 | Cover points of the test plan | 42 of 45 hit; c_wrap_open_prompt, c_wrap_open_delayed and c_verdict_lead_off are not hit in CI (listed) | `make coverage` |
 | Top-level tests under Verilator | top_smoke, top_random and top_registers pass on the 4-sector build with coverage counters | `make test-verilator` |
-| Coincidence unit alone at 64 MHz, slow corner | 370,210 cells, 5.06 mm², clock missed by 0.26 ns on 78 of 42,337 endpoints, all in the list update of the open delayed windows | `make synth-units` (pcp_coinc) |
+| Coincidence unit alone at 64 MHz, slow corner | 370,210 cells, 5.06 mm², clock missed by 0.26 ns on 78 of 42,337 endpoints, all in the list update of the open delayed windows (listed); a fourth attempt, not kept, gave -0.43 ns | `make synth-units` (pcp_coinc) |
 | Ingress alone at 64 MHz | +2.29 ns (small build), +2.36 ns (default build) | `make synth-units` (pcp_ingress) |
 | Synthesis at 64 MHz, slow corner, small build | 807,638 cells, 13.69 mm², clock missed by 0.60 ns on 215 endpoints, all in the coincidence unit's list of open delayed windows; every other unit meets, the R-wave detector with the least margin (+0.48 ns; +0.13 ns in an earlier run of nearly the same RTL) | `make synth` |
 | Synthesis at 64 MHz, slow corner, default build, one revision earlier (before the last R-wave detector change) | 1,244,819 cells, clock missed by 1.19 ns on 466 endpoints, all in the coincidence unit; every other unit meets | `make synth` |
-| Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 13 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL, the largest pcp_gate_tagger (111,560 cells, 1.58 mm², setup +6.56 ns slow, hold +0.175 ns fast); pcp_merge routed and timed clean, but its equivalence check ended without an answer in its hour; pcp_coinc not laid out; run on the RTL before the last timing changes of the ingress, beat classifier and R-wave units | `make pnr` (run unit by unit as `make pnr-UNIT`) |
+| Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 14 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL, the largest pcp_merge (113,390 cells with every register kept, setup +2.57 ns slow, hold +0.18 ns fast); pcp_coinc routed whole with no router DRC violation and no negative slack (438,141 cells, 5.74 mm², setup +3.84 ns slow, hold +0.118 ns fast), but its equivalence check ended without an answer in its hour (listed); six units were laid out on RTL before their last change (listed) | `make pnr` (run unit by unit as `make pnr-UNIT`) |
+| KLayout DRC and LVS of the routed units | pcp_trigger, pcp_timebase, pcp_ecg_frontend and pcp_listmode_fmt clean with LVS matching; pcp_crystal_table fails inside the PDK's SRAM macro; global density rules fail on every unit checked, which carry no fill; the other units not run (listed) | `make signoff` |
 | Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks, on the final RTL; top_random, top_reset_mid and top_registers passed on the RTL before the last timing changes of the ingress, beat classifier and R-wave units | `make netlist-smoke`, `make netlist-test-NAME` |
 | Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks; an inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make netlist-reset`, `make netlist-smoke-fault`, `make netlist-reset-fault` |
-| CI run (`make ci` through `.ci/run`, clean clone, 8 cores) | passed in 33 min 20 s and 180.1 processor minutes (test 83.9, formal 29.2, test-verilator 23.3, coverage 20.6, mutants 20.0, lint 2.7, elab 0.5), beside an equivalence check that took about 1.6 cores; the aim of 30 minutes and about 150 processor minutes is missed (listed) | `make ci` |
+| CI run (`make ci` through `.ci/run`, clean clone, 8 cores) | passed in 31 min 58 s and 166.8 processor minutes (test 66.2, formal 31.2, coverage 29.0, test-verilator 25.1, mutants 11.9, lint 3.0, elab 0.5), beside `make long` and a layout on about five cores; the aim of about 150 processor minutes is missed (listed) | `make ci` |
 
 ## Known issues
 
