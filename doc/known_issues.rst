@@ -72,53 +72,17 @@ Failing tests and unmet targets
        was not kept. Its worst path moves from run to run, because synthesis
        recovers area on paths that have slack. The scaled entries have not
        been shortened.
-   * - ``make long``
-     - Run to its end with two jobs (``make long NPROC=2``) on an 8-core
-       machine that other jobs kept at a load of about 30, on the design
-       before the ECG front end's deadline compares were registered a clock
-       ahead and before the last change of the delayed match. On the design
-       with both changes, top_reconfig_load_4 fails in the same way and
-       top_ecg_beats_2 passes (``make test-one``), and the rest was not run
-       again. 28 of its 29 tests passed, in 135.4 processor minutes
-       in all and 1 h 52 min of wall time, which includes 19 minutes in which
-       top_ecg_leadoff_long was held while a traced run of
-       top_reconfig_load_4 took its core. The processor times of the tests
-       are in ``doc/test_plan.rst``. A change to the coincidence unit calls for
-       the run again. top_reconfig_load_4 fails at list-mode word 30,361,
-       where the design and the specification differ. Beat 52 is started by
-       the trigger R-wave that applies a switch of BEAT_SOURCE to the ECG
-       detector, and no R-wave follows. Its miss is decided at local time
-       11,989,615,445, the design queues the close at clock 191,854, and the
-       close is keyed at 12,029,199,189, later than the decision because the
-       beat's GATE_DELAY of 770 units is 604 more than its DETECT_LATENCY. The close applies the
-       R-wave class commit requested at clock 179,716. COMMIT_STATUS shows
-       the class applied at clock 191,898, and the test requests another
-       R-wave class commit at clock 191,972 (L(n) = 11,997,078,125). No beat
-       is open then, so it applies at the mark T = 12,000,000,000, and the
-       specification places its epoch marker right after that flagged mark
-       and its time-mark class marker. The design writes the marker after
-       the missed verdict of beat 52 instead, right behind the marker of the
-       commit that the close applied, so 70 words differ. The model follows
-       the specification, and its self-test ``commit after a decided miss``
-       holds the case. The test stays listed in ``dv/known_failures.mk``
-       until the design changes. The one COMMIT write of the run that was
-       accepted after its class applied (clock 52,874, a clock after R-wave 29
-       applied the pending commit) is taken as a new request and applies at
-       R-wave 30, as the specification requires. Every run is ended by its
-       testbench's cycle watchdog, and the wall-clock limits lie far above
-       the runs' times: 14,400 s for top_ecg_leadoff_long, 7,200 s for the
-       wrap, top-level ECG and long reconfiguration runs, 1,800 s for the
-       detection seeds and an hour for the rest.
    * - Cost of the top-level ECG tests
      - The simulator runs pcp_top with the ECG model at 8,000 to 9,000
        clocks a processor second (15,000 through the quiet lead-off of
        top_ecg_leadoff_long), so a second of ECG time at a sample every 130
        clocks costs about half a processor minute. In ``make long`` (the
-       ``.cpu`` files) top_ecg_beats_2 to top_ecg_beats_4 took 2.7 to 2.9
-       processor minutes each, top_ecg_refractory 4.7, top_ecg_reconfig
-       and top_ecg_reconfig_lead 5.7 and 5.9 and top_ecg_leadoff_long 12.2,
-       a third to a fifth of the figures measured on this path before, for
-       reasons not traced. Shorter beats runs would cost more in all,
+       ``.cpu`` files) top_ecg_leadoff_long took 13.2 processor minutes on
+       the present design, and in the run before it top_ecg_beats_2 to
+       top_ecg_beats_4 took 3.9 to 4.2 each, top_ecg_refractory 3.8 and
+       top_ecg_reconfig and top_ecg_reconfig_lead 7.0 and 13.1, on a machine
+       at a load of about 30. The spread between runs has not been
+       traced. Shorter beats runs would cost more in all,
        because every run spends about 3.6 s of ECG time on its start and its
        eight learning beats. Only top_ecg_beats_1 runs in ``make ci``, and
        the others run in ``make long``.
@@ -345,16 +309,8 @@ Weaknesses
        so its top cell is not compared. Every unit checked fails 6 to 9
        global density rules, because the unit layouts carry no fill, and
        density does not decide the result. The antenna rules and the deck's
-       extra rules (beyond pcp_trigger) were not run.
-   * - Layout on earlier RTL
-     - The layouts of ``make pnr`` were run unit by unit while the RTL
-       changed. pcp_ingress (the shorter gain product and the wait for a
-       still horizon before a stale declaration), pcp_beat_classifier (the
-       shorter work sum), pcp_rwave_filter and pcp_rwave_detector (margin),
-       pcp_ecg_frontend (deadline compares a clock ahead) and pcp_gate_tagger
-       (the queue of commits at a time mark) changed after their layouts
-       passed, and were not laid out again. The other units' RTL for
-       synthesis is the one laid out.
+       extra rules (beyond pcp_trigger) were not run. The KLayout runs of
+       pcp_ecg_frontend are of its layout before its last RTL change.
    * - Cover points not hit in ``make ci``
      - Three points of ``dv/top/tb_top_cover.sv`` are hit by no top-level run
        of ``make ci`` and are listed in ``COVER_KNOWN_MISS``.
@@ -486,7 +442,8 @@ Weaknesses
        of it is the simulated design. One clock a mark when no loss report
        follows, which the specification allows, would cut the walk to 1.13
        million clocks. Both tests run in ``make long``, where they took 14.9
-       and 14.8 processor minutes, and ``make ci`` keeps the short wrap tests
+       and 14.8 processor minutes (16.4 and 14.9 on the present design), and
+       ``make ci`` keeps the short wrap tests
        of the units (merge_wrap, coinc_time_wrap, coinc_time_wrap_long,
        ingress_time_wrap). In one of two runs started together, top_wrap
        walked at half the speed of top_wrap_window for the same processor

@@ -124,12 +124,12 @@ The tools that run each step, and their versions, are listed in
 | Throughput, 16 sectors, 4 ns, ALL, mask passing 40 of 136 sector pairs, sink ready on half the clocks | 96.4 Mcps offered, 95.6 Mcps accepted, 13.57 Mcps prompts and 5.70 Mcps delayeds, nothing lost, list-mode equal to the model word for word | `make test` (top_throughput) |
 | Overload, 8 ns, every pair passing, at most 8 singles in any 8 ns | 70.8 Mcps offered, 70.4 Mcps accepted, stamps at 119.8 Mcps, backpressure on the links only, no loss counter moved, list-mode equal to the model | `make test` (top_stress_8ns) |
 | Reconfiguration under load, 16 sectors at 96 Mcps, sink ready on half the clocks, commits at random times | 11 time-mark class commits (2 bank swaps) and 9 R-wave class commits (6 beat-source switches, 6 band mode switches with the adaptive band in force), list-mode equal to the model word for word, per-epoch counts summing to the totals | `make test` (top_reconfig_load) |
-| Reconfiguration under load, three long seeds | seeds 2 and 3: 47 and 46 time-mark class commits (19 and 14 bank swaps) and 40 and 39 R-wave class commits (13 and 14 beat-source switches), every gate count from 1 to 32 in each seed, list-mode equal to the model; seed 4 fails at one list-mode word around a commit, not yet traced (listed in the known issues); run before the present coincidence unit | `make long` (top_reconfig_load_2 to top_reconfig_load_4) |
+| Reconfiguration under load, three long seeds | seeds 2, 3 and 4: 47, 46 and 46 time-mark class commits (19, 14 and 12 bank swaps) and 40, 39 and 39 R-wave class commits (13, 14 and 9 beat-source switches), every gate count from 1 to 32 in each seed, list-mode equal to the model word for word | `make long` (top_reconfig_load_2 to top_reconfig_load_4) |
 | Beat source switched between the trigger and the ECG detector, ADC model on the SPI pins | 12 time-mark and 26 R-wave class commits with 5 source switches in each of top_ecg_reconfig_lead and top_ecg_reconfig (trigger at the R peak), list-mode equal to the model | `make long` |
 | R-wave detection, 4,000 synthetic beats in eight seeds of 500 with wander, hum, muscle noise, ectopic beats, pacing spikes, amplitude steps and a lead-off (seeds 5 to 8 not used while tuning) | seeds 2 to 8: sensitivity 100.0, 100.0, 99.80, 99.60, 100.0, 100.0, 99.80 %, positive predictivity 100.0, 99.80, 99.80, 99.60, 100.0, 99.80, 99.80 %, latency at most 133.3 ms; seed 1 passes the same targets in `make test`; R time within 1 ms in at least 99 % of beats of every seed | `make test` (ecg_detect_1), `make long` (ecg_detect_2 to ecg_detect_8) |
 | Top-level ECG path, 13 beats at 160 a minute through the ADC model on the SPI pins, with a few coincidences | every beat reported, R time within 1 ms of the true peak (worst 0.276 ms), list-mode equal to the model word for word | `make test` (top_ecg_beats_1) |
-| Lead-off longer than the histogram range | 11.0 million clocks, lead-off verdict and list-mode equal to the model, 12.2 processor minutes | `make long` (top_ecg_leadoff_long) |
-| make long as a whole | run to its end on the design before the present coincidence unit and timing changes: 28 of 29 tests passed in 134.7 processor minutes; top_reconfig_load_4 failed, and fails again on the present design (listed) | `make long` |
+| Lead-off longer than the histogram range | 11.0 million clocks, lead-off verdict and list-mode equal to the model, 13.2 processor minutes | `make long` (top_ecg_leadoff_long) |
+| make long as a whole | 30 of 30 tests passed on the present design, in 124.9 processor minutes and 51 minutes with three jobs beside other work | `make long` |
 | Clock fit against a real-valued least-squares fit | 0.513 LSB worst over 12,000 samples, every sample equal to the specification's integer rule | `make test` (ecg_fit) |
 | Merge output, 16 sectors loaded | 2.000 singles per clock | `make test` (merge_rate_16) |
 | Coincidence unit, 8 ns, every pair passing | 1.988 items per clock out over the busy clocks, 1.373 singles per clock in | `make test` (coinc_rate) |
@@ -147,7 +147,7 @@ The tools that run each step, and their versions, are listed in
 | Ingress alone at 64 MHz | +2.29 ns (small build), +2.36 ns (default build) | `make synth-units` (pcp_ingress) |
 | Synthesis at 64 MHz, slow corner, small build | 807,638 cells, 13.69 mm², clock missed by 0.60 ns on 215 endpoints, all in the coincidence unit's list of open delayed windows; every other unit meets, the R-wave detector with the least margin (+0.48 ns; +0.13 ns in an earlier run of nearly the same RTL) | `make synth` |
 | Synthesis at 64 MHz, slow corner, default build, one revision earlier (before the last R-wave detector change) | 1,244,819 cells, clock missed by 1.19 ns on 466 endpoints, all in the coincidence unit; every other unit meets | `make synth` |
-| Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 14 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL, the largest pcp_merge (113,390 cells with every register kept, setup +2.57 ns slow, hold +0.18 ns fast); pcp_coinc routed whole with no router DRC violation and no negative slack (438,141 cells, 5.74 mm², setup +3.84 ns slow, hold +0.118 ns fast), but its equivalence check ended without an answer in its hour (listed); six units were laid out on RTL before their last change (listed) | `make pnr` (run unit by unit as `make pnr-UNIT`) |
+| Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 14 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL, the largest pcp_merge (113,390 cells with every register kept, setup +2.57 ns slow, hold +0.18 ns fast); pcp_coinc routed whole with no router DRC violation and no negative slack (438,141 cells, 5.74 mm², setup +3.84 ns slow, hold +0.118 ns fast), but its equivalence check ended without an answer in its hour (listed); every unit on the RTL of its row in syn/README.rst, the present RTL | `make pnr` (run unit by unit as `make pnr-UNIT`) |
 | KLayout DRC and LVS of the routed units | pcp_trigger, pcp_timebase, pcp_ecg_frontend and pcp_listmode_fmt clean with LVS matching; pcp_crystal_table fails inside the PDK's SRAM macro; global density rules fail on every unit checked, which carry no fill; the other units not run (listed) | `make signoff` |
 | Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks, on the final RTL; top_random, top_reset_mid and top_registers passed on the RTL before the last timing changes of the ingress, beat classifier and R-wave units | `make netlist-smoke`, `make netlist-test-NAME` |
 | Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks; an inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make netlist-reset`, `make netlist-smoke-fault`, `make netlist-reset-fault` |
