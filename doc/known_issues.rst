@@ -41,10 +41,11 @@ Failing tests and unmet targets
        endpoints, 66 cells deep, every one a bit of the list of open delayed
        windows, reached from the read pointer of the queue in front of the
        delayed match through the window compares and the list shift. Inside
-       pcp_top (``make synth``) it misses by 0.60 ns on 215 endpoints in the
-       small build (1.04 ns on 488 in an earlier run of nearly the same RTL)
-       and by 1.19 ns on 466 in the default build, nearly all in the same
-       list update. The fourth attempt took the queue's read pointer off the
+       pcp_top (``make synth``) it misses by 0.85 ns on 300 endpoints in the
+       small build and by 1.19 ns on 603 in the full-size default build on
+       the present RTL (0.60 ns and 1.04 ns in the small build and 1.19 ns in
+       the default build in runs before the last changes to other units), all
+       in the same list update, so the default build does not meet 64 MHz. The fourth attempt took the queue's read pointer off the
        worst paths but gave -0.43 ns on 107 endpoints alone and -1.20 ns and
        -1.47 ns inside the small and default builds, from the list's valid
        bits through the refill, the window compares and the OPEN_MAX limit
@@ -65,8 +66,9 @@ Failing tests and unmet targets
        Layout of the merge).
    * - Margin of the R-wave detector
      - Outside the coincidence unit the R-wave detector has the least margin
-       in ``make synth BUILDS=small``: +0.48 ns and +0.13 ns in two runs on
-       the present detector, +0.64 ns in a third, and -0.0002 ns on one
+       in ``make synth BUILDS=small``: +0.69 ns on the present RTL, +0.48 ns
+       and +0.13 ns in two earlier runs on the present detector, +0.64 ns in
+       a third, and -0.0002 ns on one
        endpoint (the held window to the refinement's scaled entries,
        ``u_refine.point_r``) in a fourth, run with the hand-over queue that
        was not kept. Its worst path moves from run to run, because synthesis

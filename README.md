@@ -145,8 +145,8 @@ The tools that run each step, and their versions, are listed in
 | Top-level tests under Verilator | top_smoke, top_random and top_registers pass on the 4-sector build with coverage counters | `make test-verilator` |
 | Coincidence unit alone at 64 MHz, slow corner | 370,210 cells, 5.06 mm², clock missed by 0.26 ns on 78 of 42,337 endpoints, all in the list update of the open delayed windows (listed); a fourth attempt, not kept, gave -0.43 ns | `make synth-units` (pcp_coinc) |
 | Ingress alone at 64 MHz | +2.29 ns (small build), +2.36 ns (default build) | `make synth-units` (pcp_ingress) |
-| Synthesis at 64 MHz, slow corner, small build | 807,638 cells, 13.69 mm², clock missed by 0.60 ns on 215 endpoints, all in the coincidence unit's list of open delayed windows; every other unit meets, the R-wave detector with the least margin (+0.48 ns; +0.13 ns in an earlier run of nearly the same RTL) | `make synth` |
-| Synthesis at 64 MHz, slow corner, default build, one revision earlier (before the last R-wave detector change) | 1,244,819 cells, clock missed by 1.19 ns on 466 endpoints, all in the coincidence unit; every other unit meets | `make synth` |
+| Synthesis at 64 MHz, slow corner, small build | 808,085 cells, 13.71 mm², clock missed by 0.85 ns on 300 endpoints, all in the coincidence unit's list of open delayed windows (listed); every other unit meets, the R-wave detector with the least margin (+0.69 ns) | `make synth` |
+| Synthesis at 64 MHz, slow corner, default build (16 sectors, 2,048 crystals, 32 gates) | 1,273,848 cells, 27.82 mm², clock missed by 1.19 ns on 603 endpoints, all in the coincidence unit (listed); every other unit meets, the R-wave filter with the least margin (+0.70 ns) | `make synth` |
 | Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 14 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL, the largest pcp_merge (113,390 cells with every register kept, setup +2.57 ns slow, hold +0.18 ns fast); pcp_coinc routed whole with no router DRC violation and no negative slack (438,141 cells, 5.74 mm², setup +3.84 ns slow, hold +0.118 ns fast), but its equivalence check ended without an answer in its hour (listed); every unit on the RTL of its row in syn/README.rst, the present RTL | `make pnr` (run unit by unit as `make pnr-UNIT`) |
 | KLayout DRC and LVS of the routed units | pcp_trigger, pcp_timebase, pcp_ecg_frontend and pcp_listmode_fmt clean with LVS matching; pcp_crystal_table fails inside the PDK's SRAM macro; global density rules fail on every unit checked, which carry no fill; the other units not run (listed) | `make signoff` |
 | Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks, on the final RTL; top_random, top_reset_mid and top_registers passed on the RTL before the last timing changes of the ingress, beat classifier and R-wave units | `make netlist-smoke`, `make netlist-test-NAME` |
