@@ -153,7 +153,10 @@ Weaknesses
        every sector is stale.
    * - Netlist checks
      - ``make netlist-smoke`` and ``make netlist-reset`` run on the small
-       build's netlist only, without cell delays. The default build's
+       build's netlist only, without cell delays. Both passed on the present
+       RTL. The longer netlist runs (``make netlist-test-NAME``) were last
+       run on the RTL before the last changes of the ingress, the ECG front
+       end and the gate tagger. The default build's
        netlist has not been simulated. The top-level testbench's reads
        inside pcp_top (the gate tagger's mark and close clocks, the merge's
        pending markers, the cover nets) come from the RTL run beside the

@@ -149,8 +149,8 @@ The tools that run each step, and their versions, are listed in
 | Synthesis at 64 MHz, slow corner, default build (16 sectors, 2,048 crystals, 32 gates) | 1,273,848 cells, 27.82 mm², clock missed by 1.19 ns on 603 endpoints, all in the coincidence unit (listed); every other unit meets, the R-wave filter with the least margin (+0.70 ns) | `make synth` |
 | Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 14 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL, the largest pcp_merge (113,390 cells with every register kept, setup +2.57 ns slow, hold +0.18 ns fast); pcp_coinc routed whole with no router DRC violation and no negative slack (438,141 cells, 5.74 mm², setup +3.84 ns slow, hold +0.118 ns fast), but its equivalence check ended without an answer in its hour (listed); every unit on the RTL of its row in syn/README.rst, the present RTL | `make pnr` (run unit by unit as `make pnr-UNIT`) |
 | KLayout DRC and LVS of the routed units | pcp_trigger, pcp_timebase, pcp_ecg_frontend and pcp_listmode_fmt clean with LVS matching; pcp_crystal_table fails inside the PDK's SRAM macro; global density rules fail on every unit checked, which carry no fill; the other units not run (listed) | `make signoff` |
-| Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks, on the final RTL; top_random, top_reset_mid and top_registers passed on the RTL before the last timing changes of the ingress, beat classifier and R-wave units | `make netlist-smoke`, `make netlist-test-NAME` |
-| Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks; an inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make netlist-reset`, `make netlist-smoke-fault`, `make netlist-reset-fault` |
+| Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks, on the present RTL; top_random, top_reset_mid and top_registers passed on the RTL before the last timing changes of the ingress, beat classifier and R-wave units | `make netlist-smoke`, `make netlist-test-NAME` |
+| Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks, on the present RTL; an inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make netlist-reset`, `make netlist-smoke-fault`, `make netlist-reset-fault` |
 | CI run (`make ci` through `.ci/run`, clean clone, 8 cores) | passed in 31 min 58 s and 166.8 processor minutes (test 66.2, formal 31.2, coverage 29.0, test-verilator 25.1, mutants 11.9, lint 3.0, elab 0.5), beside `make long` and a layout on about five cores; the aim of about 150 processor minutes is missed (listed) | `make ci` |
 
 ## Known issues
