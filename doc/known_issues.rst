@@ -63,7 +63,10 @@ Failing tests and unmet targets
        equivalence check of its routed netlist ended at its limit of an hour
        without an answer, so the unit does not pass ``make pnr``. The merge
        failed the same way until its synthesis kept every register (see
-       Layout of the merge).
+       Layout of the merge). A second layout of the unit with every register
+       kept in synthesis (367,170 cells after synthesis) was routed, and its
+       equivalence check had run for over 35 minutes without an answer when
+       this revision was closed, so no result of it is recorded.
    * - Margin of the R-wave detector
      - Outside the coincidence unit the R-wave detector has the least margin
        in ``make synth BUILDS=small``: +0.69 ns on the present RTL, +0.48 ns
