@@ -47,8 +47,15 @@ def false_unknown_terms(module, side, places):
     ys.log(f"step_equiv: {found} unknown terms of && set to 0 in {side}\n")
 
 
+# A guard that holds when any one of its lists of terms holds.
+class either:
+    def __init__(self, *choices):
+        self.choices = choices
+
+
 # A freed register may differ between the copies while its guard holds on gold's
 # registers. register and guard name one, free a list of (register, guard) pairs.
+# A guard is a list of (register, value) terms that must all hold, or an either.
 def prove(top, sources, register=None, guard=(), boxes=(), unknown_false=(), free=()):
     with open("status", "w") as out:
         out.write("FAIL\n")
@@ -95,6 +102,18 @@ def prove(top, sources, register=None, guard=(), boxes=(), unknown_false=(), fre
 
     # guard on gold's registers, now and at the next clock
     def guard_terms(terms):
+        if isinstance(terms, either):
+            if not terms.choices:
+                raise RuntimeError("an either without a choice")
+            now_any, next_any = ys.SigSpec(), ys.SigSpec()
+            for choice in terms.choices:
+                if not choice:
+                    raise RuntimeError("an empty choice of an either")
+                choice_now, choice_next = guard_terms(choice)
+                now_any.append(choice_now)
+                next_any.append(choice_next)
+            return (miter.ReduceOr(fresh("guard_now"), now_any),
+                    miter.ReduceOr(fresh("guard_next"), next_any))
         now_terms, next_terms = ys.SigSpec(), ys.SigSpec()
         for name, value in terms:
             keys = sorted(k for k in bits["gold"] if k[0] == name)
