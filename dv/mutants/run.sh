@@ -10,13 +10,28 @@ out=$root/build/mutants
 jobs=${MUTANT_JOBS:-2}
 max_waivers=2
 
-rows=()
-if [[ -f $table ]]; then
-  mapfile -t rows < <(awk -F'\t' '$1 ~ /^M[0-9]+$/' "$table")
+# every line of the table is a comment, the column names or a row of eight
+# columns that names a test, and no id is used twice
+if [[ ! -f $table ]]; then
+  echo "mutants: FAILED: no table $table"
+  exit 1
 fi
+mapfile -t bad_lines < <(awk -F'\t' '
+  /^#/ || /^id\t/ || /^[[:space:]]*$/ { next }
+  $1 !~ /^M[0-9]+$/ { printf "line %d of %s is not a row\n", FNR, FILENAME; next }
+  NF != 8 { printf "row %s has %d columns, not 8\n", $1, NF }
+  $7 !~ /[^ ]/ { printf "row %s names no test\n", $1 }
+  $1 in seen { printf "row %s is in the table twice\n", $1 }
+  { seen[$1] = 1 }' "$table")
+if [[ ${#bad_lines[@]} -gt 0 ]]; then
+  printf 'mutants: FAILED: %s\n' "${bad_lines[@]}"
+  exit 1
+fi
+rows=()
+mapfile -t rows < <(awk -F'\t' '$1 ~ /^M[0-9]+$/' "$table")
 if [[ ${#rows[@]} -eq 0 ]]; then
-  echo "mutants: no mutants drawn yet ($table has no rows)"
-  exit 0
+  echo "mutants: FAILED: $table has no rows"
+  exit 1
 fi
 
 rm -rf "$out"
@@ -189,17 +204,19 @@ for row in "${rows[@]}"; do
   printf '%s\t%s\0' "$(order_tests "$id" $test)" "$row"
 done | xargs -0 -P "$jobs" -n 1 bash -c 'run_one "$1"' _
 
-killed=0 survived=0 notbuilt=0 gone=0 waived=0 unwaived=0 n_waivers=0 equivalent=0 known=0
+# Every row ends as killed, proved, waived, known or failing. A row that could
+# not run (gone, not built, no result) fails like a survivor without a waiver.
+killed=0 proved=0 waived=0 known=0 failing=0 n_waivers=0
+failing_ids=()
 printf '%-6s %-44s %s\n' id "file:line" result
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r id file line old new kind test waiver <<<"$row"
-  res=$(cat "$out/$id/result" 2>/dev/null || echo "not built")
+  res=$(cat "$out/$id/result" 2>/dev/null || echo "no result")
   [[ -n $waiver && $waiver != equivalent:* && $waiver != known:* ]] && n_waivers=$((n_waivers + 1))
   case $res in
     killed*) killed=$((killed + 1)) ;;
-    equivalent*) equivalent=$((equivalent + 1)) ;;
+    equivalent*) proved=$((proved + 1)) ;;
     survived*)
-      survived=$((survived + 1))
       if [[ $waiver == known:* ]]; then
         # an open survivor, listed in the known issues like a failing test
         known=$((known + 1))
@@ -208,14 +225,19 @@ for row in "${rows[@]}"; do
         waived=$((waived + 1))
         res="$res, waived: $waiver"
       else
-        unwaived=$((unwaived + 1))
+        failing=$((failing + 1))
+        failing_ids+=("$id")
       fi
       ;;
     gone)
-      gone=$((gone + 1))
+      failing=$((failing + 1))
+      failing_ids+=("$id")
       res="gone: the drawn line is no longer in the file"
       ;;
-    *) notbuilt=$((notbuilt + 1)) ;;
+    *)
+      failing=$((failing + 1))
+      failing_ids+=("$id")
+      ;;
   esac
   [[ -f $out/$id/moved ]] && res="$res (line moved to $(cat "$out/$id/moved"))"
   printf '%-6s %-44s %s\n' "$id" "$file:$line" "$res"
@@ -259,16 +281,16 @@ if [[ ${MUTANT_RECORD:-0} == 1 ]]; then
   cp "$out/history.tsv" "$history"
 fi
 
-[[ $gone -gt 0 ]] && echo "$gone rows gone (their line changed; draw new ones)"
-echo "$killed killed, $equivalent proved equivalent, $survived survived, $notbuilt not built"
 [[ $known -gt 0 ]] && echo "$known survivors are open known issues (doc/known_issues.rst), not waivers"
 status=0
-if [[ $unwaived -gt 0 ]]; then
-  echo "mutants: FAILED: $unwaived survived without a waiver"
+if [[ $failing -gt 0 ]]; then
+  echo "mutants: FAILED: survived without a waiver or did not run: ${failing_ids[*]}"
   status=1
 fi
 if [[ $n_waivers -gt $max_waivers ]]; then
   echo "mutants: FAILED: $n_waivers waivers (at most $max_waivers)"
   status=1
 fi
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $known known," \
+  "$failing failing, of ${#rows[@]} rows in $table"
 exit $status
