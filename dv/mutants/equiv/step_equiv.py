@@ -94,6 +94,7 @@ def prove(top, sources, register=None, guard=(), boxes=(), unknown_false=(), fre
     guarded = [k for k in bits["gold"] if k[0] in freed]
 
     # guard on gold's registers, now and at the next clock
+    # A term whose value is a tuple holds when the register has any of its values.
     def guard_terms(terms):
         now_terms, next_terms = ys.SigSpec(), ys.SigSpec()
         for name, value in terms:
@@ -104,9 +105,18 @@ def prove(top, sources, register=None, guard=(), boxes=(), unknown_false=(), fre
             for k in keys:
                 q.append(bits["gold"][k][2])
                 d.append(bits["gold"][k][3])
-            constant = ys.SigSpec(ys.Const(value, len(keys)))
-            now_terms.append(miter.Eq(fresh("guard_now"), q, constant))
-            next_terms.append(miter.Eq(fresh("guard_next"), d, constant))
+            if not isinstance(value, tuple):
+                constant = ys.SigSpec(ys.Const(value, len(keys)))
+                now_terms.append(miter.Eq(fresh("guard_now"), q, constant))
+                next_terms.append(miter.Eq(fresh("guard_next"), d, constant))
+                continue
+            now_any, next_any = ys.SigSpec(), ys.SigSpec()
+            for each in value:
+                constant = ys.SigSpec(ys.Const(each, len(keys)))
+                now_any.append(miter.Eq(fresh("guard_now"), q, constant))
+                next_any.append(miter.Eq(fresh("guard_next"), d, constant))
+            now_terms.append(miter.ReduceOr(fresh("guard_now"), now_any))
+            next_terms.append(miter.ReduceOr(fresh("guard_next"), next_any))
         if not terms:
             zero = ys.SigSpec(ys.Const(0, 1))
             return zero, zero
