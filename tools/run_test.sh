@@ -18,6 +18,16 @@ read -r -a extra_args <<<"$extra"
 
 mkdir -p "$out"
 log=$out/$name.log status=$out/$name.status rcfile=$out/$name.rc
+
+# With TEST_ONCE=1 a run that the mutant runner has already made into the same
+# folder, under the same lock, is kept and not made again.
+if [[ ${TEST_ONCE:-0} == 1 ]]; then
+  exec 9>"$out/$name.lock"
+  flock 9
+  if [[ -f $rcfile ]]; then
+    exit "$(cat "$rcfile")"
+  fi
+fi
 rm -f "$log" "$status" "$rcfile"
 
 finish() {
@@ -39,7 +49,7 @@ printf '%q ' "${cmd[@]}" >"$out/$name.cmd"
 echo >>"$out/$name.cmd"
 
 cd "$root" || finish 2
-timeout --kill-after=10 "$timeout_s" "${cmd[@]}" >"$log" 2>&1 </dev/null
+timeout --kill-after=10 "$timeout_s" "${cmd[@]}" >"$log" 2>&1 </dev/null 9>&-
 rc=$?
 # processor time of the run; times writes to a file, because in a pipe it runs
 # in a subshell, which has no children
