@@ -61,7 +61,7 @@ CI_JOBS = $(vl_binaries) $(cov_binaries) $(addprefix run-test-,$(filter $(SLOW_F
           $(addprefix run-test-,$(filter-out $(SLOW_FIRST),$(TEST_ORDER))) ci-lint ci-elab ci-coverage
 
 ci:
-	@rm -rf $(BUILD)/ci $(TEST_OUT) $(VL_OUT)/tests $(COV_OUT); \
+	@rm -rf $(BUILD)/ci $(BUILD)/mutants $(TEST_OUT) $(VL_OUT)/tests $(COV_OUT); \
 	mkdir -p $(BUILD)/ci $(TEST_OUT) $(VL_OUT)/tests $(COV_OUT)/tests
 	@$(MAKE) -k -j$(CI_POOL) ci-jobs > $(BUILD)/ci/jobs.log 2>&1 || true
 	@echo "=== make ci jobs (Verilator builds and runner messages)"; \
@@ -77,7 +77,8 @@ ci:
 	  || failed="$$failed test-verilator"; \
 	echo "=== processor time"; \
 	dv/step_time.sh "lint=$(BUILD)/ci/lint.cpu" "elab=$(BUILD)/ci/elab.cpu" \
-	  "mutants=$(BUILD)/ci/mutants.cpu" "formal=$(BUILD)/ci/formal.cpu" \
+	  "mutants=$(BUILD)/ci/mutants.cpu $$(sed 's/^/-/' $(BUILD)/mutants/baseline/shared.txt 2>/dev/null | tr '\n' ' ')" \
+	  "formal=$(BUILD)/ci/formal.cpu" \
 	  "coverage=$(addsuffix .cpu,$(cov_dirs)) $(addprefix $(COV_OUT)/tests/,$(addsuffix .cpu,$(COVER_TESTS))) $(BUILD)/ci/coverage.cpu" \
 	  "test-verilator=$(addsuffix .cpu,$(vl_dirs)) $(addprefix $(VL_OUT)/tests/,$(addsuffix .cpu,$(VERILATOR_TESTS)))" \
 	  "test=$(addprefix $(TEST_OUT)/,$(addsuffix .cpu,$(TESTS)))"; \
@@ -302,8 +303,13 @@ ci-jobs: $(CI_JOBS)
 # the formal checks run three at a time, since the pairing check alone takes
 # about ten minutes
 CI_STEP_JOBS_formal := -j3
+# The mutant runner takes its runs of make test's tests on rtl/ from make test,
+# and makes any that has not run yet there, once, for both (dv/mutants/README.rst).
+ci-jobs: export TEST_ONCE := 1
+CI_STEP_ARGS_mutants = MUTANT_BASELINE_OUT=$(TEST_OUT) MUTANT_BASELINE_TESTS='$(TESTS)'
 ci-lint ci-elab ci-mutants ci-formal: ci-%:
-	@( MAKEFLAGS= $(MAKE) $(CI_STEP_JOBS_$*) $* MUTANT_JOBS=$(CI_MUTANT_JOBS) > $(BUILD)/ci/$*.log 2>&1; echo $$? > $(BUILD)/ci/$*.rc; \
+	@( MAKEFLAGS= $(MAKE) $(CI_STEP_JOBS_$*) $* MUTANT_JOBS=$(CI_MUTANT_JOBS) $(CI_STEP_ARGS_$*) \
+	  > $(BUILD)/ci/$*.log 2>&1; echo $$? > $(BUILD)/ci/$*.rc; \
 	  times > $(BUILD)/ci/$*.times ); tail -n 1 $(BUILD)/ci/$*.times > $(BUILD)/ci/$*.cpu
 
 ci-coverage: $(addprefix run-vl-,$(VERILATOR_TESTS)) $(addprefix run-cov-,$(COVER_TESTS)) \

@@ -10,6 +10,9 @@ out=$root/build/mutants
 jobs=${MUTANT_JOBS:-2}
 max_waivers=2
 
+# the runs on copies never share a result
+unset TEST_ONCE TEST_TIMEOUT
+
 rows=()
 if [[ -f $table ]]; then
   mapfile -t rows < <(awk -F'\t' '$1 ~ /^M[0-9]+$/' "$table")
@@ -47,9 +50,26 @@ order_tests() {
 
 # tests on the real rtl, run only when a mutant fails one of them
 # A failure on a mutant counts as a kill only if the same test passes here.
-# Each test runs here at most once, whichever row asks first.
+# Each test runs here at most once, whichever row asks first. In make ci,
+# MUTANT_BASELINE_OUT is make test's folder and MUTANT_BASELINE_TESTS its
+# tests. The result of such a test is then make test's own run, made here
+# under the lock that make test's run waits on (TEST_ONCE) when it has not run
+# yet, so that it runs once. Those made here are listed in baseline/shared.txt
+# so that make ci can count them in make test alone.
 baseline() {
-  local t=$1 limit=$2
+  local t=$1 limit=$2 shared=${MUTANT_BASELINE_OUT:-}
+  if [[ -n $shared && " ${MUTANT_BASELINE_TESTS:-} " == *" $t "* ]]; then
+    (
+      flock 9
+      if [[ ! -f $shared/$t.rc ]]; then
+        make run-test-"$t" TEST_OUT="$shared" >/dev/null 2>&1
+        echo "$shared/$t.cpu" >>"$out/baseline/shared.txt"
+      fi
+    ) 9>"$shared/$t.lock"
+    touch "$out/baseline/$t.shared"
+    cat "$shared/$t.rc" 2>/dev/null || echo none
+    return
+  fi
   (
     flock 9
     if [[ ! -f $out/baseline/$t.rc ]]; then
@@ -231,6 +251,11 @@ mapfile -t proof_cpu < <(find "$out" -name proof.cpu)
 echo "processor time: $(seconds "${test_cpu[@]}" "${proof_cpu[@]}") s" \
   "(tests: ${#test_cpu[@]} runs, $(find "$out/baseline" -name '*.cpu' | wc -l) of them on rtl/, $(seconds "${test_cpu[@]}") s;" \
   "proofs: ${#proof_cpu[@]}, $(seconds "${proof_cpu[@]}") s)"
+shared_runs=$(find "$out/baseline" -name '*.shared' | wc -l)
+if [[ $shared_runs -gt 0 ]]; then
+  echo "results on rtl/ of make test read: $shared_runs, of them made here: $(sed -n '$=' "$out/baseline/shared.txt" 2>/dev/null || echo 0)" \
+    "(their time is in make test's)"
+fi
 
 # history for the next run: each row's killer and each test's processor time
 # The time kept for a test is the longest of its passing runs here, or the one
@@ -242,7 +267,11 @@ echo "processor time: $(seconds "${test_cpu[@]}" "${proof_cpu[@]}") s" \
     [[ -f $out/$id/killer ]] && printf 'kill\t%s\t%s\n' "$id" "$(cat "$out/$id/killer")"
   done
   {
-    for f in "$out"/*/tests/*.cpu "$out"/baseline/*.cpu; do
+    shared_cpu=()
+    for f in "$out"/baseline/*.shared; do
+      [[ -f $f ]] && shared_cpu+=("$MUTANT_BASELINE_OUT/$(basename "$f" .shared).cpu")
+    done
+    for f in "$out"/*/tests/*.cpu "$out"/baseline/*.cpu "${shared_cpu[@]}"; do
       [[ -f $f && $(cat "${f%.cpu}.rc" 2>/dev/null) == 0 ]] || continue
       printf 'new\t%s\t%s\n' "$(basename "$f" .cpu)" "$(seconds "$f")"
     done
