@@ -1,17 +1,20 @@
-module tb_pcp_beat_classifier #(
-    // 0 verdicts and misses, 1 r-wave class commits, 2 gate delay shortened,
-    // 3 adaptive band, 4 lead-off, 5 source switching, 6 refractory rules,
-    // 7 full record queue, 8 r-waves at or before the last one taken
-    parameter int unsigned SCENARIO = 0,
-    parameter int unsigned N_BEATS = 40,
-    // local time per clock is the register's largest step shifted left by this,
-    // to compress cardiac time
-    parameter int unsigned STEP_SHIFT = 0
-);
+module tb_pcp_beat_classifier;
   import pcp_pkg::*;
   import pcp_tb_pkg::*;
 
-  localparam longint unsigned TIME_STEP = 64'hFFFF_0000 << STEP_SHIFT;
+  // The scenario and its sizes are plusargs, not parameters, so that every
+  // test of this bench shares one Verilator build. They are read at the start
+  // of the stimulus block, because a variable initializer that calls a
+  // function would shift the random seeds of the processes after it.
+  // +scenario: 0 verdicts and misses, 1 r-wave class commits, 2 gate delay
+  // shortened, 3 adaptive band, 4 lead-off, 5 source switching, 6 refractory
+  // rules, 7 full record queue, 8 r-waves at or before the last one taken
+  int unsigned scenario;
+  int unsigned n_beats;
+  // local time per clock is the register's largest step shifted left by
+  // +step_shift, to compress cardiac time
+  longint unsigned time_step;
+  real coarse_per_clock;
   localparam longint unsigned MARK = 250_000_000;
   localparam int unsigned GUARD = 2_500_000;
   localparam int unsigned SETTLE = 512;
@@ -21,7 +24,6 @@ module tb_pcp_beat_classifier #(
   localparam int unsigned ADAPT_MIN = 16;
   // coarse units per millisecond and per clock
   localparam real MS = 3814.697265625;
-  localparam real COARSE_PER_CLOCK = real'(TIME_STEP) / 4294967296.0;
 
   logic clk, clk_rst_n, rst_n, tb_rst_n;
   time_t local_time;
@@ -67,7 +69,7 @@ module tb_pcp_beat_classifier #(
 
   function automatic time_t local_at(longint n);
     logic [127:0] product;
-    product = 128'(n) * 128'(TIME_STEP);
+    product = 128'(n) * 128'(time_step);
     return time_t'(product >> 16);
   endfunction
 
@@ -498,8 +500,8 @@ module tb_pcp_beat_classifier #(
   task automatic rwave_ms(real interval, bit ecg);
     int unsigned clocks;
     time_t detect;
-    clocks = int'(interval * MS / COARSE_PER_CLOCK);
-    detect = time_t'({$urandom, $urandom} % (TIME_STEP >> 16));
+    clocks = int'(interval * MS / coarse_per_clock);
+    detect = time_t'({$urandom, $urandom} % (time_step >> 16));
     if (ecg) pulse_ecg(clocks, detect);
     else pulse_trigger(clocks, detect);
   endtask
@@ -570,8 +572,15 @@ module tb_pcp_beat_classifier #(
 
   initial begin
     r_settings_t s;
+    int unsigned step_shift;
+    if (!$value$plusargs("scenario=%d", scenario)) $fatal(1, "no +scenario= given");
+    if (!$value$plusargs("beats=%d", n_beats)) n_beats = 40;
+    if (!$value$plusargs("step_shift=%d", step_shift)) step_shift = 0;
+    time_step = 64'hFFFF_0000 << step_shift;
+    coarse_per_clock = real'(time_step) / 4294967296.0;
+
     base_settings = '0;
-    if (SCENARIO >= 3 && SCENARIO <= 5) begin
+    if (scenario >= 3 && scenario <= 5) begin
       // cardiac settings in milliseconds, adaptive band
       base_settings.gate_delay = ms(200);
       base_settings.gate_count = 8;
@@ -583,7 +592,7 @@ module tb_pcp_beat_classifier #(
       base_settings.detect_latency = ms(160);
       base_settings.band_below = 20;
       base_settings.refractory = ms(200);
-      base_settings.beat_source = (SCENARIO == 4);
+      base_settings.beat_source = (scenario == 4);
     end else begin
       base_settings.gate_delay = 300;
       base_settings.gate_count = 8;
@@ -617,9 +626,9 @@ module tb_pcp_beat_classifier #(
     @(posedge clk_rst_n);
     wait_clocks(100);
 
-    case (SCENARIO)
+    case (scenario)
       0: begin
-        beats(N_BEATS);
+        beats(n_beats);
         wait_clocks(3500);
         settle();
       end
@@ -679,15 +688,15 @@ module tb_pcp_beat_classifier #(
       3: begin
         // adaptive band over a varying rhythm; the band sides change by commit
         // in the middle of a beat, and once the fixed band comes back
-        cardiac_beats(N_BEATS / 4, 0);
+        cardiac_beats(n_beats / 4, 0);
         rwave_ms(rhythm, 0);
         wait_clocks(300);
         set_band(10, 35);
-        cardiac_beats(N_BEATS / 4, 0);
+        cardiac_beats(n_beats / 4, 0);
         rwave_ms(rhythm, 0);
         wait_clocks(300);
         set_band(40, 5);
-        cardiac_beats(N_BEATS / 4, 0);
+        cardiac_beats(n_beats / 4, 0);
         rwave_ms(rhythm, 0);
         wait_clocks(300);
         s = active;
@@ -702,7 +711,7 @@ module tb_pcp_beat_classifier #(
         s.band_below = 25;
         s.band_above = 100;
         commit(s);
-        cardiac_beats(N_BEATS / 4, 0);
+        cardiac_beats(n_beats / 4, 0);
         // slow beats past the histogram range move the median to the last bin,
         // the longest walk
         for (int i = 0; i < 80; i++) rwave_ms(2100.0 + real'($urandom_range(800)), 0);
@@ -721,10 +730,10 @@ module tb_pcp_beat_classifier #(
             wait_clocks(400);
             set_band(15, 30);
           end
-          pulse_leadoff(int'(rhythm * MS / COARSE_PER_CLOCK / 2.0), span($urandom_range(4000)));
+          pulse_leadoff(int'(rhythm * MS / coarse_per_clock / 2.0), span($urandom_range(4000)));
           // a trigger of the unselected source is ignored
           pulse_trigger(20);
-          if (k % 2 == 1) pulse_leadoff(int'(300.0 * MS / COARSE_PER_CLOCK));
+          if (k % 2 == 1) pulse_leadoff(int'(300.0 * MS / coarse_per_clock));
           // lead-off longer than the histogram range on every third one
           rwave_ms((k % 3 == 0) ? 2500.0 + real'($urandom_range(3000
                    )) : 1000.0 + real'($urandom_range(800)), 1);
@@ -743,7 +752,7 @@ module tb_pcp_beat_classifier #(
         for (int k = 0; k < 6; k++) begin
           for (int i = 0; i < 20; i++) begin
             int unsigned gap;
-            gap = int'(rhythm * MS / COARSE_PER_CLOCK);
+            gap = int'(rhythm * MS / coarse_per_clock);
             rhythm = 700.0 + real'($urandom_range(500));
             fork
               pulse_trigger(gap, span($urandom_range(3000)));
@@ -800,7 +809,7 @@ module tb_pcp_beat_classifier #(
         rwave_after(SETTLE - 2);
         rwave_after(1000);
         rwave_after(SETTLE - 1);
-        for (int i = 0; i < N_BEATS; i++) begin
+        for (int i = 0; i < n_beats; i++) begin
           rwave_after($urandom_range(100, 1400), $urandom_range(50));
         end
         wait_clocks(3500);
@@ -869,7 +878,7 @@ module tb_pcp_beat_classifier #(
         record_count <= '0;
         wait_clocks(5000);
         settle();
-        beats(N_BEATS / 2);
+        beats(n_beats / 2);
         settle();
       end
     endcase
@@ -895,7 +904,7 @@ module tb_pcp_beat_classifier #(
     tb_rst_n <= 1'b1;
     model_reset();
     wait_clocks(100);
-    beats(N_BEATS / 4);
+    beats(n_beats / 4);
     wait_clocks(4000);
     settle();
     check(refractory_count == 32'(m_refractory), $sformatf(
@@ -914,8 +923,8 @@ module tb_pcp_beat_classifier #(
                SETTLE);
       check(ready_max < SETTLE, "band and reciprocal ready within RR_SETTLE");
     end
-    check(n_events >= N_BEATS / 2, "too few events");
-    case (SCENARIO)
+    check(n_events >= n_beats / 2, "too few events");
+    case (scenario)
       3: begin
         check(n_adaptive >= 200, "too few verdicts on the adaptive band");
         check(n_accepted >= 50 && n_rejected >= 50, "verdicts of one kind only");
@@ -932,7 +941,7 @@ module tb_pcp_beat_classifier #(
             "%0d commits, %0d held back for room", n_commits, n_deferred));
       default: ;
     endcase
-    finish((SCENARIO == 2) ? 100 : 4 * N_BEATS);
+    finish((scenario == 2) ? 100 : 4 * n_beats);
   end
 
 endmodule

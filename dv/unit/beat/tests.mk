@@ -30,21 +30,21 @@ TESTS += beat_missed
 beat_missed_FILES := $(UB)/classifier.f
 beat_missed_TOP := tb_pcp_beat_classifier
 beat_missed_SEED := 1
-beat_missed_ARGS := -G SCENARIO=0
+beat_missed_ARGS := +scenario=0
 beat_missed_RANDINIT :=
 
 TESTS += beat_rclass_commit
 beat_rclass_commit_FILES := $(UB)/classifier.f
 beat_rclass_commit_TOP := tb_pcp_beat_classifier
 beat_rclass_commit_SEED := 1
-beat_rclass_commit_ARGS := -G SCENARIO=1
+beat_rclass_commit_ARGS := +scenario=1
 beat_rclass_commit_RANDINIT :=
 
 TESTS += beat_gate_delay_shorten
 beat_gate_delay_shorten_FILES := $(UB)/classifier.f
 beat_gate_delay_shorten_TOP := tb_pcp_beat_classifier
 beat_gate_delay_shorten_SEED := 1
-beat_gate_delay_shorten_ARGS := -G SCENARIO=2
+beat_gate_delay_shorten_ARGS := +scenario=2
 beat_gate_delay_shorten_RANDINIT :=
 
 # rr history: bins at every bin edge and at random values, median after each
@@ -57,48 +57,48 @@ beat_history_bins_RANDINIT :=
 
 # adaptive band over 320 beats; the local time step puts about 2048 coarse
 # units in a clock, so cardiac intervals of a second take about 1,900 clocks
-BEAT_CARDIAC_STEP := -G STEP_SHIFT=11
+BEAT_CARDIAC_STEP := +step_shift=11
 
 TESTS += beat_adaptive_band
 beat_adaptive_band_FILES := $(UB)/classifier.f
 beat_adaptive_band_TOP := tb_pcp_beat_classifier
 beat_adaptive_band_SEED := 1
-beat_adaptive_band_ARGS := -G SCENARIO=3 -G N_BEATS=320 $(BEAT_CARDIAC_STEP)
+beat_adaptive_band_ARGS := +scenario=3 +beats=320 $(BEAT_CARDIAC_STEP)
 beat_adaptive_band_RANDINIT :=
 
 TESTS += beat_adaptive_band_2
 beat_adaptive_band_2_FILES := $(UB)/classifier.f
 beat_adaptive_band_2_TOP := tb_pcp_beat_classifier
 beat_adaptive_band_2_SEED := 2
-beat_adaptive_band_2_ARGS := -G SCENARIO=3 -G N_BEATS=320 $(BEAT_CARDIAC_STEP)
+beat_adaptive_band_2_ARGS := +scenario=3 +beats=320 $(BEAT_CARDIAC_STEP)
 beat_adaptive_band_2_RANDINIT := pcp_beat_classifier
 
 TESTS += beat_leadoff
 beat_leadoff_FILES := $(UB)/classifier.f
 beat_leadoff_TOP := tb_pcp_beat_classifier
 beat_leadoff_SEED := 1
-beat_leadoff_ARGS := -G SCENARIO=4 -G N_BEATS=60 $(BEAT_CARDIAC_STEP)
+beat_leadoff_ARGS := +scenario=4 +beats=60 $(BEAT_CARDIAC_STEP)
 beat_leadoff_RANDINIT :=
 
 TESTS += beat_source_switch
 beat_source_switch_FILES := $(UB)/classifier.f
 beat_source_switch_TOP := tb_pcp_beat_classifier
 beat_source_switch_SEED := 1
-beat_source_switch_ARGS := -G SCENARIO=5 -G N_BEATS=60 $(BEAT_CARDIAC_STEP)
+beat_source_switch_ARGS := +scenario=5 +beats=60 $(BEAT_CARDIAC_STEP)
 beat_source_switch_RANDINIT :=
 
 TESTS += beat_refractory
 beat_refractory_FILES := $(UB)/classifier.f
 beat_refractory_TOP := tb_pcp_beat_classifier
 beat_refractory_SEED := 1
-beat_refractory_ARGS := -G SCENARIO=6
+beat_refractory_ARGS := +scenario=6
 beat_refractory_RANDINIT :=
 
 TESTS += beat_commit_room
 beat_commit_room_FILES := $(UB)/classifier.f
 beat_commit_room_TOP := tb_pcp_beat_classifier
 beat_commit_room_SEED := 1
-beat_commit_room_ARGS := -G SCENARIO=7
+beat_commit_room_ARGS := +scenario=7
 beat_commit_room_RANDINIT :=
 
 # r-waves timed at or before the last one taken, also right after a commit
@@ -107,7 +107,7 @@ TESTS += beat_refractory_earlier
 beat_refractory_earlier_FILES := $(UB)/classifier.f
 beat_refractory_earlier_TOP := tb_pcp_beat_classifier
 beat_refractory_earlier_SEED := 1
-beat_refractory_earlier_ARGS := -G SCENARIO=8
+beat_refractory_earlier_ARGS := +scenario=8
 beat_refractory_earlier_RANDINIT :=
 
 # gate tagger

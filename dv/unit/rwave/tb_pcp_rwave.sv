@@ -3,10 +3,6 @@ module tb_pcp_rwave #(
     parameter bit CHECK_FILTER = 1'b0,
     parameter bit CHECK_DETECT = 1'b1,
     parameter int unsigned REFRACTORY = 762939,
-    parameter int unsigned MIN_RWAVES = 0,
-    parameter int unsigned MIN_LEADOFF = 0,
-    parameter int unsigned RELEARN = 0,
-    parameter int unsigned MIN_ABOVE = 0,
     parameter int MAX_SAMPLES = 80000,
     parameter int MAX_BEATS = 200
 );
@@ -478,10 +474,19 @@ module tb_pcp_rwave #(
     end
   end
 
+  // The closing counts are plusargs, not parameters, so that the tests share
+  // one Verilator build: +min_rwaves, +min_leadoff, +relearn and +min_above.
   initial begin
     wait (done_sending);
     begin
       int required, found;
+      int min_rwaves, min_leadoff, relearn, min_above;
+      if (!$value$plusargs("min_rwaves=%d", min_rwaves)) min_rwaves = 0;
+      if (!$value$plusargs("min_leadoff=%d", min_leadoff)) min_leadoff = 0;
+      if (!$value$plusargs("relearn=%d", relearn)) relearn = 0;
+      if (!$value$plusargs("min_above=%d", min_above)) min_above = 0;
+      $display("closing counts: r-waves %0d, lead-offs %0d, relearn %0d, above %0d", min_rwaves,
+               min_leadoff, relearn, min_above);
       required = 0;
       found = 0;
       for (int i = 0; i < n_beats; i++) begin
@@ -512,14 +517,14 @@ module tb_pcp_rwave #(
         );
       check(record == n_samples, "every sample gave a filtered record");
       if (CHECK_DETECT) check(found == required, "every required beat reported");
-      check(rwaves >= int'(MIN_RWAVES), $sformatf("at least %0d r-waves", MIN_RWAVES));
+      check(rwaves >= min_rwaves, $sformatf("at least %0d r-waves", min_rwaves));
       if (CHECK_DETECT)
         check(100 * within_ms >= 99 * (rwaves - extras), "99% of r-waves within 1 ms");
       check(counts[0] == rwaves, "RWAVES count");
       check(refined == rwaves, "every r-wave's refinement checked");
-      check(leadoffs >= int'(MIN_LEADOFF), "lead-off reports");
-      check(int'(counts[1]) == RELEARN, "RELEARN count");
-      check(above_count >= int'(MIN_ABOVE), "metric above the threshold often enough");
+      check(leadoffs >= min_leadoff, "lead-off reports");
+      check(int'(counts[1]) == relearn, "RELEARN count");
+      check(above_count >= min_above, "metric above the threshold often enough");
       finish(1);
     end
   end

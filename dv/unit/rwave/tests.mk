@@ -24,7 +24,7 @@ RWAVE_TESTS += rwave_ncc_basic
 rwave_ncc_basic_FILES := $(UR)/rwave.f
 rwave_ncc_basic_TOP := tb_pcp_rwave
 rwave_ncc_basic_SEED := 1
-rwave_ncc_basic_ARGS := +vectors=$(BUILD)/rwave/basic -G MIN_RWAVES=20 -G MIN_ABOVE=20
+rwave_ncc_basic_ARGS := +vectors=$(BUILD)/rwave/basic +min_rwaves=20 +min_above=20
 rwave_ncc_basic_RANDINIT :=
 
 # a pacing spike and a tall T-wave in every refractory period
@@ -32,7 +32,7 @@ RWAVE_TESTS += rwave_refractory
 rwave_refractory_FILES := $(UR)/rwave.f
 rwave_refractory_TOP := tb_pcp_rwave
 rwave_refractory_SEED := 1
-rwave_refractory_ARGS := +vectors=$(BUILD)/rwave/refractory -G MIN_RWAVES=20
+rwave_refractory_ARGS := +vectors=$(BUILD)/rwave/refractory +min_rwaves=20
 rwave_refractory_RANDINIT :=
 
 # a run of ectopic beats after the template is learned
@@ -40,7 +40,7 @@ RWAVE_TESTS += rwave_ectopic_run
 rwave_ectopic_run_FILES := $(UR)/rwave.f
 rwave_ectopic_run_TOP := tb_pcp_rwave
 rwave_ectopic_run_SEED := 1
-rwave_ectopic_run_ARGS := +vectors=$(BUILD)/rwave/ectopic -G MIN_RWAVES=20
+rwave_ectopic_run_ARGS := +vectors=$(BUILD)/rwave/ectopic +min_rwaves=20
 rwave_ectopic_run_RANDINIT :=
 
 # amplitude down by ten in mid-run
@@ -48,7 +48,7 @@ RWAVE_TESTS += rwave_gain_step
 rwave_gain_step_FILES := $(UR)/rwave.f
 rwave_gain_step_TOP := tb_pcp_rwave
 rwave_gain_step_SEED := 1
-rwave_gain_step_ARGS := +vectors=$(BUILD)/rwave/gain -G MIN_RWAVES=25
+rwave_gain_step_ARGS := +vectors=$(BUILD)/rwave/gain +min_rwaves=25
 rwave_gain_step_RANDINIT :=
 
 # lead-off for one second, its report, silence and recovery with the template kept
@@ -56,7 +56,7 @@ RWAVE_TESTS += rwave_leadoff
 rwave_leadoff_FILES := $(UR)/rwave.f
 rwave_leadoff_TOP := tb_pcp_rwave
 rwave_leadoff_SEED := 1
-rwave_leadoff_ARGS := +vectors=$(BUILD)/rwave/leadoff -G MIN_RWAVES=25 -G MIN_LEADOFF=1 -G RELEARN=1
+rwave_leadoff_ARGS := +vectors=$(BUILD)/rwave/leadoff +min_rwaves=25 +min_leadoff=1 +relearn=1
 rwave_leadoff_RANDINIT :=
 
 # the same with random start values in the detector's flops
@@ -64,7 +64,7 @@ RWAVE_TESTS += rwave_leadoff_randinit
 rwave_leadoff_randinit_FILES := $(UR)/rwave.f
 rwave_leadoff_randinit_TOP := tb_pcp_rwave
 rwave_leadoff_randinit_SEED := 2
-rwave_leadoff_randinit_ARGS := +vectors=$(BUILD)/rwave/leadoff -G MIN_RWAVES=25 -G MIN_LEADOFF=1 -G RELEARN=1
+rwave_leadoff_randinit_ARGS := +vectors=$(BUILD)/rwave/leadoff +min_rwaves=25 +min_leadoff=1 +relearn=1
 rwave_leadoff_randinit_RANDINIT := pcp_rwave_detector
 
 # lead-offs 55 ms and 150 ms after a beat, whose R-waves must be reported
@@ -72,7 +72,7 @@ RWAVE_TESTS += rwave_leadoff_beat
 rwave_leadoff_beat_FILES := $(UR)/rwave.f
 rwave_leadoff_beat_TOP := tb_pcp_rwave
 rwave_leadoff_beat_SEED := 1
-rwave_leadoff_beat_ARGS := +vectors=$(BUILD)/rwave/leadoff_beat -G MIN_RWAVES=30 -G MIN_LEADOFF=2 -G RELEARN=2
+rwave_leadoff_beat_ARGS := +vectors=$(BUILD)/rwave/leadoff_beat +min_rwaves=30 +min_leadoff=2 +relearn=2
 rwave_leadoff_beat_RANDINIT :=
 
 TESTS += $(RWAVE_TESTS)
