@@ -22,9 +22,14 @@ SIM_RANDINIT  = --two-state=random:$(1) --two-state-module $(2)
 # -O1 but had not ended after 2.0 at -O0, so the Makefile builds it at -O1.
 # -MAKEFLAGS replaces the flags that verilator gives the C++ make, its -j among
 # them, so the job count is passed again here.
+# Every build compiles Verilator's own runtime with the same flags, about 21
+# processor seconds at -O0, so the C++ goes through ccache, with one cache for
+# the builds under build/. Without ccache the builds run as before.
 VL_OPT ?= -O0
+VL_OBJCACHE := $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR := $(BUILD)/verilator/ccache
 VERILATOR_BUILD = verilator --binary --timing --assert --timescale 1ns/1ps --quiet-exit \
-                  -MAKEFLAGS "-j $(VL_JOBS) OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)"
+                  -MAKEFLAGS "-j $(VL_JOBS) OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT) OBJCACHE=$(VL_OBJCACHE)"
 
 # lint
 VERILATOR_LINT := verilator --lint-only -Wall --quiet
