@@ -25,9 +25,13 @@ SIM_RANDINIT  = --two-state=random:$(1) --two-state-module $(2)
 # Every build compiles Verilator's own runtime with the same flags, about 21
 # processor seconds at -O0, so the C++ goes through ccache, with one cache for
 # the builds under build/. Without ccache the builds run as before.
+# CCACHE_DEPEND takes a miss's headers from the -MMD list rather than running
+# the preprocessor again (7.8 s on the largest file of tb_top), so a changed
+# system header needs make clean.
 VL_OPT ?= -O0
 VL_OBJCACHE := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR := $(BUILD)/verilator/ccache
+export CCACHE_DEPEND := 1
 VERILATOR_BUILD = verilator --binary --timing --assert --timescale 1ns/1ps --quiet-exit \
                   -MAKEFLAGS "-j $(VL_JOBS) OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT) OBJCACHE=$(VL_OBJCACHE)"
 
