@@ -82,6 +82,7 @@ clock: ['i_clk']
 reset: {i_rst_n: 0}
 reset_cycles: 2
 ${EQUIV_UNSET_REGISTERS:+unset_registers: $EQUIV_UNSET_REGISTERS}
+${EQUIV_REGISTERS:+registers: $EQUIV_REGISTERS}
 hints: ['in/stages']
 threads: $LAYOUT_CORES
 budget_wall_s: ${EQUIV_WALL:-3600}

@@ -2,6 +2,7 @@
 # equivalence check of the routed netlist (tools/layout.sh)
 export FLOW_HOME ?= /opt/orfs/flow
 LAYOUT_RUN = LAYOUT_CORES=$(LAYOUT_CORES) EQUIV_UNSET_REGISTERS=$(EQUIV_UNSET_$(2)) \
+             EQUIV_REGISTERS=$(EQUIV_REGISTERS_$(2)) \
              LAYOUT_SYNTH_FLAGS="$(LAYOUT_SYNTH_$(2))" tools/layout.sh $(1) $(2) $(3) $(4) $(5)
 
 # Without --keep-power-up gatesyn gives the merge's unreset queue registers a
@@ -12,6 +13,12 @@ LAYOUT_RUN = LAYOUT_CORES=$(LAYOUT_CORES) EQUIV_UNSET_REGISTERS=$(EQUIV_UNSET_$(
 # chosen_after_reset. With every register kept the merge has three times the
 # cells, and the check passes in minutes without that key.
 LAYOUT_SYNTH_pcp_merge := --keep-power-up
+
+# eqcheck with free registers found no answer on the coincidence unit within
+# an hour, twice. With every register kept in synthesis and registers paired
+# by name, the job is a check of the logic between registers, and it decides.
+LAYOUT_SYNTH_pcp_coinc := --keep-power-up
+EQUIV_REGISTERS_pcp_coinc := paired
 
 # DRC and LVS of a routed unit with the PDK's KLayout decks (tools/signoff.sh)
 export KLAYOUT_TECH ?= $(PDK_ROOT)/ihp-sg13g2/libs.tech/klayout/tech
