@@ -190,7 +190,8 @@ module pcp_coinc_decide
         bank[b] = (s < int'(LINE_SLOTS)) ? i_line_state[s] : '0;
       end
       if (read_record_r[k].item.kind == ITEM_DELAYED)
-        read_opener[k] = bank[read_record_r[k].line[LINE_ID_W-1:BANK_SHIFT]];
+        read_opener[k] = (int'(read_record_r[k].line[LINE_ID_W-1:BANK_SHIFT]) < int'(BANKS)) ?
+            bank[read_record_r[k].line[LINE_ID_W-1:BANK_SHIFT]] : '0;
       else read_opener[k] = i_slot_state[SLOT_W'(read_record_r[k].opener)];
     end
   end

@@ -368,7 +368,10 @@ module pcp_coinc_enum
       line_data_t opener;
       record_t record;
       record = read_record_r[k];
-      opener = read_bank_r[k][record.line[LINE_ID_W-1:BANK_SHIFT]];
+      // a line past the last bank reads 0, not x, so that the netlist pairs with
+      // the RTL register by register
+      opener = (int'(record.line[LINE_ID_W-1:BANK_SHIFT]) < int'(BANKS)) ?
+          read_bank_r[k][record.line[LINE_ID_W-1:BANK_SHIFT]] : '0;
       if (record.item.kind == ITEM_DELAYED) begin
         record.item = out_pair(1'b1, opener.tag, opener.start, opener.crystal, record.item.stamp,
                                read_crystal_r[k]);
