@@ -29,44 +29,48 @@ Failing tests and unmet targets
    * - Test or target
      - Reason
    * - Coincidence unit at 64 MHz in synthesis
-     - The unit misses the clock in synthesis after four attempts: the cut of
+     - The unit misses the clock in synthesis after five attempts: the cut of
        its match stages, the redesign of its delayed match (credits from
        registered counts, free slots offered a clock ahead, the lane 1 stall
        from registered terms) together with the restaged enumeration and
-       decision, and a hand-over queue in front of the delayed match with its
-       two oldest items in flops. The best figure is that of the present RTL,
-       with the redesigned delayed match: alone (``make synth-units
+       decision, a hand-over queue in front of the delayed match with its
+       two oldest items in flops, and that queue together with each delayed
+       window's score update applied a clock later from registered take and
+       win bits. The figure kept is that of the present RTL, with the
+       redesigned delayed match: alone (``make synth-units
        SYNTH_UNITS=pcp_coinc BUILDS=small``) 370,210 cells,
        5.06 mm\ :sup:`2` and a worst slack of -0.26 ns on 78 of 42,337
        endpoints, 66 cells deep, every one a bit of the list of open delayed
        windows, reached from the read pointer of the queue in front of the
-       delayed match through the window compares and the list shift. Inside
-       pcp_top (``make synth``) it misses by 0.85 ns on 300 endpoints in the
-       small build and by 1.19 ns on 603 in the full-size default build on
-       the present RTL (0.60 ns and 1.04 ns in the small build and 1.19 ns in
-       the default build in runs before the last changes to other units), all
-       in the same list update, so the default build does not meet 64 MHz. The fourth attempt took the queue's read pointer off the
-       worst paths but gave -0.43 ns on 107 endpoints alone and -1.20 ns and
-       -1.47 ns inside the small and default builds, from the list's valid
-       bits through the refill, the window compares and the OPEN_MAX limit
-       into the scores, so it was not kept. Applying each window's score
-       update a clock later from registered take and win bits, so that the
-       OPEN_MAX limit no longer feeds the scores in the same clock, is what
-       is left to try. Every other unit meets the clock in both builds. The
-       router's own timing of the routed unit (``make pnr``, below) has no
-       negative setup slack at the slow corner.
+       delayed match through the window compares and the list shift. That
+       run was made before the opener reads of the enumeration and the
+       decision were given 0 for a line past the last bank, and has not been
+       repeated since. Inside pcp_top (``make synth``) it misses by 0.85 ns
+       on 300 endpoints in the small build and by 1.19 ns on 603 in the
+       full-size default build, all in the same list update, so the default
+       build does not meet 64 MHz. The fourth attempt gave -0.43 ns alone
+       and -1.20 ns and -1.47 ns inside the small and default builds. The
+       fifth met the clock alone by only +0.0021 ns (372,589 cells, no
+       failing endpoint of 42,533), far inside the spread of slack between
+       runs, and missed by 1.35 ns on 57 endpoints inside the small build,
+       from the list's valid bits through the refill, the window compares,
+       the OPEN_MAX limit and the list shift into the list's dead bits. Six
+       further cuts on top of it missed alone by 0.48 to 2.10 ns. Neither
+       of the last two was kept, so the refill, the window compares and the
+       OPEN_MAX rank of the delayed match remain the limit. Every other unit
+       meets the clock in both builds. The router's own timing of the routed
+       unit (``make pnr``, below) has no negative setup slack at the slow
+       corner.
    * - Layout of the coincidence unit
-     - ``make pnr-pcp_coinc`` routes the unit whole (438,141 cells,
-       5.74 mm\ :sup:`2`, 44 minutes on two cores, 3.9 GB) with every net
-       routed, no router DRC violation and no negative setup or hold slack at
-       either corner (setup +3.84 ns slow, hold +0.118 ns fast), but the
-       equivalence check of its routed netlist ended at its limit of an hour
-       without an answer, so the unit does not pass ``make pnr``. The merge
-       failed the same way until its synthesis kept every register (see
-       Layout of the merge). A second layout of the unit with every register
-       kept in synthesis (367,170 cells after synthesis) was routed, and its
-       equivalence check had run for over 35 minutes without an answer when
-       this revision was closed, so no result of it is recorded.
+     - The unit is synthesized for layout with every register kept, and the
+       equivalence check of its routed netlist pairs the registers by name.
+       With the pairing left to the checker, the check ended without an
+       answer at its hour, twice. A check that pairs registers also tries
+       states that the design never reaches, so the opener reads of the
+       enumeration and the decision, whose 2-bit bank index can name a
+       fourth bank that does not exist, now give 0 there instead of an
+       unknown value. ``make pnr-pcp_coinc`` passes on that RTL (see the
+       results in the README).
    * - Margin of the R-wave detector
      - Outside the coincidence unit the R-wave detector has the least margin
        in ``make synth BUILDS=small``: +0.69 ns on the present RTL, +0.48 ns
@@ -319,6 +323,14 @@ Weaknesses
        density does not decide the result. The antenna rules and the deck's
        extra rules (beyond pcp_trigger) were not run. The KLayout runs of
        pcp_ecg_frontend are of its layout before its last RTL change.
+       The PDK's decks cannot take the SRAM macro as a black box. A copy of
+       the LVS deck that empties the macro in both netlists matched
+       pcp_crystal_table, top cell included, and reported a mismatch when
+       two of the macro's address pins were swapped in the schematic, but
+       ``make signoff`` does not use such a copy. A run on pcp_config was
+       stopped after 11 minutes on two cores, with three of the main
+       deck's tables done and no violation, so pcp_config and the larger
+       units have no KLayout result.
    * - Cover points not hit in ``make ci``
      - Three points of ``dv/top/tb_top_cover.sv`` are hit by no top-level run
        of ``make ci`` and are listed in ``COVER_KNOWN_MISS``.

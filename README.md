@@ -143,12 +143,12 @@ The tools that run each step, and their versions, are listed in
 | Line and branch coverage of rtl/ | 98.2 % of lines and 96.8 % of branches overall, every unit at 91 % or more of each (the coincidence unit at 100 % of lines and 99.1 % of branches) | `make coverage` |
 | Cover points of the test plan | 42 of 45 hit; c_wrap_open_prompt, c_wrap_open_delayed and c_verdict_lead_off are not hit in CI (listed) | `make coverage` |
 | Top-level tests under Verilator | top_smoke, top_random and top_registers pass on the 4-sector build with coverage counters | `make test-verilator` |
-| Coincidence unit alone at 64 MHz, slow corner | 370,210 cells, 5.06 mm², clock missed by 0.26 ns on 78 of 42,337 endpoints, all in the list update of the open delayed windows (listed); a fourth attempt, not kept, gave -0.43 ns | `make synth-units` (pcp_coinc) |
+| Coincidence unit alone at 64 MHz, slow corner | 370,210 cells, 5.06 mm², clock missed by 0.26 ns on 78 of 42,337 endpoints, all in the list update of the open delayed windows, on the RTL before the bank-read guard of the opener reads (listed); a fourth attempt gave -0.43 ns and a fifth +0.0021 ns alone but -1.35 ns inside the small build, neither kept | `make synth-units` (pcp_coinc) |
 | Ingress alone at 64 MHz | +2.29 ns (small build), +2.36 ns (default build) | `make synth-units` (pcp_ingress) |
 | Synthesis at 64 MHz, slow corner, small build | 808,085 cells, 13.71 mm², clock missed by 0.85 ns on 300 endpoints, all in the coincidence unit's list of open delayed windows (listed); every other unit meets, the R-wave detector with the least margin (+0.69 ns) | `make synth` |
 | Synthesis at 64 MHz, slow corner, default build (16 sectors, 2,048 crystals, 32 gates) | 1,273,848 cells, 27.82 mm², clock missed by 1.19 ns on 603 endpoints, all in the coincidence unit (listed); every other unit meets, the R-wave filter with the least margin (+0.70 ns) | `make synth` |
-| Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 14 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL, the largest pcp_merge (113,390 cells with every register kept, setup +2.57 ns slow, hold +0.18 ns fast); pcp_coinc routed whole with no router DRC violation and no negative slack (438,141 cells, 5.74 mm², setup +3.84 ns slow, hold +0.118 ns fast), but its equivalence check ended without an answer in its hour (listed); every unit on the RTL of its row in syn/README.rst, the present RTL | `make pnr` (run unit by unit as `make pnr-UNIT`) |
-| KLayout DRC and LVS of the routed units | pcp_trigger, pcp_timebase, pcp_ecg_frontend and pcp_listmode_fmt clean with LVS matching; pcp_crystal_table fails inside the PDK's SRAM macro; global density rules fail on every unit checked, which carry no fill; the other units not run (listed) | `make signoff` |
+| Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 15 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL; the largest is pcp_coinc (435,412 cells, 5.73 mm², setup +3.17 ns slow, hold +0.146 ns fast, every register kept in its synthesis and paired by name in the check), then pcp_merge (113,390 cells with every register kept, setup +2.57 ns slow, hold +0.18 ns fast); every unit on the RTL of its row in syn/README.rst, the present RTL | `make pnr` (run unit by unit as `make pnr-UNIT`, pcp_coinc with `LAYOUT_CORES=2`) |
+| KLayout DRC and LVS of the routed units | pcp_trigger, pcp_timebase, pcp_ecg_frontend and pcp_listmode_fmt clean with LVS matching; pcp_crystal_table fails inside the PDK's SRAM macro; global density rules fail on every unit checked, which carry no fill; pcp_config stopped unfinished and the other units not run (listed) | `make signoff` |
 | Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks, on the present RTL; top_random, top_reset_mid and top_registers passed on the RTL before the last timing changes of the ingress, beat classifier and R-wave units | `make netlist-smoke`, `make netlist-test-NAME` |
 | Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks, on the present RTL; an inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make netlist-reset`, `make netlist-smoke-fault`, `make netlist-reset-fault` |
 | CI run (`make ci` through `.ci/run`, clean clone, 8 cores) | passed in 31 min 58 s and 166.8 processor minutes (test 66.2, formal 31.2, coverage 29.0, test-verilator 25.1, mutants 11.9, lint 3.0, elab 0.5), beside `make long` and a layout on about five cores; the aim of about 150 processor minutes is missed (listed) | `make ci` |
