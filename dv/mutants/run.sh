@@ -9,6 +9,9 @@ history=dv/mutants/history.tsv
 out=$root/build/mutants
 jobs=${MUTANT_JOBS:-2}
 max_waivers=2
+# a proof's wall-clock limit, with room for a loaded machine, since the longest
+# proof takes about 500 s of processor time
+proof_limit=1800
 
 # the runs on copies never share a result
 unset TEST_ONCE TEST_TIMEOUT
@@ -106,7 +109,7 @@ prove() {
       cp "$proof" "$dir/equiv/proof.eqy"
       (
         cd "$dir/equiv" || exit 2
-        timeout --kill-after=10 900 eqy -f proof.eqy -j 1 >proof.log 2>&1
+        timeout --kill-after=10 "$proof_limit" eqy -f proof.eqy -j 1 >proof.log 2>&1
         rc=$?
         times >proof.times
         exit $rc
@@ -117,7 +120,7 @@ prove() {
       cp "$proof" "$dir/equiv/proof.sby"
       (
         cd "$dir/equiv" || exit 2
-        timeout --kill-after=10 900 sby -f proof.sby >proof.log 2>&1
+        timeout --kill-after=10 "$proof_limit" sby -f proof.sby >proof.log 2>&1
         rc=$?
         times >proof.times
         exit $rc
@@ -129,7 +132,7 @@ prove() {
       cp "$proof" "$dir/equiv/proof.py"
       (
         cd "$dir/equiv" || exit 2
-        PYTHONDONTWRITEBYTECODE=1 PROOF_LIB=$root/dv/mutants/equiv timeout --kill-after=10 900 yosys -q -l proof.log -y proof.py >/dev/null 2>&1
+        PYTHONDONTWRITEBYTECODE=1 PROOF_LIB=$root/dv/mutants/equiv timeout --kill-after=10 "$proof_limit" yosys -q -l proof.log -y proof.py >/dev/null 2>&1
         rc=$?
         times >proof.times
         [[ $rc -eq 0 && $(cat status 2>/dev/null) == PASS ]]
@@ -217,7 +220,7 @@ run_one() {
   echo "$result" >"$dir/result"
 }
 export -f run_one baseline prove
-export out root
+export out root proof_limit
 
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r id file line old new kind test waiver <<<"$row"
