@@ -2,9 +2,10 @@
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_LIMIT := 1500
 PROGRESS_TASKS := progress stale invariant reach
+ORDER_TASKS := lemmas parts deep
 
 .PHONY: formal formal-merge formal-epoch formal-progress $(addprefix formal-progress-,$(PROGRESS_TASKS)) \
-        formal-progress-order
+        formal-progress-order $(addprefix formal-progress-,$(ORDER_TASKS))
 
 -include dv/formal/coinc/coinc.mk
 
@@ -16,10 +17,8 @@ formal-merge formal-epoch: formal-%:
 # the tasks of the progress check run side by side under -j
 formal-progress: $(addprefix formal-progress-,$(PROGRESS_TASKS))
 
-$(addprefix formal-progress-,$(PROGRESS_TASKS)): formal-progress-%:
+$(addprefix formal-progress-,$(PROGRESS_TASKS) $(ORDER_TASKS)): formal-progress-%:
 	@dv/formal/run_sby.sh dv/formal/merge/progress.sby $(FORMAL_OUT)/progress-$* $(FORMAL_LIMIT) $*
 
-# The order lemmas' k-induction stays out of make formal until it ends in a
-# proof (doc/formal.rst).
-formal-progress-order:
-	@dv/formal/run_sby.sh dv/formal/merge/progress.sby $(FORMAL_OUT)/progress-order $(FORMAL_LIMIT) order
+# the three steps of the order proof, also side by side
+formal-progress-order: $(addprefix formal-progress-,$(ORDER_TASKS))

@@ -50,6 +50,14 @@ module pcp_merge_progress_formal
 `ifdef START_FREE
   logic rst_n;
   assign rst_n = 1'b1;
+`elsif ORDER_STEP
+  // The order tasks start from any state, reset or not, so no register keeps
+  // an initial value.
+  logic rst_n;
+
+  always_ff @(posedge i_clk) begin
+    rst_n <= 1'b1;
+  end
 `else
   logic rst_n = 1'b0;
 
@@ -58,8 +66,13 @@ module pcp_merge_progress_formal
   end
 `endif
 
+`ifdef ORDER_STEP
+  logic first_r;
+  logic started_r;
+`else
   logic first_r = 1'b1;
   logic started_r = 1'b0;
+`endif
 
   always_ff @(posedge i_clk) begin
     started_r <= rst_n;
@@ -258,7 +271,11 @@ module pcp_merge_progress_formal
   end
 
   // still clocks seen since the first clock, for a free start
+`ifdef ORDER_STEP
+  logic [N_SECTORS-1:0][3:0] seen_r;
+`else
   logic [N_SECTORS-1:0][3:0] seen_r = '0;
+`endif
   logic [N_SECTORS-1:0] seen_full;
 
   always_comb begin
@@ -768,6 +785,315 @@ module pcp_merge_progress_formal
     end
   end
 
+`endif
+
+`ifdef ORDER_STEP
+  // One step from any state: the clock marked by hypothesis_r meets every
+  // invariant, lemma and the stale rule, and the next clock must meet each of
+  // them again. This register alone keeps an initial value.
+  logic hypothesis_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    hypothesis_r <= 1'b0;
+  end
+
+  always_comb begin
+    if (hypothesis_r && rst_n) begin
+      assume (counts_ok && sorted_ok && heap_ok && window_ok && frontier_ok && guard_ok &&
+          mark_ok && promise_ok && stale_ok && pending_ok && taken_ok && stale_lead_ok &&
+          deep_ok && ahead_ok && held_bound_ok && future_bound_ok && floor_ok && cand_ok &&
+          out_ok && newest_ok && (stale_rise & ~horizon_reached) == '0);
+    end
+  end
+
+  // the same lemmas cut per node, sector and lower queue
+  logic [PRESENT_NODES-1:0] node_held;
+  logic [PRESENT_NODES-1:0] node_heap;
+  logic [PRESENT_NODES-1:0] node_future;
+  logic [PRESENT_NODES-1:0] node_frontier;
+  logic [PRESENT_NODES-1:0] node_stale;
+  logic [PRESENT_NODES-1:0] node_cand;
+  logic [PRESENT_NODES-1:0] node_out;
+  logic [PRESENT_NODES-1:0] node_taken;
+  logic [N_SECTORS-1:0] leaf_future;
+  logic [N_SECTORS-1:0] leaf_frontier;
+  logic [N_SECTORS-1:0] leaf_stale;
+  logic [N_SECTORS-1:0] leaf_cand;
+  logic [N_SECTORS-1:0] leaf_out;
+  logic [N_SECTORS-1:0] later_cand;
+  logic [N_SECTORS-1:0] later_frontier;
+  logic [N_SECTORS-1:0] later_out;
+  logic [PRESENT_NODES-1:0][PRESENT_NODES-1:0] deep_node;
+  logic [PRESENT_NODES-1:0][N_SECTORS-1:0] deep_leaf;
+  logic [PRESENT_NODES-1:0][N_SECTORS-1:0] ahead_sector;
+  logic bound_shape;
+  logic [9:0] taken_part;
+
+  function automatic logic lane_single(int l);
+    return dut.valid_r[l] && dut.items_r[l].kind == ITEM_SINGLE;
+  endfunction
+
+  function automatic logic [8:0] lane_key(int l);
+    return {order_of(dut.items_r[l].stamp), dut.items_r[l].sector[1:0]};
+  endfunction
+
+  // held singles
+  always_comb begin
+    node_held = '1;
+    node_heap = '1;
+    node_frontier = '1;
+    node_stale = '1;
+    node_cand = '1;
+    node_out = '1;
+    node_taken = '1;
+    leaf_frontier = '1;
+    leaf_stale = '1;
+    leaf_cand = '1;
+    leaf_out = '1;
+    deep_node = '1;
+    deep_leaf = '1;
+    ahead_sector = '1;
+    taken_part[2:0] = '1;
+    for (int n = 0; n < PRESENT_NODES; n++) begin
+      for (int i = 0; i < NODE_DEPTH; i++) begin
+        if (i < 32'(node_count[n])) begin
+          node_frontier[n] &= order_of(dut.frontier_r) < order_of(node_entry[n][i].single.stamp);
+          if (stale_prev_r == '1) begin
+            node_stale[n] &= order_of(node_entry[n][i].single.stamp) <= lead_order;
+          end
+          if (dut.cand_valid_r) begin
+            node_cand[n] &= order_of(node_entry[n][i].single.stamp) > order_of(dut.cand_r);
+          end
+          for (int l = 0; l < 2; l++) begin
+            if (lane_single(l)) begin
+              node_out[n] &= lane_key(l) <= key_of(node_entry[n][i]);
+            end
+          end
+          node_taken[n] &= order_of(node_entry[n][i].single.stamp) <=
+              u_env.taken_r[node_entry[n][i].sector[1:0]];
+          taken_part[0] &= below(NODE_ID[n], LEAF_BASE + 32'(node_entry[n][i].sector));
+          for (int d = 0; d < PRESENT_NODES; d++) begin
+            if (below(NODE_ID[n], NODE_ID[d])) begin
+              for (int j = 0; j < NODE_DEPTH; j++) begin
+                if (j < 32'(node_count[d])) begin
+                  deep_node[n][d] &= key_of(node_entry[n][i]) <= key_of(node_entry[d][j]);
+                end
+              end
+            end
+            if (NODE_ID[d] / 2 == NODE_ID[n] && node_count[d] != '0) begin
+              node_heap[n] &= key_of(node_entry[n][i]) <= key_of(node_entry[d][0]);
+            end
+          end
+          for (int s = 0; s < N_SECTORS; s++) begin
+            if (below(NODE_ID[n], LEAF_BASE + s)) begin
+              ahead_sector[n][s] &= key_of(node_entry[n][i]) <= {future[s], 2'(s)};
+              for (int j = 0; j < LEAF_DEPTH; j++) begin
+                if (j < 32'(leaf_count[s])) begin
+                  deep_leaf[n][s] &= key_of(node_entry[n][i]) <= key_of(leaf_entry[s][j]);
+                end
+              end
+            end
+            if ((LEAF_BASE + s) / 2 == NODE_ID[n] && leaf_count[s] != '0) begin
+              node_heap[n] &= key_of(node_entry[n][i]) <= key_of(leaf_entry[s][0]);
+            end
+          end
+        end
+      end
+      for (int d = 0; d < PRESENT_NODES; d++) begin
+        if (below(NODE_ID[n], NODE_ID[d])) begin
+          for (int j = 0; j < NODE_DEPTH; j++) begin
+            if (j < 32'(node_count[d])) begin
+              node_held[n] &= (dut.bound[NODE_ID[n]].valid && respects(
+                  {order_of(node_entry[d][j].single.stamp), node_entry[d][j].sector},
+                  dut.bound[NODE_ID[n]])) || fresh(dut.bound[NODE_ID[n]], NODE_HEIGHT[n]);
+            end
+          end
+        end
+      end
+    end
+    for (int s = 0; s < N_SECTORS; s++) begin
+      for (int j = 0; j < LEAF_DEPTH; j++) begin
+        if (j < 32'(leaf_count[s])) begin
+          leaf_frontier[s] &= order_of(dut.frontier_r) < order_of(leaf_entry[s][j].single.stamp);
+          if (stale_prev_r == '1) begin
+            leaf_stale[s] &= order_of(leaf_entry[s][j].single.stamp) <= lead_order;
+          end
+          if (dut.cand_valid_r) begin
+            leaf_cand[s] &= order_of(leaf_entry[s][j].single.stamp) > order_of(dut.cand_r);
+          end
+          for (int l = 0; l < 2; l++) begin
+            if (lane_single(l)) begin
+              leaf_out[s] &= lane_key(l) <= key_of(leaf_entry[s][j]);
+            end
+          end
+          taken_part[1] &= order_of(leaf_entry[s][j].single.stamp) <= u_env.taken_r[s];
+          for (int n = 0; n < PRESENT_NODES; n++) begin
+            if (below(NODE_ID[n], LEAF_BASE + s)) begin
+              node_held[n] &= (dut.bound[NODE_ID[n]].valid && respects(
+                  {order_of(leaf_entry[s][j].single.stamp), leaf_entry[s][j].sector},
+                  dut.bound[NODE_ID[n]])) || fresh(dut.bound[NODE_ID[n]], NODE_HEIGHT[n]);
+            end
+          end
+        end
+      end
+      if (!u_env.stale_prev_r[s]) begin
+        taken_part[2] &= u_env.taken_r[s] <= u_env.horizon_prev_r[s];
+      end
+    end
+  end
+
+  // bounds, the frontier and the output stage against later singles
+  always_comb begin
+    node_future = '1;
+    later_out = '1;
+    bound_shape = 1'b1;
+    for (int s = 0; s < N_SECTORS; s++) begin
+      leaf_future[s] = (dut.bound[LEAF_BASE+s].valid &&
+          respects({future[s], 4'(s)}, dut.bound[LEAF_BASE+s])) ||
+          (dut.bound[LEAF_BASE+s].stale && stale_pass(s, 0)) || fresh(dut.bound[LEAF_BASE+s], 0);
+      later_cand[s] = !dut.cand_valid_r || future[s] > order_of(dut.cand_r) ||
+          (dut.cand_stale_r && future[s] > floor_order);
+      later_frontier[s] = future[s] > order_of(dut.frontier_r);
+      for (int l = 0; l < 2; l++) begin
+        if (lane_single(l)) begin
+          later_out[s] &= lane_key(l) <= {future[s], 2'(s)};
+        end
+      end
+      for (int n = 0; n < PRESENT_NODES; n++) begin
+        if (below(NODE_ID[n], LEAF_BASE + s)) begin
+          node_future[n] &= (dut.bound[NODE_ID[n]].valid &&
+              respects({future[s], 4'(s)}, dut.bound[NODE_ID[n]])) ||
+              (dut.bound[NODE_ID[n]].stale && stale_pass(s, NODE_HEIGHT[n])) ||
+              fresh(dut.bound[NODE_ID[n]], NODE_HEIGHT[n]);
+        end
+      end
+    end
+    for (int n = 1; n < TREE_SLOTS; n++) begin
+      if (present_slot(n) && dut.bound[n].valid) begin
+        bound_shape &= dut.bound[n].incl ? dut.bound[n].sector < sector_t'(N_SECTORS) :
+            dut.bound[n].sector == sector_t'(MAX_SECTORS - 1);
+      end
+    end
+  end
+
+  // the environment's records and the state after reset
+  always_comb begin
+    taken_part[9:3] = '1;
+    if (age_r < 3'd6) begin
+      taken_part[3] = u_env.settle_r == 3'd6 - age_r;
+    end else begin
+      taken_part[3] = u_env.settle_r == '0;
+    end
+    for (int s = 0; s < N_SECTORS; s++) begin
+      taken_part[4] &= u_env.quiet_r[s] <= 3'd6;
+      if (u_env.quiet_r[s] != '0) begin
+        taken_part[4] &= 32'(dut.guard_r) >= 32'(u_env.quiet_r[s]) + 3 &&
+            !u_env.stale_prev_r[s] && !u_env.valid_prev_r[s];
+      end
+    end
+    taken_part[5] = stale_prev_r == u_env.stale_prev_r;
+    if (started_r) begin
+      for (int s = 0; s < N_SECTORS; s++) begin
+        taken_part[5] &= u_env.horizon_prev_r[s] == order_of(horizon_prev_r[s]);
+      end
+    end
+    for (int s = 0; s < N_SECTORS; s++) begin
+      taken_part[6] &= 32'(still_r[s]) <= STALE_QUIET;
+      if (age_r != 3'd7) begin
+        taken_part[6] &= 32'(still_r[s]) <= 32'(age_r);
+      end
+    end
+    if (!started_r) begin
+      taken_part[7] = age_r == '0 && dut.lead_r == '1 && dut.floor_r == '1 &&
+          dut.frontier_r == '1 && !dut.cand_valid_r && dut.valid_r == '0 && dut.guard_r == '0 &&
+          in_window(dut.local_time_r - DISORDER) && dut.leaf_newest_valid == '0;
+      for (int n = 1; n < LEAF_BASE; n++) begin
+        taken_part[7] &= !dut.newest_valid[n];
+      end
+    end
+    for (int s = 0; s < N_SECTORS; s++) begin
+      if (age_r == '0) begin
+        taken_part[8] &= leaf_count[s] == '0 && dut.bound[LEAF_BASE+s] == '0;
+      end
+    end
+    for (int n = 0; n < PRESENT_NODES; n++) begin
+      if (32'(age_r) <= NODE_HEIGHT[n]) begin
+        taken_part[8] &= node_count[n] == '0 && dut.bound[NODE_ID[n]] == '0;
+      end
+    end
+    if (32'(age_r) <= 5) begin
+      taken_part[9] = !lane_single(0) && !lane_single(1);
+    end
+  end
+
+  for (genvar n = 0; n < PRESENT_NODES; n++) begin : g_node_part
+    always_comb begin
+      if (rst_n) begin
+        a_held_bound : assert (node_held[n]);
+        a_heap : assert (node_heap[n]);
+        a_future_bound : assert (node_future[n]);
+        a_frontier : assert (node_frontier[n]);
+        a_stale : assert (node_stale[n]);
+        a_cand : assert (node_cand[n]);
+        a_out : assert (node_out[n]);
+      end
+    end
+  end
+
+  for (genvar s = 0; s < N_SECTORS; s++) begin : g_sector_part
+    always_comb begin
+      if (rst_n) begin
+        a_future_bound : assert (leaf_future[s]);
+        a_frontier : assert (leaf_frontier[s]);
+        a_stale : assert (leaf_stale[s]);
+        a_cand : assert (leaf_cand[s]);
+        a_out : assert (leaf_out[s]);
+        a_cand_later : assert (later_cand[s]);
+        a_frontier_later : assert (later_frontier[s]);
+        a_out_later : assert (later_out[s]);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < 10; i++) begin : g_taken_part
+    always_comb begin
+      if (rst_n) begin
+        a_taken : assert (taken_part[i]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_bound_shape : assert (bound_shape);
+    end
+  end
+
+  // the last pieces, proved with all of the above taken as given
+  for (genvar n = 0; n < PRESENT_NODES; n++) begin : g_deep_part
+    for (genvar d = 0; d < PRESENT_NODES; d++) begin : g_node
+      if (below(NODE_ID[n], NODE_ID[d])) begin : g_below
+        always_comb begin
+          if (rst_n) begin
+            a_deep : assert (deep_node[n][d]);
+          end
+        end
+      end
+    end
+    for (genvar s = 0; s < N_SECTORS; s++) begin : g_sector
+      always_comb begin
+        if (rst_n) begin
+          a_deep : assert (deep_leaf[n][s]);
+          a_ahead : assert (ahead_sector[n][s]);
+        end
+      end
+    end
+    always_comb begin
+      if (rst_n) begin
+        a_taken : assert (node_taken[n]);
+      end
+    end
+  end
 `endif
 
   logic state_ok;
