@@ -44,6 +44,12 @@ Results
      - 17 clocks from a constrained free state, 8-bit stamps
      - holds, given the invariants below
      - ``make formal-progress``
+   * - Invariants and order lemmas of the progress check
+     - ``dv/formal/merge`` (``progress.sby``)
+     - 4
+     - one clock from any state that meets them, 8-bit stamps
+     - proved for every reachable state
+     - ``make formal-progress-order``
 
 The order and epoch checks are bounded model checks (ABC's ``bmc3``) from
 reset, not full proofs: a fault that needs more clocks after reset than the
@@ -126,66 +132,72 @@ the second after it.
      - ``a_sorted``, ``a_heap``, ``a_frontier`` and ``a_stale``, 5 clocks,
        ABC's ``bmc3``
      - hold to depth 5 only, which reaches four clocks after reset
-   * - ``order``
-     - reset
-     - the nine invariants, the order lemmas and ``a_stale_horizon``,
-       k-induction of depth 3 (``smtbmc`` with Yices)
-     - base case holds, induction undecided (see below); not part of
-       ``make formal``
+   * - ``lemmas``, ``parts``, ``deep``
+     - any state that meets the nine invariants, the order lemmas and the
+       stale rule, or a reset
+     - each invariant and lemma one clock later, 2 clocks of ABC's ``bmc3``
+       with CaDiCaL, in three parts (see below)
+     - proved; not part of ``make formal``
 
-The progress bound is therefore proved on the cut harness for every state
-that meets the invariants, and five of the nine invariants are proved for
-every reachable state. ``a_window`` and ``a_promise`` became inductive once
+The progress bound is therefore proved on the cut harness for every
+reachable state, under the environment's rules and the quiet rule, once the
+order tasks have passed. ``a_window`` and ``a_promise`` became inductive once
 they also covered the singles in the output stage, the registered local time
-and the bounds that include their stamp. ABC's ``pdr`` proved only
-``a_counts`` and ``a_guard`` within about two processor minutes. The order
-invariants ``a_sorted``, ``a_heap``, ``a_frontier`` and ``a_stale`` are not
-inductive alone, and k-induction of depth 3 fails on ``a_heap``. They hold
-because every later single of a subtree is at or after the bound its root
-registered, which ties each node's bound to its children's state a clock
-earlier and, at the leaves, to the environment's promises, and that chain is
-not written as invariants. These four are checked from reset only, to the
-depth of ``reach``, and ``a_stale`` not even there, because no sector can go
-stale that early. A fault that breaks one of them later is not excluded by
-the progress proof.
+and the bounds that include their stamp. ``make formal`` runs the first four
+tasks only, so a change that breaks an order invariant more than four clocks
+after reset is caught only by ``make formal-progress-order``.
 
 Order lemmas
 ~~~~~~~~~~~~
 
-The ``order`` task writes that chain as lemmas, listed in
-``dv/formal/merge/README.rst``, and asserts them with the nine invariants and
-``a_stale_horizon`` under the quiet rule. Each sector's lowest later time is
-kept from the environment's records: the held offer, else one past the
-rejoin time while the sector is drained and stale, else the later of one past
-its last promise and its last accepted single. Every bound that a node tests
-against must let through only singles at or before that time, or, when it is
-stale, only singles at or before the floor while that sector cannot yet show
-a newer bound. ``make formal-progress-order`` runs the task on its own. It is
-not part of ``make formal``, because its induction has not ended in a proof:
+The order invariants ``a_sorted``, ``a_heap``, ``a_frontier`` and
+``a_stale`` are not inductive alone. They hold because every later single of
+a subtree is at or after the bound its root registered, which ties each
+node's bound to its children's state a clock earlier and, at the leaves, to
+the environment's promises. The lemmas, listed in
+``dv/formal/merge/README.rst``, write that chain down. Each sector's lowest
+later time is kept from the environment's records: the held offer, else one
+past the rejoin time while the sector is drained and stale, else the later of
+one past its last promise and its last accepted single. Every bound that a
+node tests against must let through only singles at or before that time, or,
+when it is stale, only singles at or before the floor while that sector cannot
+yet show a newer bound.
 
-* the base case of 3 clocks from reset holds;
-* one-step induction fails: ABC's ``ind -F 1`` on the task's model finds a
-  counterexample in under a second, and Yices found none in 5 minutes;
-* two-step induction with ABC's ``ind -F 2`` was stopped undecided after
-  280 s;
-* the task's own three-step induction with Yices ran to the limit of
-  ``make formal-progress-order`` (1500 s of wall time) without an answer,
-  after its base case had passed;
-* ABC's ``pdr`` was stopped undecided in its second frame after about
-  3 minutes, and a one-step check from any state that meets the lemmas, on a
-  copy of the harness, after 12 minutes of ``bmc3``.
+The lemmas need no addition. The whole set, with the nine invariants and
+``a_stale_horizon``, is inductive in one step, and the three order tasks
+prove it by a bounded model check of two clocks from any state, reset
+included, whose first clock meets all of them (``ORDER_STEP``). Every
+register starts free except the one that marks that clock. No solver decided
+the step for the whole set at once. The earlier k-induction of depth 3 with
+Yices ran to its 1,500 s limit, one step of ``smtbmc`` ran 9 minutes with
+Yices and 5 with Bitwuzla without an answer, and ABC's ``bmc3`` left ten of
+the 21 properties undecided after 45 s each. The step was therefore cut:
 
-The four order invariants therefore still rest on the ``reach`` task alone.
-``make formal`` and its times are unchanged.
+* ``lemmas`` proves ``a_counts``, ``a_floor``, ``a_guard``, ``a_mark``,
+  ``a_newest``, ``a_pending``, ``a_promise``, ``a_sorted``,
+  ``a_stale_horizon``, ``a_stale_lead`` and ``a_window``;
+* ``parts`` assumes those on the second clock and proves the other invariants
+  and lemmas cut per node and per sector, leaving out ``a_deep``, ``a_ahead``
+  and the part of ``a_taken`` on node entries;
+* ``deep`` assumes all of the above on the second clock and proves those
+  three, cut per node and lower queue or sector.
 
-The check was also split in time. A first part followed a stall to its
-eighth clock and asserted that every bound the nodes test against, the rejoin
-time and the floor had reached the earliest held single, and a second part
-started from such a state. The second part held to depth 9 in 77 s of
-processor time. The first part, the same split at the fifth clock and a
-two-clock check that the earliest held single stays the same during a stall
-were each stopped undecided after 1 to 4.5 processor minutes, so the single
-``progress`` task was kept.
+Assuming a property on the second clock is sound once an earlier task has
+proved it from the same first clock without that assumption. The pieces of
+the three tasks state together exactly the properties assumed on the first
+clock.
+
+The quick counterexample of ABC's ``ind -F 1``, once taken to show that the
+set is not one-step inductive, shows nothing of the kind. That command checks
+the properties on one free clock with no induction hypothesis, and without
+``fold`` ABC's ``ind`` also drops the harness's assumptions. On a design of
+a few lines whose assertion repeats its assumption, ``ind -F 2`` without
+``fold`` reports the proof undecided. With ``fold``, ``ind -F 2`` is the
+one-step induction, and it was stopped undecided after 5 minutes. No
+counterexample to induction has been found.
+
+The order tasks are not part of ``make formal``, because they take more than
+5 processor minutes together (see Times).
 
 Stale declarations
 ~~~~~~~~~~~~~~~~~~
@@ -274,6 +286,28 @@ took 538 s and 612 s in two runs under a load average of 25 to 45, so the
 check sits close to the aim. On 48-bit stamps the same ``progress`` task was stopped undecided
 in step 16 after 26 minutes.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Order task
+     - Wall time
+     - Processor time
+   * - ``lemmas``
+     - 118 s
+     - 116 s
+   * - ``parts``
+     - 188 s
+     - 181 s
+   * - ``deep``
+     - 155 s
+     - 161 s
+
+These were measured by ``make -j2 formal-progress-order`` on the same machine,
+and the run took 4 minutes 33 seconds of wall time. Each task spends about
+100 s building its model, so the three take 458 s of processor time together,
+past the 5 minutes that would let ``make formal`` run them.
+
 Properties
 ----------
 
@@ -319,9 +353,9 @@ Properties
      - A sector whose horizon held still for 8 clocks while live goes stale
        with the rejoin time at or after that horizon.
    * - order lemmas
-     - progress (``order``)
-     - Listed in ``dv/formal/merge/README.rst``; the ``order`` task has not
-       proved them.
+     - progress (``lemmas``, ``parts``, ``deep``)
+     - Listed in ``dv/formal/merge/README.rst``, and proved there with the
+       nine invariants.
 
 Harness limits
 --------------
@@ -395,7 +429,7 @@ Verilator builds of the top-level testbench leave the checker out.
 ``dv/unit/merge/pcp_merge_order_sva.sv`` is bound into every ``pcp_merge``
 of the merge unit testbench only. It reads the tree's queues, bounds and
 latest promises and keeps each sector's records as the formal environment
-does, and it states the order invariants and lemmas of the ``order`` task on
+does, and it states the order invariants and lemmas of the order tasks on
 the full 16-leaf tree at 48 bits, modulo 2^48.
 
 .. list-table::
@@ -496,9 +530,25 @@ part of the product or of any target.
      - passes: the checker stops at clock 6,431, where the test breaks the
        quiet rule, so ``p_stale_lead`` is not exercised while every sector
        is stale
-
-The ``order`` task was not run on these copies, because it does not end in
-a proof on the unchanged RTL either.
+   * - The same bug.
+     - ``lemmas`` task, ``dv/formal/run_sby.sh`` on a copy of
+       ``progress.sby`` beside the copy of ``rtl``
+     - fails, ``a_stale_lead`` at step 1 after 113 s of processor time
+   * - ``clears_bound`` lets every single pass a side that has no head.
+     - ``parts`` task, the same way
+     - fails, the ``a_heap`` piece of node 4 at step 1 after 154 s of
+       processor time
+   * - ``clears_bound`` lets a single pass a stale side beyond the floor.
+     - ``deep`` task, the same way
+     - fails, the ``a_ahead`` piece of node 4 and sector 0 at step 1 after
+       155 s of processor time
+   * - A node's second pick takes the second single of the first pick's
+       side without comparing it (``second_a`` is 1 where ``a1_before_b0``
+       decides).
+     - ``lemmas`` and ``parts`` tasks, the same way
+     - ``lemmas`` passes (120 s), since every queue stays sorted, and
+       ``parts`` fails, the ``a_heap`` piece of node 4 at step 1 after 157 s
+       of processor time
 
 Pairing proof of the coincidence unit
 -------------------------------------

@@ -788,9 +788,9 @@ module pcp_merge_progress_formal
 `endif
 
 `ifdef ORDER_STEP
-  // One step from any state: the clock marked by hypothesis_r meets every
-  // invariant, lemma and the stale rule, and the next clock must meet each of
-  // them again. This register alone keeps an initial value.
+  // The clock marked by hypothesis_r meets every invariant, every lemma and
+  // the stale rule, and the next clock must meet each of them again. This
+  // register alone keeps an initial value.
   logic hypothesis_r = 1'b1;
 
   always_ff @(posedge i_clk) begin
