@@ -1,11 +1,9 @@
 # formal proofs of the merge, epoch and pairing invariants, each in its own job
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_LIMIT := 1500
-PROGRESS_TASKS := progress stale invariant reach
-ORDER_TASKS := lemmas parts deep
+PROGRESS_TASKS := progress stale invariant order
 
-.PHONY: formal formal-merge formal-epoch formal-progress $(addprefix formal-progress-,$(PROGRESS_TASKS)) \
-        formal-progress-order $(addprefix formal-progress-,$(ORDER_TASKS))
+.PHONY: formal formal-merge formal-epoch formal-progress $(addprefix formal-progress-,$(PROGRESS_TASKS))
 
 -include dv/formal/coinc/coinc.mk
 
@@ -17,8 +15,5 @@ formal-merge formal-epoch: formal-%:
 # the tasks of the progress check run side by side under -j
 formal-progress: $(addprefix formal-progress-,$(PROGRESS_TASKS))
 
-$(addprefix formal-progress-,$(PROGRESS_TASKS) $(ORDER_TASKS)): formal-progress-%:
+$(addprefix formal-progress-,$(PROGRESS_TASKS)): formal-progress-%:
 	@dv/formal/run_sby.sh dv/formal/merge/progress.sby $(FORMAL_OUT)/progress-$* $(FORMAL_LIMIT) $*
-
-# the three steps of the order proof, also side by side
-formal-progress-order: $(addprefix formal-progress-,$(ORDER_TASKS))

@@ -44,9 +44,9 @@ module pcp_merge_progress_formal
   endfunction
 
   // The progress and stale tasks start from any state instead of from reset
-  // and assume the invariants below at every clock. From reset, the invariant
-  // task proves five of them and the reach task checks the rest to its depth
-  // only.
+  // and assume the invariants below at every clock. The invariant task proves
+  // five of them by k-induction, and the order task proves all nine with the
+  // order lemmas.
 `ifdef START_FREE
   logic rst_n;
   assign rst_n = 1'b1;
@@ -459,9 +459,9 @@ module pcp_merge_progress_formal
   end
 
 `ifdef ORDER_LEMMAS
-  // Order lemmas, which the order task asserts with the invariants for a
-  // k-induction from reset. They read the environment's records of each
-  // sector and are elaborated only for that task.
+  // Order lemmas, which the order task proves with the invariants. They read
+  // the environment's records of each sector and are elaborated only for that
+  // task.
   localparam int NODE_HEIGHT[PRESENT_NODES] = '{4, 3, 2, 1, 1};
 
   function automatic logic [10:0] bound_key(bound_t b);
@@ -1069,7 +1069,7 @@ module pcp_merge_progress_formal
     end
   end
 
-  // the last pieces, proved with all of the above taken as given
+  // a_deep, a_ahead and the node part of a_taken
   for (genvar n = 0; n < PRESENT_NODES; n++) begin : g_deep_part
     for (genvar d = 0; d < PRESENT_NODES; d++) begin : g_node
       if (below(NODE_ID[n], NODE_ID[d])) begin : g_below
