@@ -49,7 +49,7 @@ Results
      - 4
      - one clock from any state that meets them, 8-bit stamps
      - proved for every reachable state
-     - ``make formal-progress-order``
+     - ``make formal-progress``
 
 The order and epoch checks are bounded model checks (ABC's ``bmc3``) from
 reset, not full proofs: a fault that needs more clocks after reset than the
@@ -127,25 +127,19 @@ the second after it.
      - ``a_counts``, ``a_guard``, ``a_window``, ``a_mark`` and ``a_promise``,
        k-induction of depth 3 (``smtbmc`` with Yices)
      - proved
-   * - ``reach``
-     - reset
-     - ``a_sorted``, ``a_heap``, ``a_frontier`` and ``a_stale``, 5 clocks,
-       ABC's ``bmc3``
-     - hold to depth 5 only, which reaches four clocks after reset
-   * - ``lemmas``, ``parts``, ``deep``
+   * - ``order``
      - any state that meets the nine invariants, the order lemmas and the
        stale rule, or a reset
      - each invariant and lemma one clock later, 2 clocks of ABC's ``bmc3``
-       with CaDiCaL, in three parts (see below)
-     - proved; not part of ``make formal``
+       with CaDiCaL (see below)
+     - proved
 
 The progress bound is therefore proved on the cut harness for every
-reachable state, under the environment's rules and the quiet rule, once the
-order tasks have passed. ``a_window`` and ``a_promise`` became inductive once
-they also covered the singles in the output stage, the registered local time
-and the bounds that include their stamp. ``make formal`` runs the first four
-tasks only, so a change that breaks an order invariant more than four clocks
-after reset is caught only by ``make formal-progress-order``.
+reachable state, under the environment's rules and the quiet rule.
+``a_window`` and ``a_promise`` became inductive once they also covered the
+singles in the output stage, the registered local time and the bounds that
+include their stamp. ``make formal-progress-order`` runs the ``order`` task
+alone.
 
 Order lemmas
 ~~~~~~~~~~~~
@@ -164,28 +158,16 @@ when it is stale, only singles at or before the floor while that sector cannot
 yet show a newer bound.
 
 The lemmas need no addition. The whole set, with the nine invariants and
-``a_stale_horizon``, is inductive in one step, and the three order tasks
-prove it by a bounded model check of two clocks from any state, reset
-included, whose first clock meets all of them (``ORDER_STEP``). Every
-register starts free except the one that marks that clock. No solver decided
-the step for the whole set at once. The earlier k-induction of depth 3 with
-Yices ran to its 1,500 s limit, one step of ``smtbmc`` ran 9 minutes with
-Yices and 5 with Bitwuzla without an answer, and ABC's ``bmc3`` left ten of
-the 21 properties undecided after 45 s each. The step was therefore cut:
-
-* ``lemmas`` proves ``a_counts``, ``a_floor``, ``a_guard``, ``a_mark``,
-  ``a_newest``, ``a_pending``, ``a_promise``, ``a_sorted``,
-  ``a_stale_horizon``, ``a_stale_lead`` and ``a_window``;
-* ``parts`` assumes those on the second clock and proves the other invariants
-  and lemmas cut per node and per sector, leaving out ``a_deep``, ``a_ahead``
-  and the part of ``a_taken`` on node entries;
-* ``deep`` assumes all of the above on the second clock and proves those
-  three, cut per node and lower queue or sector.
-
-Assuming a property on the second clock is sound once an earlier task has
-proved it from the same first clock without that assumption. The pieces of
-the three tasks state together exactly the properties assumed on the first
-clock.
+``a_stale_horizon``, is inductive in one step, and the ``order`` task proves
+it by a bounded model check of two clocks from any state, reset included,
+whose first clock meets all of them (``ORDER_STEP``). Every register starts
+free except the one that marks that clock. The step is decided only with the
+larger lemmas cut into pieces per node, per sector and per lower queue, which
+together state exactly the properties assumed on the first clock. On the
+whole lemmas the solvers gave no answer. The earlier k-induction of depth 3
+with Yices ran to its 1,500 s limit, one step of ``smtbmc`` ran 9 minutes
+with Yices and 5 with Bitwuzla without an answer, and ABC's ``bmc3`` left ten
+of the 21 properties undecided after 45 s each.
 
 The quick counterexample of ABC's ``ind -F 1``, once taken to show that the
 set is not one-step inductive, shows nothing of the kind. That command checks
@@ -193,11 +175,7 @@ the properties on one free clock with no induction hypothesis, and without
 ``fold`` ABC's ``ind`` also drops the harness's assumptions. On a design of
 a few lines whose assertion repeats its assumption, ``ind -F 2`` without
 ``fold`` reports the proof undecided. With ``fold``, ``ind -F 2`` is the
-one-step induction, and it was stopped undecided after 5 minutes. No
-counterexample to induction has been found.
-
-The order tasks are not part of ``make formal``, because they take more than
-5 processor minutes together (see Times).
+one-step induction, and it was stopped undecided after 5 minutes.
 
 Stale declarations
 ~~~~~~~~~~~~~~~~~~
@@ -266,47 +244,25 @@ Times
      - Wall time
      - Processor time
    * - ``progress``
-     - 702 s
      - 405 s
+     - 381 s
    * - ``stale``
-     - 137 s
-     - 62 s
+     - 82 s
+     - 71 s
    * - ``invariant``
-     - 66 s
-     - 35 s
-   * - ``reach``
-     - 112 s
-     - 57 s
+     - 40 s
+     - 38 s
+   * - ``order``
+     - 212 s
+     - 222 s
 
 These times were measured by ``make -j2 formal-progress`` on the shared 8-core
-machine under a load average of about 40. The four tasks took 559 s of
-processor time together, within the 10-minute aim, so ``make formal`` and
-``make ci`` run them. The version before the k-induction of the invariants
-took 538 s and 612 s in two runs under a load average of 25 to 45, so the
-check sits close to the aim. On 48-bit stamps the same ``progress`` task was stopped undecided
-in step 16 after 26 minutes.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Order task
-     - Wall time
-     - Processor time
-   * - ``lemmas``
-     - 118 s
-     - 116 s
-   * - ``parts``
-     - 188 s
-     - 181 s
-   * - ``deep``
-     - 155 s
-     - 161 s
-
-These were measured by ``make -j2 formal-progress-order`` on the same machine,
-and the run took 4 minutes 33 seconds of wall time. Each task spends about
-100 s building its model, so the three take 458 s of processor time together,
-past the 5 minutes that would let ``make formal`` run them.
+machine under a load average of 7 to 11. The four tasks took 712 s of
+processor time together, about 2 minutes past the 10-minute aim, and
+``make formal`` and ``make ci`` run them. The ``order`` task alone took
+222 s, within its aim of 5 minutes, and about 100 s of that is the building
+of its model. On 48-bit stamps the same ``progress`` task
+was stopped undecided in step 16 after 26 minutes.
 
 Properties
 ----------
@@ -353,7 +309,7 @@ Properties
      - A sector whose horizon held still for 8 clocks while live goes stale
        with the rejoin time at or after that horizon.
    * - order lemmas
-     - progress (``lemmas``, ``parts``, ``deep``)
+     - progress (``order``)
      - Listed in ``dv/formal/merge/README.rst``, and proved there with the
        nine invariants.
 
@@ -531,24 +487,28 @@ part of the product or of any target.
        quiet rule, so ``p_stale_lead`` is not exercised while every sector
        is stale
    * - The same bug.
-     - ``lemmas`` task, ``dv/formal/run_sby.sh`` on a copy of
-       ``progress.sby`` beside the copy of ``rtl``
-     - fails, ``a_stale_lead`` at step 1 after 113 s of processor time
+     - ``order`` task, ``dv/formal/run_sby.sh`` on a copy of ``progress.sby``
+       beside the copy of ``rtl``
+     - fails, ``a_stale_lead`` at step 1 after 136 s of processor time
    * - ``clears_bound`` lets every single pass a side that has no head.
-     - ``parts`` task, the same way
-     - fails, the ``a_heap`` piece of node 4 at step 1 after 154 s of
-       processor time
+     - ``order`` task, the same way
+     - fails at step 1 after 152 s of processor time, on the ``a_heap``,
+       ``a_deep`` and ``a_ahead`` pieces of node 4
    * - ``clears_bound`` lets a single pass a stale side beyond the floor.
-     - ``deep`` task, the same way
+     - ``order`` task, the same way
      - fails, the ``a_ahead`` piece of node 4 and sector 0 at step 1 after
-       155 s of processor time
+       150 s of processor time
    * - A node's second pick takes the second single of the first pick's
        side without comparing it (``second_a`` is 1 where ``a1_before_b0``
        decides).
-     - ``lemmas`` and ``parts`` tasks, the same way
-     - ``lemmas`` passes (120 s), since every queue stays sorted, and
-       ``parts`` fails, the ``a_heap`` piece of node 4 at step 1 after 157 s
-       of processor time
+     - ``order`` task, the same way
+     - fails at step 1 after 155 s of processor time, on the ``a_heap``
+       piece of node 4 and the ``a_deep`` piece of node 4 over node 9
+   * - The frontier candidate keeps the stamp of every inclusive source
+       (output stage, root head or bound) instead of the time before it.
+     - ``order`` task, the same way
+     - fails at step 1 after 158 s of processor time, on the ``a_cand``
+       pieces of nodes 1, 2, 4 and 9
 
 Pairing proof of the coincidence unit
 -------------------------------------
