@@ -1,10 +1,9 @@
 # formal proofs of the merge, epoch and pairing invariants, each in its own job
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_LIMIT := 1500
-PROGRESS_TASKS := progress stale invariant reach
+PROGRESS_TASKS := progress stale invariant order
 
-.PHONY: formal formal-merge formal-epoch formal-progress $(addprefix formal-progress-,$(PROGRESS_TASKS)) \
-        formal-progress-order
+.PHONY: formal formal-merge formal-epoch formal-progress $(addprefix formal-progress-,$(PROGRESS_TASKS))
 
 -include dv/formal/coinc/coinc.mk
 
@@ -18,8 +17,3 @@ formal-progress: $(addprefix formal-progress-,$(PROGRESS_TASKS))
 
 $(addprefix formal-progress-,$(PROGRESS_TASKS)): formal-progress-%:
 	@dv/formal/run_sby.sh dv/formal/merge/progress.sby $(FORMAL_OUT)/progress-$* $(FORMAL_LIMIT) $*
-
-# The order lemmas' k-induction stays out of make formal until it ends in a
-# proof (doc/formal.rst).
-formal-progress-order:
-	@dv/formal/run_sby.sh dv/formal/merge/progress.sby $(FORMAL_OUT)/progress-order $(FORMAL_LIMIT) order

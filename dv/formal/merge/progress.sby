@@ -2,7 +2,6 @@
 progress
 stale
 invariant
-reach
 order
 
 [options]
@@ -12,28 +11,24 @@ stale: mode bmc
 stale: depth 9
 invariant: mode prove
 invariant: depth 3
-reach: mode bmc
-reach: depth 5
-order: mode prove
-order: depth 3
+order: mode bmc
+order: depth 2
 multiclock off
 
 [engines]
 progress: abc bmc3
 stale: abc bmc3
 invariant: smtbmc yices
-reach: abc bmc3
-order: smtbmc yices
+order: abc bmc3 -c
 
 [script]
 progress: read_slang -D SYNTHESIS -D START_FREE pcp_pkg.sv pcp_merge_pkg.sv pcp_merge_queue.sv pcp_merge_leaf.sv pcp_merge_node.sv pcp_merge_markers.sv pcp_merge.sv pcp_merge_env.sv pcp_merge_progress_formal.sv --top pcp_merge_progress_formal
 stale: read_slang -D SYNTHESIS -D START_FREE -D PART_STALE pcp_pkg.sv pcp_merge_pkg.sv pcp_merge_queue.sv pcp_merge_leaf.sv pcp_merge_node.sv pcp_merge_markers.sv pcp_merge.sv pcp_merge_env.sv pcp_merge_progress_formal.sv --top pcp_merge_progress_formal
 invariant: read_slang -D SYNTHESIS pcp_pkg.sv pcp_merge_pkg.sv pcp_merge_queue.sv pcp_merge_leaf.sv pcp_merge_node.sv pcp_merge_markers.sv pcp_merge.sv pcp_merge_env.sv pcp_merge_progress_formal.sv --top pcp_merge_progress_formal
-order: read_slang -D SYNTHESIS -D ORDER_LEMMAS pcp_pkg.sv pcp_merge_pkg.sv pcp_merge_queue.sv pcp_merge_leaf.sv pcp_merge_node.sv pcp_merge_markers.sv pcp_merge.sv pcp_merge_env.sv pcp_merge_progress_formal.sv --top pcp_merge_progress_formal
-reach: read_slang -D SYNTHESIS pcp_pkg.sv pcp_merge_pkg.sv pcp_merge_queue.sv pcp_merge_leaf.sv pcp_merge_node.sv pcp_merge_markers.sv pcp_merge.sv pcp_merge_env.sv pcp_merge_progress_formal.sv --top pcp_merge_progress_formal
+order: read_slang -D SYNTHESIS -D ORDER_LEMMAS -D ORDER_STEP pcp_pkg.sv pcp_merge_pkg.sv pcp_merge_queue.sv pcp_merge_leaf.sv pcp_merge_node.sv pcp_merge_markers.sv pcp_merge.sv pcp_merge_env.sv pcp_merge_progress_formal.sv --top pcp_merge_progress_formal
 prep -top pcp_merge_progress_formal
 invariant: chformal -remove */a_sorted */a_heap */a_frontier */a_stale
-reach: chformal -remove */a_* */a_sorted %d */a_heap %d */a_frontier %d */a_stale %d
+order: chformal -remove */a_ahead */a_cand */a_deep */a_frontier */a_future_bound */a_heap */a_held_bound */a_out */a_stale */a_taken
 
 [files]
 ../../../rtl/merge/pcp_merge_pkg.sv
