@@ -132,17 +132,14 @@ Weaknesses
        record that needs it is final.
    * - Progress proof of the merge
      - ``make formal-progress`` (part of ``make formal``) proves the progress
-       bound of 16 clocks at 4 sectors on stamps cut to 8 bits, for every
-       start state that meets its nine invariants, and proves five of them by
-       k-induction. The order invariants ``a_sorted``, ``a_heap``,
-       ``a_frontier`` and ``a_stale`` are checked from reset to 5 clocks only
-       (``a_stale`` is not exercised there), so the bound rests on them.
-       Their lemmas are written (``make formal-progress-order``, outside
-       ``make formal``), but that k-induction stopped undecided after its
-       1,500 s limit, and ABC found the set not one-step inductive, so the
-       target fails. The upper 40 bits of the merge's stamps are left out of
-       this check and covered by the order and epoch checks and by
-       simulation. The four tasks took 580 s of processor time.
+       bound of 16 clocks at 4 sectors on stamps cut to 8 bits, and its
+       ``order`` task proves the nine invariants and the order lemmas for
+       every reachable state by one induction step. The proof holds under
+       the environment's rules and the ingress's quiet rule, which no formal
+       check covers. The upper 40 bits of the stamps, the 48-bit wrap and
+       every time mark after the first are left out, and are covered by the
+       order and epoch checks and by simulation. The four tasks took 712 s
+       of processor time, about 2 minutes past their aim of 10.
    * - Stale rule of the progress proof
      - The proof assumes that a sector goes stale only after its horizon has
        held still for 8 clocks. The ingress now waits for that before a
@@ -156,8 +153,9 @@ Weaknesses
        merge unit tests, and stops at the first clock at which a test breaks
        the formal environment's rules, so 8 of the 19 merge tests are checked
        for fewer than 60 clocks. A stale leaf that accepts singles beyond
-       ``lead_r``, on a copy, was not caught, because the check stops before
-       every sector is stale.
+       ``lead_r``, on a copy, was not caught by the merge tests, because the
+       check stops before every sector is stale. The ``order`` task of
+       ``make formal`` fails on it (``a_stale_lead``).
    * - Netlist checks
      - ``make netlist-smoke`` and ``make netlist-reset`` run on the small
        build's netlist only, without cell delays. Both passed on the present
