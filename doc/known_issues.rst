@@ -447,6 +447,14 @@ Weaknesses
        decision, which is what lets a one-step induction see that the period
        register is not read before a band record has written it. The same
        proof fails when the span is formed at every clock.
+       The proof of M034 lets the gate tagger's item outputs differ while
+       neither valid bit is set, which holds because every unit takes items
+       only under their valid bits. It takes about 500 s of processor time,
+       against a limit of 30 minutes of wall-clock time for each proof.
+       M055, a loop bound one past the slot ring's two lanes, is killed only
+       by coinc_random_init, whose start from random values gives the read
+       past the lanes a random value, where a four-state run reads it as
+       unknown and skips the branch.
    * - top_wrap and top_wrap_window
      - Marks are never skipped and the first is 250,000,000 LSBs after reset,
        so a single near the wrap leaves the merge only after the frontier has

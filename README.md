@@ -138,7 +138,7 @@ The tools that run each step, and their versions, are listed in
 | Review faults CR-01 to CR-05 (deliberate test bugs) | each of the five review tests fails on its fault and passes on the RTL | `dv/mutants/review_faults.sh` |
 | DMA writer | 2.000 words per clock, 1.000 with WREADY on half the clocks | `make test` (dma_full_rate, dma_half_ready_rate) |
 | Sorter, 1 us disorder | no forced release up to 16 Mcps in one sector, first at 20 Mcps | `make test` (ingress_sorter_rate) |
-| Mutants (deliberate one-line RTL faults) | 39 killed, 5 proved equivalent, 2 waived (M034, M036, with their reasons in dv/mutants/README.rst), no open survivor, of 46 rows | `make mutants` |
+| Mutants (deliberate one-line RTL faults) | 66 killed, 11 proved equivalent, none waived, no open survivor, of 77 rows; the rows that had left the table while their jobs were still done are back (history in dv/mutants/README.rst) | `make mutants` |
 | Formal | at 4 sectors: merge order, conservation and payload, and epoch split, tag and flag, bounded checks of 11 clocks; the merge's progress bound of 16 clocks on stamps cut to 8 bits, with its nine invariants and the order lemmas proved for every reachable state by one induction step (712 s in four tasks, 222 s of them the order proof); pairing rule of the coincidence unit on reduced sizes, bounded check of 24 clocks (640 s) | `make formal` |
 | Line and branch coverage of rtl/ | 98.2 % of lines and 96.8 % of branches overall, every unit at 91 % or more of each (the coincidence unit at 100 % of lines and 99.1 % of branches) | `make coverage` |
 | Cover points of the test plan | 42 of 45 hit; c_wrap_open_prompt, c_wrap_open_delayed and c_verdict_lead_off are not hit in CI (listed) | `make coverage` |
