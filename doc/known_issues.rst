@@ -227,28 +227,22 @@ Weaknesses
    * - Time of ``make ci``
      - The aim is under 30 minutes on 8 cores and under 90 on 2, about 150
        processor minutes in all, with no job over 25 minutes. The last run of
-       ``.ci/run`` on a clean clone of the present design passed in 31 min
-       58 s and 166.8 processor minutes (test 66.2, formal 31.2, coverage
-       29.0, test-verilator 25.1, mutants 11.9, lint 3.0, elab 0.5), on an
-       8-core machine that ran ``make long`` with three jobs and a layout on
-       two cores beside it. That is over the aim of 150 processor minutes,
-       and on 2 cores it comes to about 85 minutes or more. The run before,
-       on the design of the last release notes, took 180.1 processor
-       minutes. Since then the simulator compiles each run on one thread,
-       which leaves every log as it was and took ``make test`` from 77.8 to
-       60.0 processor minutes for the same runs, its run of top_random has
-       moved to ``make long`` (top_random still runs under Verilator), and
-       the mutants of the former survivors stop at their kill or proof.
-       Coverage grew by the coincidence unit's testbench build (4 to 6
-       processor minutes) and its six runs, which lift that unit over the
-       target. The largest parts left are the top-level Verilator build and
-       top_random under it, the pairing proof of the coincidence unit (about
-       10), the merge's progress proof (about 10) and top_reconfig_load
-       (3.5). In ``make ci`` test-verilator and coverage share the one
-       4-sector build. clang 14 compiled the merge testbench in 2.0
-       processor minutes against 4.0 with g++, but spent over 9 processor
-       minutes on a single C++ file of each of the configuration and ingress
-       testbenches without finishing, so the builds stay with g++.
+       ``.ci/run`` on a clean clone of the present design passed in 20 min
+       2 s and 146.9 processor minutes (test 56.2, formal 27.7, mutants 20.2,
+       test-verilator 21.0, coverage 19.0, lint 2.5, elab 0.4) on an 8-core
+       machine. No run on 2 cores has been made, and at that processor time
+       one would take about 75 minutes or more. That is just inside the aim, with the whole mutant table of 77 rows, now
+       about 20 processor minutes, in it. The mutant runner takes its runs of
+       the real RTL from ``make test``, the classifier and R-wave benches have
+       one Verilator build each, and the Verilator builds compile their
+       shared runtime once through ccache. The largest parts left are the
+       top-level Verilator build and top_random under it, the pairing proof
+       of the coincidence unit (about 9), the merge's progress proof (about
+       12 in four tasks) and the proof of mutant M034 (about 8). clang 14
+       compiled the merge testbench in 2.0 processor minutes against 4.0
+       with g++, but spent over 9 processor minutes on a single C++ file of
+       each of the configuration and ingress testbenches without finishing,
+       so the builds stay with g++.
    * - Time of ``make test-verilator``
      - The testbench is built without C++ optimization. Without coverage
        counters the 4-sector build took 14.4 processor minutes and the runs
@@ -292,6 +286,10 @@ Weaknesses
        (``pcp_coinc_delay_compare.sv`` and ``pcp_coinc_prompt.sv``) are
        listed as missed, because Verilator does not count them, although
        they run.
+       The arms of the opener reads in ``pcp_coinc_enum.sv`` and
+       ``pcp_coinc_decide.sv`` that give 0 for a fourth bank are never
+       taken, because no line names that bank, so the unit is at 98.6 % of
+       its branches in ``make coverage``.
    * - HOLD_CLOSED in the clock of a waiting single
      - When the full epoch hold closes windows while the single waiting at
        the delayed match passes one, the count leaves out the passed window.

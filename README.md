@@ -140,7 +140,7 @@ The tools that run each step, and their versions, are listed in
 | Sorter, 1 us disorder | no forced release up to 16 Mcps in one sector, first at 20 Mcps | `make test` (ingress_sorter_rate) |
 | Mutants (deliberate one-line RTL faults) | 66 killed, 11 proved equivalent, none waived, no open survivor, of 77 rows; the rows that had left the table while their jobs were still done are back (history in dv/mutants/README.rst) | `make mutants` |
 | Formal | at 4 sectors: merge order, conservation and payload, and epoch split, tag and flag, bounded checks of 11 clocks; the merge's progress bound of 16 clocks on stamps cut to 8 bits, with its nine invariants and the order lemmas proved for every reachable state by one induction step (712 s in four tasks, 222 s of them the order proof); pairing rule of the coincidence unit on reduced sizes, bounded check of 24 clocks (640 s) | `make formal` |
-| Line and branch coverage of rtl/ | 98.2 % of lines and 96.8 % of branches overall, every unit at 91 % or more of each (the coincidence unit at 100 % of lines and 99.1 % of branches) | `make coverage` |
+| Line and branch coverage of rtl/ | 98.2 % of lines and 96.7 % of branches overall, every unit at 91 % or more of each (the coincidence unit at 100 % of lines and 98.6 % of branches) | `make coverage` |
 | Cover points of the test plan | 42 of 45 hit; c_wrap_open_prompt, c_wrap_open_delayed and c_verdict_lead_off are not hit in CI (listed) | `make coverage` |
 | Top-level tests under Verilator | top_smoke, top_random and top_registers pass on the 4-sector build with coverage counters | `make test-verilator` |
 | Coincidence unit alone at 64 MHz, slow corner | 370,210 cells, 5.06 mm², clock missed by 0.26 ns on 78 of 42,337 endpoints, all in the list update of the open delayed windows, on the RTL before the bank-read guard of the opener reads (listed); a fourth attempt gave -0.43 ns and a fifth +0.0021 ns alone but -1.35 ns inside the small build, neither kept | `make synth-units` (pcp_coinc) |
@@ -151,7 +151,7 @@ The tools that run each step, and their versions, are listed in
 | KLayout DRC and LVS of the routed units | pcp_trigger, pcp_timebase, pcp_ecg_frontend and pcp_listmode_fmt clean with LVS matching; pcp_crystal_table fails inside the PDK's SRAM macro; global density rules fail on every unit checked, which carry no fill; pcp_config stopped unfinished and the other units not run (listed) | `make signoff` |
 | Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks, on the present RTL; top_random, top_reset_mid and top_registers passed on the RTL before the last timing changes of the ingress, beat classifier and R-wave units | `make netlist-smoke`, `make netlist-test-NAME` |
 | Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks, on the present RTL; an inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make netlist-reset`, `make netlist-smoke-fault`, `make netlist-reset-fault` |
-| CI run (`make ci` through `.ci/run`, clean clone, 8 cores) | passed in 31 min 58 s and 166.8 processor minutes (test 66.2, formal 31.2, coverage 29.0, test-verilator 25.1, mutants 11.9, lint 3.0, elab 0.5), beside `make long` and a layout on about five cores; the aim of about 150 processor minutes is missed (listed) | `make ci` |
+| CI run (`make ci` through `.ci/run`, clean clone, 8 cores) | passed in 20 min 2 s and 146.9 processor minutes (test 56.2, formal 27.7, mutants 20.2, test-verilator 21.0, coverage 19.0, lint 2.5, elab 0.4), the whole mutant table included; 197 passed, 0 failed, 1 known failure | `make ci` |
 
 ## Known issues
 
