@@ -8,5 +8,6 @@
 ../top/tb_sector_links.sv
 ../top/tb_axi_mem.sv
 ../top/tb_apb_master.sv
+../top/tb_top_cover.sv
 ../ecg/tb_ecg_adc.sv
 tb_top_ecg.sv

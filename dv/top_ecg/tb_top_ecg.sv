@@ -350,4 +350,10 @@ module tb_top #(
     finish(10);
   end
 
+  // cover points of the test plan, declared last so that the random streams above stay as they were
+  tb_top_cover plan_cover (
+      .i_clk  (clk),
+      .i_rst_n(rst_n)
+  );
+
 endmodule

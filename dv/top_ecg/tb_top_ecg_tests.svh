@@ -627,6 +627,28 @@ task automatic check_fit_period(real ppm);
         "FIT_PERIOD %.3f, ADC period %.3f", period, ideal));
 endtask
 
+// The lead goes off while the last beat is open and stays off to the end of the run, which
+// closes that beat with the lead-off verdict instead of leaving its miss open.
+task automatic leadoff_after_last_beat();
+  logic [31:0] data;
+  longint first;
+  longint verdict_key;
+  first = adc.index_next;
+  adc.lead_off(leadoff_time + 2000, 1);
+  wait_samples(first + leadoff_time + 50);
+  reg_read(REG_ECG_STATUS, data);
+  check(data[ECG_STATUS_LEAD_OFF_BIT], $sformatf("LEAD_OFF set (ECG_STATUS %h)", data));
+  reg_read(REG_IRQ_STATUS, data);
+  check(data[IRQ_LEAD_OFF_BIT], $sformatf("LEAD_OFF interrupt status (IRQ_STATUS %h)", data));
+  leadoff_at.push_back(longint'(scanner_at(adc.tick_time[first+leadoff_time-1]
+                       )) + longint'(STEP_ECG >> 17));
+  leadoff_edge.push_back(edge_before(leadoff_at[$]) + 1000);
+
+  // the verdict is keyed GATE_DELAY after the lead-off, so the stream must pass that first
+  verdict_key = leadoff_at[$] + longint'(set_gate_delay) * 65536;
+  while (local_now() < verdict_key + 64'd4 * TIME_MARK_PERIOD) clocks(1000);
+endtask
+
 // about 50 beats from the detector over four runs, each with its own learning beats
 task automatic test_beats(int seed);
   localparam int BEATS = 13;
@@ -638,7 +660,8 @@ task automatic test_beats(int seed);
   check(data == 32'h8, $sformatf("ECG_STATUS %h after reset", data));
   reg_read(REG_SPI_DIV, data);
   check(data == SPI_DIV_RESET, $sformatf("SPI_DIV %0d after reset", data));
-  // 160 beats a minute, with the miss of the last beat left open at the end
+  // 160 beats a minute, with the miss of the last beat left open at the end unless the lead
+  // goes off after it
   rr_low_ms = 280.0;
   rr_high_ms = 560.0;
   rr_nominal_ms = 375.0;
@@ -664,6 +687,7 @@ task automatic test_beats(int seed);
   wait_last_beat();
   reg_read(REG_ECG_STATUS, data);
   check(data[ECG_STATUS_TEMPLATE_BIT], $sformatf("template learned (ECG_STATUS %h)", data));
+  if ($test$plusargs("end_leadoff")) leadoff_after_last_beat();
   ecg_disable();
   settle_links();
   host_poll();
@@ -671,7 +695,7 @@ task automatic test_beats(int seed);
   check_beat_records(local_now());
   score_rwaves(8, matched);
   check(matched >= BEATS - 2, $sformatf("%0d of %0d beats matched", matched, BEATS));
-  check_ecg_counters(0, 0);
+  check_ecg_counters(0, leadoff_at.size());
   check_model();
   check(adc.stops == 1 && adc.starts == 1, $sformatf(
         "START %0d and STOP %0d frames", adc.starts, adc.stops));

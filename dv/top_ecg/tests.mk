@@ -20,6 +20,8 @@ endef
 
 TOP_ECG_TESTS :=
 $(eval $(call top_ecg_test,top_ecg_beats_1,2000000,2400,TESTS))
+# the lead goes off after the last beat, the cheapest lead-off verdict in the list-mode
+top_ecg_beats_1_ARGS += +end_leadoff
 $(eval $(call top_ecg_test,top_ecg_frontend,1000000,7200,LONG_RUN))
 $(eval $(call top_ecg_test,top_ecg_clockfit,1300000,7200,LONG_RUN))
 $(foreach seed,2 3 4,$(eval $(call top_ecg_test,top_ecg_beats_$(seed),2000000,7200,LONG_RUN)))
