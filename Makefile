@@ -185,6 +185,8 @@ long:
 	@rm -rf $(LONG_OUT); mkdir -p $(LONG_OUT)
 	@$(MAKE) -k -j$(NPROC) TEST_OUT=$(LONG_OUT) TIMEOUT_GUARD=3600 $(addprefix run-test-,$(call run_order,$(LONG_RUN))) || true
 	@tools/summarize.sh "$(LONG_OUT)" "$(KNOWN_FAIL)" $(LONG_RUN); rc=$$?; \
+	$(foreach t,$(LONG_RUN),$(foreach p,$(call cover_required,$(t)),\
+	  echo "$(t): $$(grep -h -m1 'cover point $(p) hits' $(LONG_OUT)/$(t).log || echo 'cover point $(p) not hit')";)) \
 	dv/step_time.sh "long=$(addprefix $(LONG_OUT)/,$(addsuffix .cpu,$(LONG_RUN)))"; exit $$rc
 
 # Verilator
@@ -262,9 +264,14 @@ COVER_TESTS := ecg_frames ecg_frames_slow ecg_fit ecg_leadoff ecg_reset ecg_gap 
                coinc_epoch_commit coinc_token_stall
 cov_binaries = $(sort $(foreach t,$(COVER_TESTS),$(call vl_binary,$(t))))
 cov_dirs = $(sort $(foreach t,$(COVER_TESTS),$(call vl_dir,$(t))))
+# A run of make long that names points in +cover_required= fails unless it hits
+# them, so make coverage does not fail on those points.
+comma := ,
+cover_required = $(subst $(comma), ,$(patsubst +cover_required=%,%,$(filter +cover_required=%,$($(1)_ARGS))))
+COVER_LONG = $(sort $(foreach t,$(LONG_RUN),$(call cover_required,$(t))))
 COVER_REPORT = dv/coverage/report.py --out $(COV_OUT) --exclusions dv/coverage/exclusions.txt \
                --points dv/top/tb_top_cover.sv --logs $(TEST_OUT) \
-               --known-miss "$(COVER_KNOWN_MISS)" --known-fail "$(VERILATOR_KNOWN_FAIL)" \
+               --known-miss "$(COVER_KNOWN_MISS)" --long "$(COVER_LONG)" --known-fail "$(VERILATOR_KNOWN_FAIL)" \
                $(addprefix $(VL_OUT)/tests/,$(VERILATOR_TESTS)) $(addprefix $(COV_OUT)/tests/,$(COVER_TESTS))
 
 $(addprefix run-cov-,$(filter $(RWAVE_TESTS),$(COVER_TESTS))): $(RWAVE_VECTORS)

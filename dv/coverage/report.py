@@ -7,7 +7,8 @@ fails the report unless it is a known failure. Line and branch figures are
 given per folder of rtl/. Every cover point declared in the --points file is
 listed with its hits, summed over the Verilator data and the "cover point"
 lines of the simulator logs in --logs. A point that nothing hits fails the
-report unless it is a known miss.
+report unless it is a known miss, or a point that a run of make long must hit
+itself (--long), which that run checks.
 """
 
 import argparse
@@ -136,6 +137,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--known-miss", default="")
+    parser.add_argument("--long", default="", help="points that a run of make long must hit")
     parser.add_argument("--known-fail", default="")
     parser.add_argument("--points", required=True)
     parser.add_argument("--logs", default="")
@@ -144,6 +146,7 @@ def main():
 
     root = os.getcwd()
     known_miss = set(args.known_miss.split())
+    long_points = set(args.long.split())
     known_fail = set(args.known_fail.split())
     errors = []
 
@@ -283,12 +286,16 @@ def main():
             state = "FIXED (a known miss that was hit)" if label in known_miss else "hit"
         elif label in known_miss:
             state = "KNOWN miss"
+        elif label in long_points:
+            state = "hit in make long, which fails on a miss"
         else:
             state = "MISSED"
             errors.append(f"cover point {label} not hit")
         print(f"  {label:<40} {hits:>10}  {state}")
     for label in sorted(known_miss - set(declared)):
         errors.append(f"known miss {label} is no cover point")
+    for label in sorted(long_points - set(declared)):
+        errors.append(f"point {label} required of make long is no cover point")
 
     for error in errors:
         print(f"coverage: {error}")

@@ -1089,6 +1089,7 @@ module tb_top #(
 
   task automatic end_test();
     check(compare_done && counters_done, "every check group ran");
+    plan_cover.check_required();
     $display("compared %0d words", words_compared);
     finish(1);
   endtask

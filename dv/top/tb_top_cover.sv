@@ -7,6 +7,7 @@ module tb_top_cover (
 
   import pcp_pkg::*;
   import pcp_reg_pkg::*;
+  import pcp_tb_pkg::check;
 
   localparam longint MARK_PERIOD = 64'd250_000_000;
 
@@ -138,6 +139,29 @@ module tb_top_cover (
   int hits[string];
 
   final foreach (hits[name]) $display("cover point %s hits %0d", name, hits[name]);
+
+  // points that a run too long for make ci must hit itself, +cover_required=NAME,NAME
+  string required[$];
+
+  initial begin
+    string names;
+    int start;
+    if ($value$plusargs("cover_required=%s", names)) begin
+      start = 0;
+      for (int k = 0; k <= names.len(); k++) begin
+        if (k == names.len() || names[k] == ",") begin
+          if (k > start) required.push_back(names.substr(start, k - 1));
+          start = k + 1;
+        end
+      end
+    end
+  end
+
+  function automatic void check_required();
+    foreach (required[k])
+    check(hits.exists(required[k]) && hits[required[k]] > 0, $sformatf(
+          "cover point %s hit", required[k]));
+  endfunction
 
   // list-mode item kinds
   c_word_prompt :
