@@ -977,6 +977,14 @@ task automatic test_wrap(bit delayed_across = 0);
     traffic.push_beat(3 % N_SECTORS, local_now(), single_beat(59, 1600, (64'd1 << 48) - 700), 1);
   end
   clocks(50);
+
+  // The horizon waits at 2^48 - 300 for 200 clocks, so that the coincidence unit holds the
+  // windows from before the wrap when the first single past it arrives. Released in one burst,
+  // those singles were still in its input queue at that clock.
+  if (delayed_across) begin
+    traffic.cap = (64'd1 << 48) - 300 + 2048 + 1;
+    clocks(200);
+  end
   traffic.cap = (64'd1 << 48) + 50_000_000;
   clocks(2000);
   drain(flush_timeout * 4);

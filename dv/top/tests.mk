@@ -229,7 +229,8 @@ LONG_RUN += top_wrap_window
 top_wrap_window_FILES := $(TOP_DV)/tb_top.f
 top_wrap_window_TOP := tb_top
 top_wrap_window_SEED := 1
-top_wrap_window_ARGS := +test=top_wrap_window $(TOP_SMALL) +max_cycles=4500000
+top_wrap_window_ARGS := +test=top_wrap_window $(TOP_SMALL) +max_cycles=4500000 \
+                        +cover_required=c_wrap_open_prompt,c_wrap_open_delayed
 
 TESTS += top_commit_mark_rwave
 top_commit_mark_rwave_FILES := $(TOP_DV)/tb_top.f
