@@ -327,21 +327,14 @@ Weaknesses
        stopped after 11 minutes on two cores, with three of the main
        deck's tables done and no violation, so pcp_config and the larger
        units have no KLayout result.
-   * - Cover points not hit in ``make ci``
-     - Three points of ``dv/top/tb_top_cover.sv`` are hit by no top-level run
-       of ``make ci`` and are listed in ``COVER_KNOWN_MISS``.
-       c_wrap_open_prompt and c_wrap_open_delayed need the walk to the
-       48-bit wrap, which only top_wrap_window of ``make long`` makes at the
-       top level, and coinc_time_wrap and coinc_time_wrap_long run the
-       coincidence unit across the wrap. ``make coverage`` does not read
-       the logs of ``make long``. c_verdict_lead_off needs an ECG, which
-       tb_top lacks, and the lead-off verdict is checked by beat_leadoff and
-       by top_ecg_leadoff_long. In ``make long`` top_wrap_window paired
-       across the wrap (2 prompt and 2 delayed pairs, equal to the model) but
-       hit neither wrap point. The points read the prompt list and the
-       delay lines of the coincidence unit at the clock in which the first
-       single past the wrap enters it, and why both were empty there has
-       not been traced.
+   * - Wrap cover points only in ``make long``
+     - c_wrap_open_prompt and c_wrap_open_delayed are hit only by
+       top_wrap_window, because no shorter top-level run can reach the 48-bit
+       wrap (see top_wrap and top_wrap_window below). ``make coverage`` does
+       not read the logs of ``make long``, so a change that loses either point
+       shows only in ``make long``, where top_wrap_window fails on the miss.
+       ``make ci`` keeps the wrap tests of the units (coinc_time_wrap and
+       coinc_time_wrap_long for the coincidence unit).
    * - Timing-dependent losses
      - HOLD_CLOSED, late R-waves and dropped beat records are not predicted by
        the model. The tests check that their counters equal their loss words.

@@ -351,54 +351,96 @@ The cover points are ``cover property`` statements in
 ``dv/top/tb_top_cover.sv``, which reads the design through hierarchical
 names and drives nothing. Each point also counts its hits and prints them at
 the end of the run (``cover point NAME hits N``), because the simulator of
-``make test`` writes no cover report. ``make coverage`` adds these lines from
-the logs in ``build/tests`` to the hits in the Verilator data, so in
-``make ci`` the points gather the hits of every top-level test. A point that
-no run hits fails ``make coverage``, unless it is listed in
+``make test`` writes no cover report. The ECG testbench (``dv/top_ecg/``)
+instantiates the same module. ``make coverage`` adds these lines from the
+logs in ``build/tests`` to the hits in the Verilator data, so in ``make ci``
+the points gather the hits of every top-level test of both testbenches. A
+point that no run hits fails ``make coverage``, unless it is listed in
 ``COVER_KNOWN_MISS`` in ``dv/known_failures.mk`` and in
-``doc/known_issues.rst``.
+``doc/known_issues.rst``, or a run of ``make long`` requires it.
+
+A run of ``make long`` requires a point with ``+cover_required=NAME,NAME``
+in its arguments and fails unless it hits every point named there. ``make
+long`` prints the hits of those points at its end, and ``make coverage``,
+which does not read the logs of ``make long``, reports them as hit there
+rather than failing on them. The last column below gives the target whose
+runs hit each point.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 26 52 22
 
    * - Points
      - Hit when
+     - Hit in
    * - ``c_word_prompt`` to ``c_word_loss``
      - A list-mode word of each kind (prompt, delayed, time mark, R-wave,
        verdict, epoch, epoch counts, stale, recover, loss) leaves the
        formatter.
+     - ``make coverage``
    * - ``c_discard_prompt`` to ``c_best_delayed``
      - A prompt and a delayed pair leave the coincidence unit under each
        policy (DISCARD, ALL, BEST) of their epoch.
+     - ``make coverage``
    * - ``c_multiplicity_1`` to ``c_multiplicity_8``
      - A single leaves the prompt match with 0 to 7 earlier singles in its
        window.
+     - ``make coverage``
    * - ``c_window_full``, ``c_delay_full``, ``c_hold_closed``
      - A loss word of that cause is written.
+     - ``make coverage``
    * - ``c_commit_time_mark``, ``c_commit_rwave``
      - An epoch word of that commit class is written at its boundary.
+     - ``make coverage``
    * - ``c_commit_both_mark_rwave``
      - A commit of both classes completes at the edge at which local time is
        a mark time and the R-trigger is sampled high.
+     - ``make coverage``
    * - ``c_table_bank_swap``
      - The old epoch retires while the two settings banks select different
        crystal table banks.
+     - ``make coverage``
    * - ``c_stale_open_window``, ``c_recover_after_stale``
      - A stale item reaches the coincidence unit while singles are waiting
        for their window to close, and a recover item follows it.
+     - ``make coverage``
    * - ``c_wrap_open_prompt``, ``c_wrap_open_delayed``
      - A single past the 48-bit wrap reaches the coincidence unit while a
        prompt window, or a delay line, holds singles from before the wrap.
+     - ``make long``
+       (top_wrap_window)
    * - ``c_verdict_accepted`` to ``c_verdict_lead_off``
      - A verdict word of each kind is written.
+     - ``make coverage``
+       (c_verdict_lead_off by
+       top_ecg_beats_1)
    * - ``c_gate_count_1``, ``c_gate_count_32``
      - A beat event leaves the classifier with a gate count of 1 or 32.
+     - ``make coverage``
    * - ``c_ring_wrap``, ``c_ring_overflow``, ``c_axi_error``,
        ``c_watermark_irq``
      - The ring write pointer wraps, the DMA writer writes a loss marker
        into the ring after a drop, the DMA writer reports an AXI error, and
        the interrupt is raised with the watermark reached.
+     - ``make coverage``
+
+Local time starts at zero after reset and no time mark is skipped, so the
+wrap points need the walk through every mark below 2^48, which only top_wrap
+and top_wrap_window of ``make long`` make. top_wrap_window holds the
+horizon at 2^48 - 300 for 200 clocks before it releases the singles past the
+wrap, so the prompt list holds the windows opened at 2^48 - 700 and
+2^48 - 300, and a delay line the window of the opener at 2^48 - 25,400, when
+the single at 200 arrives. Released in one burst, the singles before the wrap
+are still in the unit's input queue at that clock, and neither point is hit.
+
+A lead-off verdict needs the ECG detector as the beat source, because a
+lead-off is ignored while BEAT_SOURCE = 0. top_ecg_beats_1 ends with the lead
+at a rail for LEADOFF_TIME + 2,000 samples, starting about 500 samples after
+the last true R peak, while the last beat is still open. The run then waits
+until local time is four marks past t_L + GATE_DELAY, the key of the verdict,
+before it flushes the stream, and the verdict is checked by the beat record
+rules and by the model. top_ecg_beats_2 to top_ecg_beats_4 of ``make long``
+run without the lead-off and end with the last beat open.
 
 Results
 -------
@@ -456,6 +498,9 @@ clone, after the opener reads were given 0 for a fourth bank, the unit had
      - 5,651 of 5,801 (97.4 %)
      - 1,431 of 1,510 (94.8 %)
 
-Of the 45 cover points, 42 were hit and 3 are known misses
-(c_wrap_open_prompt, c_wrap_open_delayed and c_verdict_lead_off), listed in
-``doc/known_issues.rst``.
+Of the 45 cover points, 42 were hit in that run. The other three have been
+hit since. ``make test-one T=top_ecg_beats_1`` hit c_verdict_lead_off once
+(453 checks passed, 1,508 list-mode words equal to the model, 2.1 processor
+minutes), and ``make test-one T=top_wrap_window`` hit c_wrap_open_prompt and
+c_wrap_open_delayed once each (1,248 checks passed, 1,125,961 list-mode words
+equal to the model, 11.7 processor minutes).

@@ -7,13 +7,6 @@
 # loses markers
 KNOWN_FAIL += merge_marker_flood
 
-# Cover points of dv/top/tb_top_cover.sv that no run of make ci hits. make coverage
-# lists them as KNOWN and does not fail on them. Each is listed in doc/known_issues.rst.
-
-# only top_wrap_window of make long walks the top level to the 48-bit wrap, and
-# there it pairs across the wrap but hits neither point
-COVER_KNOWN_MISS += c_wrap_open_prompt c_wrap_open_delayed
-
-# tb_top has no ECG; the lead-off verdict is reached by beat_leadoff and by
-# top_ecg_leadoff_long of make long
-COVER_KNOWN_MISS += c_verdict_lead_off
+# Cover points of dv/top/tb_top_cover.sv that no run hits, as COVER_KNOWN_MISS += NAME,
+# each with its reason here and in doc/known_issues.rst. make coverage lists them as KNOWN
+# and does not fail on them. Every point is hit at present.

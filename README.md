@@ -141,7 +141,8 @@ The tools that run each step, and their versions, are listed in
 | Mutants (deliberate one-line RTL faults) | 66 killed, 11 proved equivalent, none waived, no open survivor, of 77 rows; the rows that had left the table while their jobs were still done are back (history in dv/mutants/README.rst) | `make mutants` |
 | Formal | at 4 sectors: merge order, conservation and payload, and epoch split, tag and flag, bounded checks of 11 clocks; the merge's progress bound of 16 clocks on stamps cut to 8 bits, with its nine invariants and the order lemmas proved for every reachable state by one induction step (712 s in four tasks, 222 s of them the order proof); pairing rule of the coincidence unit on reduced sizes, bounded check of 24 clocks (640 s) | `make formal` |
 | Line and branch coverage of rtl/ | 98.2 % of lines and 96.7 % of branches overall, every unit at 91 % or more of each (the coincidence unit at 100 % of lines and 98.6 % of branches) | `make coverage` |
-| Cover points of the test plan | 42 of 45 hit; c_wrap_open_prompt, c_wrap_open_delayed and c_verdict_lead_off are not hit in CI (listed) | `make coverage` |
+| Cover points of the test plan | 42 of 45 hit in the last clean-clone CI run; c_verdict_lead_off hit since by top_ecg_beats_1, which `make ci` runs | `make coverage`, `make test-one T=top_ecg_beats_1` |
+| Wrap cover points (c_wrap_open_prompt, c_wrap_open_delayed) | hit once each by top_wrap_window, which fails on a miss | `make long` (`make test-one T=top_wrap_window`) |
 | Top-level tests under Verilator | top_smoke, top_random and top_registers pass on the 4-sector build with coverage counters | `make test-verilator` |
 | Coincidence unit alone at 64 MHz, slow corner | 370,210 cells, 5.06 mm², clock missed by 0.26 ns on 78 of 42,337 endpoints, all in the list update of the open delayed windows, on the RTL before the bank-read guard of the opener reads (listed); a fourth attempt gave -0.43 ns and a fifth +0.0021 ns alone but -1.35 ns inside the small build, neither kept | `make synth-units` (pcp_coinc) |
 | Ingress alone at 64 MHz | +2.29 ns (small build), +2.36 ns (default build) | `make synth-units` (pcp_ingress) |
