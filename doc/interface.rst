@@ -291,13 +291,23 @@ Prompt pairs
 ~~~~~~~~~~~~
 
 Every single opens its own prompt window. For single b, its earlier partners
-are the singles a before b in the merge stream with ``t_b - t_a <= W_a``. Each
-such (a, b) is a candidate prompt pair. The window of every single may hold
-any number of later singles. At most OPEN_MAX = 8 windows can be open at once:
-a single b that has 8 or more earlier partners is dropped from coincidence
-processing (it forms no pair, prompt or delayed, opens no window, is no live
-single for delayed windows and counts in no multiplicity) and is counted as
-WINDOW_FULL.
+are the singles a before b in the merge stream with ``t_b - t_a <= W_a`` whose
+windows are not full. Each such (a, b) is a candidate prompt pair. At most
+OPEN_MAX = 8 windows can be open at once: a single b that has 8 or more
+earlier partners is dropped from coincidence processing (it forms no pair,
+prompt or delayed, opens no window, is no live single for delayed windows and
+counts in no multiplicity) and is counted as WINDOW_FULL.
+
+A window is full once OPEN_MAX = 8 later singles have taken its opener as an
+earlier partner. A later single inside a full window, dropped or not, does
+not count it as an earlier partner, and the first such single counts the
+window once as WINDOW_FULL. Within one epoch a window never becomes full,
+because no span of W holds more than OPEN_MAX live singles of the epoch, so
+the limit acts only where windows of different widths meet around a commit
+(an old single with W = 8 ns followed by new singles with W = 1 ns can see
+about 64 later singles in its span). It bounds the number of later singles
+that any single's state waits for, so the unit never waits for good on a
+legal stream.
 
 The multiplicity m(s) of a single is the number of its earlier partners plus
 the number of later singles that have s as an earlier partner.
@@ -325,28 +335,36 @@ ends. Each such (a, c) is a candidate delayed pair. A delayed window pairs
 only with the opener, never with the other live singles in it, which form
 their own prompt pairs.
 
-The delayed multiplicity of an opener is the number of live singles in its
-delayed window, and that of a live single is the number of delayed windows
-that contain it. The mask and the policies apply to delayed pairs exactly as
-to prompt pairs, with these multiplicities and with the energy sums of the
-opener and the live single.
+A delayed window takes at most OPEN_MAX = 8 live singles. The next live single
+inside a window that holds 8 leaves it out, closes it and counts it as
+DELAY_FULL. As with prompt windows this happens only where windows of
+different widths meet around a commit.
+
+The delayed multiplicity of an opener is the number of live singles paired
+with its delayed window, and that of a live single is the number of delayed
+windows paired with it. The mask and the policies apply to delayed pairs
+exactly as to prompt pairs, with these multiplicities and with the energy sums
+of the opener and the live single.
 
 The delay line holds up to DELAY_LINE_DEPTH = 64 openers. An opener takes an
 entry when it opens its delayed window, and the entry is given back when that
 window closes. A window is closed by the first later live single whose time is
-past ``t_a + D_a + W_a``, by a live single that leaves it out as DELAY_FULL (see
-below), or by the hold as HOLD_CLOSED. An entry given back by live single x can be taken
-again only by an opener at least two places after x in the merge stream of
-singles, where every single counts, dropped or not, and tokens do not. Single
-x and the single right after it therefore still find the entry taken. An
-opener that finds all 64 entries taken opens no delayed window and is counted
-as DELAY_FULL. An entry freed by HOLD_CLOSED returns at a time that depends on
-clock timing. A live single contained in more than OPEN_MAX delayed
-windows is paired only with the OPEN_MAX windows that start earliest, whatever
-their epoch tags, and each window left out is closed and counted as
-DELAY_FULL. Around a commit the windows of the old and new tags are matched
-side by side with their own settings, but the limit of OPEN_MAX and the delay
-line's 64 entries are shared by both tags.
+past ``t_a + D_a + W_a``, by a live single that leaves it out as DELAY_FULL
+(see below), or by the hold as HOLD_CLOSED. A window that no live single
+closes before the merge horizon passes its end is given back by the next live
+single, as if that single had closed it. An entry given back by live single x
+can be taken again only by an opener at least two places after x in the merge
+stream of singles, where every single counts, dropped or not, and tokens do
+not. Single x and the single right after it therefore still find the entry
+taken. An opener that finds all 64 entries taken opens no delayed window and
+is counted as DELAY_FULL. An entry freed by HOLD_CLOSED returns at a time that
+depends on clock timing. A live single contained in more than OPEN_MAX delayed
+windows that are not full is paired only with the OPEN_MAX of them that start
+earliest, whatever their epoch tags, and each window left out is closed and
+counted as DELAY_FULL. Windows that start at the same time are ranked by the
+merge order of their openers. Around a commit the windows of the old and new
+tags are matched side by side with their own settings, but the limit of
+OPEN_MAX and the delay line's 64 entries are shared by both tags.
 
 Pair fields
 ~~~~~~~~~~~
@@ -1005,7 +1023,7 @@ Reserved fields are zero.
    1     RANGE         Ingress, timestamp out of range
    2     LATE          Ingress, disorder bound exceeded
    3     STALE_LATE    Ingress, at or before the rejoin time
-   4     WINDOW_FULL   Coincidence, single with 8 earlier partners
+   4     WINDOW_FULL   Coincidence, single with 8 earlier partners or full window
    5     DELAY_FULL    Coincidence, delay line full or window beyond 8
    6     HOLD_CLOSED   Coincidence, old-epoch delayed window closed early
    7     RWAVE_QUEUE   Gate tagger, beat record dropped
@@ -1326,7 +1344,8 @@ Timestamp out of range                              Ingress        Drop, count R
 Late single                                         Ingress        Drop, count LATE, loss report
 Single at or before the rejoin time                 Ingress        Drop, count STALE_LATE, loss report
 Single with 8 earlier partners                      Coincidence    Drop from pairing, count, loss report
-Delay line full or ninth delayed window             Coincidence    No delayed window, count, loss report
+Later single inside a full prompt window            Coincidence    No pair with it, count once, loss report
+Delay line full, ninth or full delayed window       Coincidence    No delayed window, count, loss report
 Epoch hold full                                     Coincidence    Close old delayed windows, count, loss report
 Late R-wave                                         Gate tagger    Insert at once, late flag, count
 R-wave queue full                                   Gate tagger    Drop, count, loss report
