@@ -47,7 +47,7 @@ module pcp_coinc
   score_t [PROMPT_N:0] close_score;
   seq_t release_seq;
   logic [1:0] open_tags;
-  logic [1:0] window_full;
+  logic [1:0][FULL_W-1:0] window_full;
   logic slot_room;
 
   // hand-over
@@ -101,7 +101,7 @@ module pcp_coinc
   seq_t old_seq_r;
   logic old_done_r;
 
-  logic [1:0] window_full_add_r;
+  logic [1:0][FULL_W-1:0] window_full_add_r;
   logic [3:0] delay_full_add_r;
   logic [31:0] window_full_r;
   logic [31:0] delay_full_r;
@@ -321,9 +321,7 @@ module pcp_coinc
     end else begin
       window_full_add_r <= window_full;
       delay_full_add_r <= delay_full;
-      window_full_r <= count_add(
-          window_full_r, 4'({1'b0, window_full_add_r[0]} + {1'b0, window_full_add_r[1]})
-      );
+      window_full_r <= count_add(window_full_r, window_full_add_r[0] + window_full_add_r[1]);
       delay_full_r <= count_add(delay_full_r, delay_full_add_r);
     end
   end

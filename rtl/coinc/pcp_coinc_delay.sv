@@ -48,7 +48,7 @@ module pcp_coinc_delay
   entry_t match_entries[LANES];
   logic [LANES-1:0] match_single;
   logic [LANES-1:0] match_token;
-  logic [LANES-1:0] match_dropped;
+  logic [LANES-1:0][FULL_W-1:0] match_window_full;
   logic [LANES-1:0][3:0] match_delay_full;
   logic [1:0][LOOK-1:0] match_kept[LANES];
   sector_t match_sector[LANES];
@@ -96,7 +96,7 @@ module pcp_coinc_delay
       .o_entries      (match_entries),
       .o_single       (match_single),
       .o_token        (match_token),
-      .o_dropped      (match_dropped),
+      .o_window_full  (match_window_full),
       .o_delay_full   (match_delay_full),
       .o_kept         (match_kept),
       .o_sector       (match_sector),
@@ -140,7 +140,7 @@ module pcp_coinc_delay
       .i_entries    (match_entries),
       .i_single     (match_single),
       .i_token      (match_token),
-      .i_dropped    (match_dropped),
+      .i_window_full(match_window_full),
       .i_delay_full (match_delay_full),
       .i_kept       (match_kept),
       .i_sector     (match_sector),

@@ -135,14 +135,24 @@ module pcp_coinc_delay_compare
     o_opened_reached = relation(span[1], point[1], o_opened_start[0], '0) != 2'b00;
   end
 
-  // past OPEN_MAX windows, the ones that start earliest stay
+  // Past OPEN_MAX windows, the ones that start earliest stay. A window that
+  // holds OPEN_MAX live singles is left out first. Refilled windows hold none,
+  // so the full bits come from the list registers.
   logic [1:0][LOOK-1:0][LOOK-1:0] starts_before;
+  logic [1:0][LOOK-1:0] full;
 
   always_comb begin
     logic [LOOK-1:0] own_before;
     logic [LANES-1:0][4:0] count;
+    logic [LANES-1:0][4:0] total;
     logic [LANES-1:0] overflow;
+    logic [LANES-1:0][1:0][LOOK-1:0] open_in;
     own_before = '0;
+    for (int t = 0; t < 2; t++) begin
+      for (int i = 0; i < LOOK; i++) begin
+        full[t][i] = i_list_valid[t][i] && i_list[t][i].taken == TAKEN_W'(OPEN_MAX);
+      end
+    end
     for (int t = 0; t < 2; t++) begin
       for (int i = 0; i < LOOK; i++) begin
         for (int j = 0; j < LOOK; j++) begin
@@ -155,18 +165,20 @@ module pcp_coinc_delay_compare
       end
     end
     // the order by start and opener is total, so exactly OPEN_MAX stay
-    o_kept = covered;
+    for (int l = 0; l < LANES; l++) open_in[l] = covered[l] & ~full;
+    o_kept = open_in;
     for (int l = 0; l < LANES; l++) begin
-      count[l] = ones(16'(covered[l][0])) + ones(16'(covered[l][1]));
+      count[l] = ones(16'(open_in[l][0])) + ones(16'(open_in[l][1]));
+      total[l] = ones(16'(covered[l][0])) + ones(16'(covered[l][1]));
       overflow[l] = count[l] > 5'(OPEN_MAX);
-      o_lost[l] = overflow[l] ? count[l] - 5'(OPEN_MAX) : '0;
+      o_lost[l] = total[l] - (overflow[l] ? 5'(OPEN_MAX) : count[l]);
       for (int t = 0; t < 2; t++) begin
         for (int i = 0; i < LOOK; i++) begin
-          for (int j = 0; j < LOOK; j++) own_before[j] = (j < i) && covered[l][t][j];
+          for (int j = 0; j < LOOK; j++) own_before[j] = (j < i) && open_in[l][t][j];
           if (overflow[l] && ones(
                   16'(own_before)
               ) + ones(
-                  16'(covered[l][1-t] & starts_before[t][i])
+                  16'(open_in[l][1-t] & starts_before[t][i])
               ) >= 5'(OPEN_MAX))
             o_kept[l][t][i] = 1'b0;
         end

@@ -32,7 +32,7 @@ module pcp_coinc_delay_match
     output entry_t                           o_entries      [LANES],
     output logic        [       LANES-1:0]   o_single,
     output logic        [       LANES-1:0]   o_token,
-    output logic        [       LANES-1:0]   o_dropped,
+    output logic        [       LANES-1:0][FULL_W-1:0] o_window_full,
     output logic        [       LANES-1:0][3:0] o_delay_full,
     output logic        [             1:0][LOOK-1:0] o_kept   [LANES],
     output sector_t                          o_sector       [LANES],
@@ -121,6 +121,19 @@ module pcp_coinc_delay_match
 
   assign list_live = list_valid_r & ~list_dead_r;
 
+  // A live window with one place left or none. Lane 1 waits behind a live lane 0
+  // while one is open, so a window never fills and is found full in one clock.
+  logic crowded;
+
+  always_comb begin
+    crowded = 1'b0;
+    for (int t = 0; t < 2; t++) begin
+      for (int i = 0; i < LOOK; i++) begin
+        if (list_live[t][i] && list_r[t][i].taken >= TAKEN_W'(OPEN_MAX - 1)) crowded = 1'b1;
+      end
+    end
+  end
+
   window_t work[2][LOOK];
   logic [1:0][LOOK-1:0] work_valid;
   logic [1:0][LOOK-1:0] work_live;
@@ -208,7 +221,7 @@ module pcp_coinc_delay_match
   // lanes in order
   logic [LANES-1:0] live;
   logic [LANES-1:0] token;
-  logic [LANES-1:0] dropped;
+  logic [LANES-1:0][FULL_W-1:0] window_full;
   logic [LANES-1:0] place;
   logic [LANES-1:0][3:0] delay_full;
   logic [1:0] opened_count;
@@ -222,6 +235,7 @@ module pcp_coinc_delay_match
   always_comb begin
     logic stop;
     logic both_tags;
+    logic first_crowded;
     logic first_opens;
     logic opens;
     logic [1:0] places;
@@ -237,6 +251,7 @@ module pcp_coinc_delay_match
     token_body = '0;
     arrival = '0;
     both_tags = 1'b0;
+    first_crowded = 1'b0;
     first_opens = 1'b0;
     opens = 1'b0;
     places = '0;
@@ -254,7 +269,7 @@ module pcp_coinc_delay_match
     line_in = '{default: '0};
     live = '0;
     token = '0;
-    dropped = '0;
+    window_full = '0;
     place = '0;
     delay_full = '0;
     last_set = 1'b0;
@@ -282,9 +297,12 @@ module pcp_coinc_delay_match
           if (line_count[t] > LINE_CW'(line_pop[t]) && head_started[l][t]) stop = 1'b1;
         end
         // Lane 1 waits while lane 0 may lie in windows of both tags, the only
-        // case in which lane 0 can lose windows, while lane 0 opens a window
-        // that lane 1 may reach, and for a second free slot.
-        if (l == 1 && (both_tags || (first_opens && opened_reached) || !i_free_found[1])) stop = 1'b1;
+        // case in which lane 0 can lose windows, while a window of lane 0 may
+        // fill, while lane 0 opens a window that lane 1 may reach, and for a
+        // second free slot.
+        if (l == 1 && (both_tags || first_crowded || (first_opens && opened_reached) ||
+                       !i_free_found[1]))
+          stop = 1'b1;
         if (!i_free_found[0]) stop = 1'b1;
       end
 
@@ -307,11 +325,13 @@ module pcp_coinc_delay_match
           place[l] = 1'b1;
           places   = places + 1'b1;
         end
-        if (lane.dropped) begin
-          dropped[l] = 1'b1;
-        end else if (lane.single) begin
+        window_full[l] = lane.full;
+        if (lane.single) begin
           live[l] = 1'b1;
-          if (l == 0) both_tags = first_started[0] && first_started[1];
+          if (l == 0) begin
+            both_tags = first_started[0] && first_started[1];
+            first_crowded = crowded;
+          end
           delay_full[l] = 4'(lost[l]);
 
           // the first single of the clock takes from the pool, the second also
@@ -345,7 +365,7 @@ module pcp_coinc_delay_match
           base = lane.entry.stamp;
           base_up_nxt = stamp_up[l];
           base_down_nxt = stamp_down[l];
-        end else begin
+        end else if (!lane.dropped) begin
           token[l] = 1'b1;
           token_body = '0;
           token_body.flag = lane.entry.flag;
@@ -364,7 +384,7 @@ module pcp_coinc_delay_match
       o_pop = '0;
       live = '0;
       token = '0;
-      dropped = '0;
+      window_full = '0;
       place = '0;
       delay_full = '0;
       opened_count = '0;
@@ -487,6 +507,7 @@ module pcp_coinc_delay_match
         wins[0] = take[0] && first_better;
         wins[1] = take[1] && (wins[0] ? second_beats_first : second_better);
         score.mult = mult_add(score.mult, {1'b0, take[0]} + {1'b0, take[1]});
+        scored[t][i].taken = work[t][i].taken + TAKEN_W'(take[0]) + TAKEN_W'(take[1]);
         if (wins[1]) begin
           score.best_valid = 1'b1;
           score.best_sum = sum[1][t][i];
@@ -496,7 +517,7 @@ module pcp_coinc_delay_match
           score.best_sum = sum[0][t][i];
           score.best = i_lanes[0].seq;
         end
-        scored[t][i] = work[t][i];
+        scored[t][i].opener = work[t][i].opener;
         scored[t][i].score = score;
         dead[t][i] = (work_valid[t][i] && !work_live[t][i]) || died;
         closing[t][i] = work_live[t][i] && (died || removed[t][i]);
@@ -599,7 +620,7 @@ module pcp_coinc_delay_match
       o_entries <= entries;
       o_single <= live;
       o_token <= token;
-      o_dropped <= dropped;
+      o_window_full <= window_full;
       o_delay_full <= delay_full;
       for (int l = 0; l < LANES; l++) begin
         o_kept[l]   <= live[l] ? kept[l] : '0;
@@ -659,6 +680,23 @@ module pcp_coinc_delay_match
   // windows leave in start order within a tag
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((removed[0] + 1'b1) & removed[0]) == '0 && ((removed[1] + 1'b1) & removed[1]) == '0);
+
+  // a delayed window takes at most OPEN_MAX live singles, none once full
+  for (genvar t = 0; t < 2; t++) begin : g_full
+    for (genvar i = 0; i < LOOK; i++) begin : g_window
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          list_valid_r[t][i] |-> list_r[t][i].taken <= TAKEN_W'(OPEN_MAX));
+
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          list_valid_r[t][i] && list_r[t][i].taken == TAKEN_W'(OPEN_MAX) |->
+          !kept[0][t][i] && !kept[1][t][i]);
+    end
+  end
+
+  // the windows that a lane leaves out fit its loss count
+  for (genvar l = 0; l < LANES; l++) begin : g_lost
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) live[l] |-> lost[l] < 5'd15);
+  end
 
   // the second lane never matches after the first lost windows
   assert property (@(posedge i_clk) disable iff (!i_rst_n) live[1] |-> !live[0] || lost[0] == '0);

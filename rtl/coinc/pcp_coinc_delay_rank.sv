@@ -11,7 +11,7 @@ module pcp_coinc_delay_rank
     input  entry_t                               i_entries    [LANES],
     input  logic     [     LANES-1:0]            i_single,
     input  logic     [     LANES-1:0]            i_token,
-    input  logic     [     LANES-1:0]            i_dropped,
+    input  logic     [     LANES-1:0][FULL_W-1:0] i_window_full,
     input  logic     [     LANES-1:0][     3:0]  i_delay_full,
     input  logic     [           1:0][LOOK-1:0]  i_kept       [LANES],
     input  sector_t                              i_sector     [LANES],
@@ -120,7 +120,7 @@ module pcp_coinc_delay_rank
         window_full_acc = '0;
         delay_full_acc = '0;
       end
-      window_full_acc = count_add(window_full_acc, 4'(i_dropped[l]));
+      window_full_acc = count_add(window_full_acc, i_window_full[l]);
       delay_full_acc  = count_add(delay_full_acc, i_delay_full[l]);
       delay_full_add  = delay_full_add + i_delay_full[l];
     end

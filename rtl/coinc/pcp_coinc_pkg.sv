@@ -13,6 +13,10 @@ package pcp_coinc_pkg;
   // field widths
   localparam int SEQ_W = 8;
   localparam int MULT_W = 2;
+  // later singles that one window has taken, up to OPEN_MAX
+  localparam int TAKEN_W = $clog2(OPEN_MAX + 1);
+  // WINDOW_FULL counts of one lane, its own drop and the full windows it finds
+  localparam int FULL_W = 4;
   localparam int SUM_W = ENERGY_W + 1;
   localparam int LINE_ID_W = 7;
   // distance back from an arrival to a prompt partner, up to the largest ring
@@ -78,15 +82,16 @@ package pcp_coinc_pkg;
   } narrow_t;
 
   // an open prompt window; end_low is the low part of stamp + W with the carry
-  // into the high part
+  // into the high part, and later counts the later singles that took it
   typedef struct packed {
-    time_t             stamp;
-    logic [WINDOW_W:0] end_low;
-    logic              tag;
-    sector_t           sector;
-    energy_t           energy;
-    seq_t              seq;
-    score_t            score;
+    time_t              stamp;
+    logic [WINDOW_W:0]  end_low;
+    logic               tag;
+    sector_t            sector;
+    energy_t            energy;
+    seq_t               seq;
+    logic [TAKEN_W-1:0] later;
+    score_t             score;
   } open_t;
 
   // a lane between the compares and the list update; single marks any single
@@ -98,19 +103,23 @@ package pcp_coinc_pkg;
     logic                single;
     logic                kept;
     logic                dropped;
+    logic [FULL_W-1:0]   full;
     logic [WINDOW_W:0]   end_low;
     seq_t                seq;
+    logic [TAKEN_W-1:0]  later;
     score_t              score;
     logic [PROMPT_N-1:0] partners;
     logic [PROMPT_N-1:0] pass;
   } prompt_lane_t;
 
   // one lane after the prompt match; seq is the single's own number, or the
-  // number of the next single for a token or a dropped single
+  // number of the next single for a token or a dropped single, and full counts
+  // its WINDOW_FULL losses, its own drop and the full windows that it closed
   typedef struct packed {
     stream_t             entry;
     logic                single;
     logic                dropped;
+    logic [FULL_W-1:0]   full;
     seq_t                seq;
     logic [PROMPT_N-1:0] partners;
     logic [PROMPT_N-1:0] pass;
@@ -133,10 +142,11 @@ package pcp_coinc_pkg;
     partner_t partner;
   } opener_t;
 
-  // an open delayed window in front of the line
+  // an open delayed window in front of the line, with the live singles taken
   typedef struct packed {
-    opener_t opener;
-    score_t  score;
+    opener_t            opener;
+    logic [TAKEN_W-1:0] taken;
+    score_t             score;
   } window_t;
 
   // a single in the partner buffer: prompt partners by list position, delayed

@@ -2,29 +2,29 @@ module pcp_coinc_prompt
   import pcp_pkg::*;
   import pcp_coinc_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  item_t                 i_items        [LANES],
-    input  logic     [ LANES-1:0] i_valid,
-    output logic                  o_ready,
-    input  pairing_t              i_settings     [    2],
-    input  time_t                 i_horizon,
-    input  logic                  i_slot_room,
-    input  logic     [       2:0] i_hand_count,
-    output logic                  o_in_empty,
-    output match_t                o_lanes        [LANES],
-    output logic     [ LANES-1:0] o_lane_valid,
-    output seq_t                  o_alloc_seq,
-    output logic     [       1:0] o_alloc,
-    output time_t                 o_alloc_stamp  [    2],
-    output crystal_t              o_alloc_crystal[    2],
-    output logic     [       1:0] o_alloc_tag,
-    output logic     [PROMPT_N:0] o_close,
-    output seq_t     [PROMPT_N:0] o_close_seq,
-    output score_t   [PROMPT_N:0] o_close_score,
-    output seq_t                  o_release,
-    output logic     [       1:0] o_open_tags,
-    output logic     [       1:0] o_window_full
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  item_t                             i_items        [LANES],
+    input  logic     [ LANES-1:0]             i_valid,
+    output logic                              o_ready,
+    input  pairing_t                          i_settings     [    2],
+    input  time_t                             i_horizon,
+    input  logic                              i_slot_room,
+    input  logic     [       2:0]             i_hand_count,
+    output logic                              o_in_empty,
+    output match_t                            o_lanes        [LANES],
+    output logic     [ LANES-1:0]             o_lane_valid,
+    output seq_t                              o_alloc_seq,
+    output logic     [       1:0]             o_alloc,
+    output time_t                             o_alloc_stamp  [    2],
+    output crystal_t                          o_alloc_crystal[    2],
+    output logic     [       1:0]             o_alloc_tag,
+    output logic     [PROMPT_N:0]             o_close,
+    output seq_t     [PROMPT_N:0]             o_close_seq,
+    output score_t   [PROMPT_N:0]             o_close_score,
+    output seq_t                              o_release,
+    output logic     [       1:0]             o_open_tags,
+    output logic     [       1:0][FULL_W-1:0] o_window_full
 );
 
   localparam int IN_CW = $clog2(IN_DEPTH + 1);
@@ -81,6 +81,11 @@ module pcp_coinc_prompt
   logic [SOURCE_N-1:0] remove_source;
   logic [LANES-1:0][SOURCE_N-1:0] partner_source;
   logic [LANES-1:0][SOURCE_N-1:0] pass_source;
+
+  // windows that hold OPEN_MAX later singles as the list update leaves them, and
+  // those that the update closes
+  logic [SOURCE_N-1:0] full_source;
+  logic [OPEN_MAX-1:0] list_closing;
 
   open_t list_r[OPEN_MAX];
   open_t list_nxt[OPEN_MAX];
@@ -193,6 +198,7 @@ module pcp_coinc_prompt
       lane_open[l].energy = lane_r[l].entry.energy;
       lane_open[l].end_low = lane_r[l].end_low;
       lane_open[l].seq = lane_r[l].seq;
+      lane_open[l].later = lane_r[l].later;
       lane_open[l].score = lane_r[l].score;
     end
   end
@@ -218,6 +224,16 @@ module pcp_coinc_prompt
     logic pair;
     logic [4:0] count[LANES];
     logic [4:0] later_count;
+    logic [SOURCE_N-1:0] last_place;
+    logic [SOURCE_N-1:0] staying;
+    logic [LANES-1:0][SOURCE_N-1:0] open_in;
+    logic [SOURCE_N-1:0] filled;
+    logic [1:0][SOURCE_N-1:0] later_open;
+    logic [SOURCE_N-1:0] first_hit;
+    logic [1:0][SOURCE_N-1:0] later_hit;
+    logic [SOURCE_N-1:0] full_later;
+    logic [FULL_W-1:0] first_hits;
+    logic [FULL_W-1:0] later_hits;
     logic [LANES-1:0] kept;
     logic [1:0] earlier_kept;
     seq_t base;
@@ -253,10 +269,38 @@ module pcp_coinc_prompt
                                compare_previous_r[1]);
     pair_pass = compare_pass_r[1][compare_r[0].tag][compare_r[0].sector];
 
+    // Full windows, from the taken count and the update of the list stage. Only
+    // list windows can be full, since a lane's window has taken at most lane 1.
+    full_source = '0;
+    last_place = '0;
+    staying = '1;
+    for (int i = 0; i < OPEN_MAX; i++) begin
+      logic [TAKEN_W:0] later;
+      later = (TAKEN_W + 1)'(list_r[i].later) + (TAKEN_W + 1)'(update_r[i].mult);
+      full_source[i] = later >= (TAKEN_W + 1)'(OPEN_MAX);
+      last_place[i] = later == (TAKEN_W + 1)'(OPEN_MAX - 1);
+      staying[i] = !list_closing[i];
+    end
+
+    // A single inside a full window does not take it, and the first one closes
+    // it and counts it. Lane 1 depends on whether lane 0 took a last place, so
+    // its counts are formed both ways and picked by the keep of lane 0.
+    open_in[0] = covered[0] & ~full_source;
+    filled = last_place & open_in[0];
+    later_open[0] = covered[1] & ~full_source;
+    later_open[1] = covered[1] & ~full_source & ~filled;
+    first_hit = covered[0] & full_source & staying;
+    later_hit[0] = covered[1] & full_source & ~covered[0] & staying;
+    later_hit[1] = later_hit[0] | (covered[1] & filled & staying);
+    first_hits = FULL_W'(ones(16'(first_hit)));
+
     // window full
-    count[0] = ones(16'(covered[0]));
-    later_count = ones(16'(covered[1]));
+    count[0] = ones(16'(open_in[0]));
     kept[0] = single[0] && count[0] < 5'(OPEN_MAX);
+    later_count = ones(16'(later_open[kept[0]]));
+    later_hits = FULL_W'(ones(16'(later_hit[kept[0]])));
+    open_in[1] = later_open[kept[0]];
+    full_later = kept[0] ? full_source | filled : full_source;
     pair = kept[0] && single[1] && pair_inside;
     kept[1] = single[1] && (later_count < 5'(OPEN_MAX - 1) ||
         (later_count == 5'(OPEN_MAX - 1) && !pair));
@@ -278,7 +322,7 @@ module pcp_coinc_prompt
 
     // best earlier partner of each lane
     eligible = '0;
-    for (int l = 0; l < LANES; l++) eligible[l][SOURCE_N-1:0] = covered[l] & pass[l];
+    for (int l = 0; l < LANES; l++) eligible[l][SOURCE_N-1:0] = open_in[l] & pass[l];
     eligible[1][SOURCE_N] = pair && pair_pass;
     for (int l = 0; l < LANES; l++) begin
       for (int j = 0; j < CAND_N; j++) begin
@@ -315,11 +359,14 @@ module pcp_coinc_prompt
       lane_compare[l].end_low = compare_end_r[l];
       lane_compare[l].seq = (l == 0) ? base : base + seq_t'(kept[0]);
       lane_compare[l].score = score[l];
-      partner_source[l] = kept[l] ? covered[l] : '0;
+      partner_source[l] = kept[l] ? open_in[l] : '0;
       pass_source[l] = pass[l];
     end
     lane_compare[1].partners[OPEN_MAX] = pair && kept[1];
     lane_compare[1].pass[OPEN_MAX] = pair_pass;
+    lane_compare[0].later = TAKEN_W'(pair && kept[1]);
+    lane_compare[0].full = FULL_W'(single[0] && !kept[0]) + first_hits;
+    lane_compare[1].full = FULL_W'(single[1] && !kept[1]) + later_hits;
 
     // both lanes as later partners of each source
     for (int j = 0; j < SOURCE_N; j++) begin
@@ -340,7 +387,8 @@ module pcp_coinc_prompt
     // the full difference.
     remove_first_nxt = single[1] && !pair_inside;
     for (int j = 0; j < SOURCE_N; j++) begin
-      remove_source[j] = single[1] ? !contained[1][j] : single[0] && !contained[0][j];
+      remove_source[j] = single[1] ? !contained[1][j] || full_later[j] :
+          single[0] && (!contained[0][j] || full_source[j]);
     end
   end
 
@@ -356,6 +404,7 @@ module pcp_coinc_prompt
 
     for (int i = 0; i < OPEN_MAX; i++) begin
       cand[i] = list_r[i];
+      cand[i].later = list_r[i].later + TAKEN_W'(update_r[i].mult);
       cand[i].score = merge_score(list_r[i].score, update_r[i]);
     end
     for (int l = 0; l < LANES; l++) cand[OPEN_MAX+l] = lane_open[l];
@@ -369,6 +418,7 @@ module pcp_coinc_prompt
     remove[OPEN_MAX-1:0] = single ? remove_r : (bound_r ? horizon_past_r : '0);
     remove[OPEN_MAX] = remove_first_r;
     closing = cand_valid & remove;
+    list_closing = closing[OPEN_MAX-1:0];
     keep = cand_valid & ~remove;
     list_en = advance || !single;
 
@@ -522,13 +572,14 @@ module pcp_coinc_prompt
       o_lanes[l].entry = lane_r[l].entry;
       o_lanes[l].single = lane_r[l].kept;
       o_lanes[l].dropped = lane_r[l].dropped;
+      o_lanes[l].full = lane_r[l].full;
       o_lanes[l].seq = lane_r[l].seq;
       o_lanes[l].partners = lane_r[l].partners;
       o_lanes[l].pass = lane_r[l].pass;
       for (int p = 0; p < OPEN_MAX; p++) o_lanes[l].partner_seq[p] = list_r[p].seq;
       o_lanes[l].partner_seq[OPEN_MAX] = lane_r[0].seq;
       o_lane_valid[l] = advance && lane_r[l].taken;
-      o_window_full[l] = advance && lane_r[l].dropped;
+      o_window_full[l] = (advance && lane_r[l].taken) ? lane_r[l].full : '0;
       if (advance && lane_r[l].kept) begin
         o_alloc[slot] = 1'b1;
         o_alloc_stamp[slot] = lane_r[l].entry.stamp;
@@ -568,6 +619,26 @@ module pcp_coinc_prompt
 
   // the later lane of a clock is never passed by a single of that clock
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !close_r[PROMPT_N]);
+
+  // a window takes at most OPEN_MAX later singles, and a full one is no partner
+  for (genvar p = 0; p < OPEN_MAX; p++) begin : g_full
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        list_valid_r[p] |-> list_r[p].later <= TAKEN_W'(OPEN_MAX));
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        list_en && list_valid_r[p] && !list_closing[p] |->
+        (TAKEN_W + 1)'(list_r[p].later) + (TAKEN_W + 1)'(update_r[p].mult) <=
+        (TAKEN_W + 1)'(OPEN_MAX));
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        full_source[p] |-> !partner_source[0][p] && !partner_source[1][p]);
+  end
+
+  // a lane counts its own drop and at most the OPEN_MAX list windows
+  for (genvar l = 0; l < LANES; l++) begin : g_full_count
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lane_r[l].taken |-> lane_r[l].full <= FULL_W'(OPEN_MAX + 1));
+  end
 `endif
 
 endmodule
