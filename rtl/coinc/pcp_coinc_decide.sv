@@ -17,10 +17,6 @@ module pcp_coinc_decide
     output logic                 o_room,
     output logic                 o_busy,
     output seq_t                 o_head,
-    input  logic                 i_last_valid,
-    input  time_t                i_last_time,
-    input  logic                 i_idle,
-    input  time_t                i_horizon,
     input  narrow_t              i_slot_state  [SLOT_DEPTH],
     input  narrow_t              i_line_state  [LINE_SLOTS],
     output out_t                 o_items       [     LANES],
@@ -37,22 +33,6 @@ module pcp_coinc_decide
   logic [RECORD_W-1:0] queue_out[2];
   logic [QUEUE_CW-1:0] queue_count;
   record_t head[2];
-
-  localparam int HORIZON_LAG = 6;
-  localparam int HIGH_W = TIME_W - WINDOW_W;
-
-  logic [HORIZON_LAG-1:0] idle_history_r;
-  time_t horizon_history_r[HORIZON_LAG-1];
-  logic idle_held;
-  logic [WINDOW_W-1:0] widest_r;
-  // latest keys that the proven times decide
-  logic last_valid_r;
-  time_t last_time_r;
-  logic [HIGH_W-1:0] last_high_less_r;
-  logic last_bound_valid_r;
-  time_t last_bound_r;
-  logic [HIGH_W-1:0] horizon_high_less_r;
-  time_t horizon_bound_r;
 
   // decided records, whose slots are read in the next clock
   logic [1:0] read_valid_r, read_valid_nxt;
@@ -99,71 +79,31 @@ module pcp_coinc_decide
     else o_head = head[0].anchor;
   end
 
-  // The match stages close windows by the horizon a few clocks after it
-  // arrives, and the prompt match writes their state into the ring a clock
-  // later still. The horizon therefore proves a time only HORIZON_LAG clocks
-  // late, and only if the unit stayed idle over all of them.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) idle_history_r <= '0;
-    else idle_history_r <= {idle_history_r[HORIZON_LAG-2:0], i_idle};
-  end
-
-  always_ff @(posedge i_clk) begin
-    horizon_history_r[0] <= i_horizon;
-    for (int i = 1; i < HORIZON_LAG - 1; i++) horizon_history_r[i] <= horizon_history_r[i-1];
-  end
-
-  assign idle_held = &idle_history_r;
-
-  always_ff @(posedge i_clk) begin
-    if (above(16'(i_settings[1].window), 16'(i_settings[0].window)))
-      widest_r <= i_settings[1].window;
-    else widest_r <= i_settings[0].window;
-  end
-
-  // A key is proven once it lies at or before the proven time less the widest W
-  // and one. The bounds are formed a clock ahead, with the high part less one
-  // taken from the clock before, so no carry chain follows the queue read or an
-  // input. The last time is therefore taken two clocks late, which only delays
-  // a decision.
-  function automatic time_t below_window(time_t t, logic [HIGH_W-1:0] high_less,
-                                         logic [WINDOW_W-1:0] window);
-    logic [WINDOW_W:0] low;
-    low = {1'b0, t[WINDOW_W-1:0]} + {1'b0, ~window};
-    return {low[WINDOW_W] ? t[TIME_W-1:WINDOW_W] : high_less, low[WINDOW_W-1:0]};
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_valid_r <= 1'b0;
-      last_bound_valid_r <= 1'b0;
-    end else begin
-      last_valid_r <= i_last_valid;
-      last_bound_valid_r <= last_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    last_time_r <= i_last_time;
-    last_high_less_r <= i_last_time[TIME_W-1:WINDOW_W] - 1'b1;
-    last_bound_r <= below_window(last_time_r, last_high_less_r, widest_r);
-    horizon_high_less_r <= horizon_history_r[HORIZON_LAG-3][TIME_W-1:WINDOW_W] - 1'b1;
-    horizon_bound_r <= below_window(horizon_history_r[HORIZON_LAG-2], horizon_high_less_r, widest_r);
-  end
-
   function automatic logic needs_state(item_kind_e kind, logic pass, policy_e policy);
     return is_pair(kind) && pass && policy != POLICY_ALL;
   endfunction
 
-  // A record is decided once the time proven after the delayed match lies past
-  // its key plus the widest W, when every write that makes its state final has
-  // been made.
+  // A record is decided once the slots that its verdict reads are final: the
+  // ring slots of both singles of a prompt pair, or the delay-line slot of a
+  // delayed opener, whose live single carries its own state. Only the final bits
+  // are read here, one bit out of each bank.
   always_comb begin
     logic [1:0] proven;
     logic [1:0] take;
     for (int k = 0; k < 2; k++) begin
-      proven[k] = (last_bound_valid_r && bound_covers(last_bound_r, 1'b0, head[k].item.stamp)) ||
-          (idle_held && bound_covers(horizon_bound_r, 1'b0, head[k].item.stamp));
+      logic [BANKS-1:0] bank_final;
+      logic opener_final;
+      for (int b = 0; b < BANKS; b++) begin
+        int s;
+        s = b * BANK_SLOTS + int'(head[k].line[BANK_SHIFT-1:0]);
+        bank_final[b] = (s < int'(LINE_SLOTS)) ? i_line_state[s].final_bit : 1'b0;
+      end
+      if (head[k].item.kind == ITEM_DELAYED)
+        opener_final = (int'(head[k].line[LINE_ID_W-1:BANK_SHIFT]) < int'(BANKS)) ?
+            bank_final[head[k].line[LINE_ID_W-1:BANK_SHIFT]] : 1'b0;
+      else opener_final = i_slot_state[SLOT_W'(head[k].opener)].final_bit;
+      proven[k] = opener_final &&
+          (head[k].item.kind == ITEM_DELAYED || i_slot_state[SLOT_W'(head[k].anchor)].final_bit);
     end
     take[0] = i_ready && queue_count != '0 &&
         (proven[0] ||
