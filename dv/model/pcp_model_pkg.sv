@@ -821,7 +821,11 @@ package pcp_model_pkg;
       bit window_open[];
       int delay_line[$];
       int returned[$];
+      int taken[];
+      bit full_counted[];
       count = merged.size();
+      taken = new[count];
+      full_counted = new[count];
       dropped = new[count];
       mult = new[count];
       energy = new[count];
@@ -849,8 +853,14 @@ package pcp_model_pkg;
           longint gap;
           gap = $signed(merged[i].stamp) - $signed(merged[j].stamp);
           if (gap > WINDOW_MAX) break;
-          if (!dropped[j] && gap <= longint'(tm_epoch[merged[j].epoch].window))
+          if (dropped[j] || gap > longint'(tm_epoch[merged[j].epoch].window)) continue;
+          // a full window is no partner, and its first later single counts it once
+          if (taken[j] < OPEN_MAX) begin
             partners.push_front(j);
+          end else if (!full_counted[j]) begin
+            full_counted[j] = 1;
+            window_full++;
+          end
         end
         if (partners.size() >= OPEN_MAX) begin
           dropped[i] = 1;
@@ -864,6 +874,7 @@ package pcp_model_pkg;
           prompt_pairs.push_back(pair);
           mult[partners[k]]++;
           mult[i]++;
+          taken[partners[k]]++;
         end
       end
       foreach (prompt_pairs[k]) begin
@@ -894,6 +905,21 @@ package pcp_model_pkg;
           int a;
           a = delay_line[k];
           if (window_start[a] <= now && now <= window_stop[a]) containing.push_back(a);
+        end
+        // a window holding OPEN_MAX live singles is closed by the next one inside it
+        for (int k = containing.size() - 1; k >= 0; k--) begin
+          int a;
+          a = containing[k];
+          if (open_mult[a] < OPEN_MAX) continue;
+          delay_full++;
+          window_open[a] = 0;
+          containing.delete(k);
+          for (int m = 0; m < delay_line.size(); m++)
+          if (delay_line[m] == a) begin
+            delay_line.delete(m);
+            returned.push_back(i);
+            break;
+          end
         end
         sort_by_start(containing, window_start);
         foreach (containing[k]) begin

@@ -44,6 +44,7 @@ package pcp_coinc_model_pkg;
     int live_best[$];
 
     int window_full_at[$];
+    bit full_counted[$];
     int delay_full_at[$];
     // refused with fewer than 64 windows open, and opened on an entry given back two places before
     bit credit_held_at[$];
@@ -136,6 +137,7 @@ package pcp_coinc_model_pkg;
       open_best.delete();
       live_best.delete();
       window_full_at.delete();
+      full_counted.delete();
       delay_full_at.delete();
       credit_held_at.delete();
       credit_reuse_at.delete();
@@ -154,6 +156,7 @@ package pcp_coinc_model_pkg;
         open_best.push_back(-1);
         live_best.push_back(-1);
         window_full_at.push_back(0);
+        full_counted.push_back(0);
         delay_full_at.push_back(0);
         credit_held_at.push_back(0);
         credit_reuse_at.push_back(0);
@@ -168,10 +171,18 @@ package pcp_coinc_model_pkg;
           longint unsigned d;
           d = tdiff(t(b), t(a));
           if (d > WINDOW_MAX) break;
-          if (kept[a] && d <= longint'(set_of(a).window)) partners.push_front(a);
+          if (!kept[a] || d > longint'(set_of(a).window)) continue;
+          // a full window is no partner, and its first later single counts it once
+          if (later_count[a] < OPEN_MAX) begin
+            partners.push_front(a);
+          end else if (!full_counted[a]) begin
+            full_counted[a] = 1;
+            window_full_at[b]++;
+            window_full_total++;
+          end
         end
         if (partners.size() >= OPEN_MAX) begin
-          window_full_at[b] = 1;
+          window_full_at[b]++;
           window_full_total++;
         end else begin
           kept[b] = 1;
@@ -221,6 +232,20 @@ package pcp_coinc_model_pkg;
             if (closed[a]) continue;
             d = tdiff(t(c), start_of(a));
             if (d < 64'h8000_0000_0000 && d <= longint'(set_of(a).window)) inwin.push_back(a);
+          end
+          // a window holding OPEN_MAX live singles is closed by the next one inside it
+          begin
+            int not_full[$];
+            foreach (inwin[i]) begin
+              if (open_mult[inwin[i]] < OPEN_MAX) begin
+                not_full.push_back(inwin[i]);
+              end else begin
+                closed[inwin[i]] = 1;
+                delay_full_at[c]++;
+                delay_full_total++;
+              end
+            end
+            inwin = not_full;
           end
           if (inwin.size() > OPEN_MAX) begin
             // keep the OPEN_MAX windows that start earliest
