@@ -196,9 +196,117 @@ module tb_model_selftest;
     expect_value($sformatf("%s: unit single %0d opens", name, taken), model.opened[taken], 1);
   endtask
 
+
+  // full windows around a commit at T = 500,000,000: singles before T are in epoch 1
+  // (W = 2000, D = 16000), the rest in epoch 2 (W = 250, D = 8000), policy ALL
+  localparam longint NARROW_T = 500_000_000;
+
+  task automatic narrow_top(string name, longint offsets[$], int window_full, int delay_full,
+                            int prompts, int delayeds, int old_prompts, int old_delayeds);
+    pcp_model model;
+    longint request;
+    int found_prompts;
+    int found_delayeds;
+    model = new(4, 512);
+    model.add_apb_write(1, REG_WINDOW, 2000, 0);
+    model.add_apb_write(2, REG_DELAY, 16000, 0);
+    model.add_apb_write(3, REG_POLICY, POLICY_ALL, 0);
+    model.add_apb_write(4, REG_ENERGY_WINDOW, 32'h0FFF_0000, 0);
+    for (int row = 0; row < 4; row++)
+      model.add_apb_write(5 + row, REG_FOV_MASK_BASE + 18'(4 * row), 32'h0000_FFFF, 0);
+    model.add_apb_write(10, REG_COMMIT, 1, 0);
+    request = first_edge_at(model, 300_000_000);
+    model.add_apb_write(request, REG_WINDOW, 250, 0);
+    model.add_apb_write(request + 1, REG_DELAY, 8000, 0);
+    model.add_apb_write(request + 2, REG_COMMIT, 1, 0);
+    foreach (offsets[i])
+      model.add_beat(i % 4, request + 10 + i, single(i, 1000, NARROW_T + offsets[i]));
+    idles(model, 4, request + 200, 600_000_000);
+    model.end_edge = request + 400;
+    model.run();
+    expect_value({name, ": mark of the second commit"}, model.tm_time[1], NARROW_T);
+    expect_value({name, ": singles"}, model.merged.size(), offsets.size());
+    expect_value({name, ": WINDOW_FULL"}, model.window_full, window_full);
+    expect_value({name, ": DELAY_FULL"}, model.delay_full, delay_full);
+    expect_value({name, ": prompts"}, model.prompts, prompts);
+    expect_value({name, ": delayeds"}, model.delayeds, delayeds);
+    found_prompts  = 0;
+    found_delayeds = 0;
+    foreach (model.stream[i]) begin
+      if (model.stream[i].kind == ITEM_P && model.stream[i].epoch == 1) found_prompts++;
+      if (model.stream[i].kind == ITEM_D && model.stream[i].epoch == 1) found_delayeds++;
+    end
+    expect_value({name, ": prompts of epoch 1"}, found_prompts, old_prompts);
+    expect_value({name, ": delayeds of epoch 1"}, found_delayeds, old_delayeds);
+  endtask
+
+  // the unit model on the same singles, tag 0 before T, with the flagged mark at T
+  task automatic narrow_unit(string name, longint offsets[$], int window_full, int delay_full,
+                             int prompts, int delayeds, int old_prompts, int old_delayeds,
+                             int window_full_at[$], int delay_full_at[$], int dropped[$]);
+    pcp_coinc_model_pkg::coinc_model model;
+    item_t it;
+    bit marked;
+    int at[];
+    model = new();
+    model.settings[0] = '0;
+    model.settings[0].window = WINDOW_W'(2000);
+    model.settings[0].delay = DELAY_W'(16000);
+    model.settings[0].policy = POLICY_ALL;
+    for (int row = 0; row < MAX_SECTORS; row++)
+      for (int column = row; column < MAX_SECTORS; column++)
+        model.settings[0].fov_mask[row][column] = 1'b1;
+    model.settings[1] = model.settings[0];
+    model.settings[1].window = WINDOW_W'(250);
+    model.settings[1].delay = DELAY_W'(8000);
+    model.old_tag = 0;
+    model.has_commit = 1;
+    marked = 0;
+    foreach (offsets[i]) begin
+      if (!marked && offsets[i] >= 0) begin
+        it = '0;
+        it.kind = ITEM_TIME_MARK;
+        it.stamp = NARROW_T[47:0];
+        it.flag = 1'b1;
+        model.stream.push_back(it);
+        marked = 1;
+      end
+      it = '0;
+      it.kind = ITEM_SINGLE;
+      it.stamp = 48'(NARROW_T + offsets[i]);
+      it.sector = sector_t'(i % 4);
+      it.crystal_a = crystal_t'((i % 4) * 2048 + i);
+      it.energy = energy_t'(1000);
+      it.tag = offsets[i] >= 0;
+      model.stream.push_back(it);
+    end
+    model.run();
+    expect_value({name, ": unit WINDOW_FULL"}, model.window_full_total, window_full);
+    expect_value({name, ": unit DELAY_FULL"}, model.delay_full_total, delay_full);
+    expect_value({name, ": unit prompts"}, model.n_prompts[0] + model.n_prompts[1], prompts);
+    expect_value({name, ": unit delayeds"}, model.n_delayeds[0] + model.n_delayeds[1], delayeds);
+    expect_value({name, ": unit prompts of tag 0"}, model.n_prompts[0], old_prompts);
+    expect_value({name, ": unit delayeds of tag 0"}, model.n_delayeds[0], old_delayeds);
+    at = new[offsets.size()];
+    foreach (window_full_at[i]) at[window_full_at[i]]++;
+    foreach (at[i])
+      expect_value($sformatf("%s: unit WINDOW_FULL at single %0d", name, i),
+                   model.window_full_at[i], at[i]);
+    at = new[offsets.size()];
+    foreach (delay_full_at[i]) at[delay_full_at[i]]++;
+    foreach (at[i])
+      expect_value($sformatf("%s: unit DELAY_FULL at single %0d", name, i),
+                   model.delay_full_at[i], at[i]);
+    at = new[offsets.size()];
+    foreach (dropped[i]) at[dropped[i]] = 1;
+    foreach (at[i])
+      expect_value($sformatf("%s: unit single %0d kept", name, i), model.kept[i], !at[i]);
+  endtask
+
   initial begin
     pcp_model model;
     logic [63:0] words[$];
+    int none[$];
 
     // prompt and delayed pairs, one mark
     model = new(4, 512);
@@ -500,6 +608,60 @@ module tb_model_selftest;
       credit_top("credit after a dropped single", stamps, 300_000_000, 1, 11, 34, 9, 75, 76);
       credit_unit("credit after a dropped single", stamps, -1, 1, 11, 34, 9,
                   '{64, 65, 66, 67, 68, 69, 70, 71, 73, 74, 76}, 75);
+    end
+
+
+    // A full prompt window: the single at T - 1 (epoch 1) has the later singles 42 apart
+    // (epoch 2) in its span. Singles 1 to 8 take it, 9 finds it full and counts it once, and
+    // 10 to 12 leave it out uncounted. Single k has min(k - 1, 5) new partners, 45 in all.
+    begin
+      longint offsets[$];
+      offsets.push_back(-1);
+      for (int k = 1; k <= 12; k++) offsets.push_back(-1 + 42 * k);
+      narrow_top("full prompt window", offsets, 1, 0, 53, 0, 8, 0);
+      narrow_unit("full prompt window", offsets, 1, 0, 53, 0, 8, 0, '{9}, none, none);
+    end
+
+    // A full prompt window lets a single escape the drop: 1 at 200 and the cluster 2 to 8
+    // at 1000 to 1060 take the window of 0 and fill it. 9 at 1070 has 2 to 8 as partners,
+    // seven, where the window of 0 would have made eight; it counts that window once. 10 at
+    // 1080 has 2 to 9, eight, and is dropped, the full window left out and not counted
+    // again. Prompts: 8 of 0, 21 among 2 to 8 and 7 of 9.
+    begin
+      longint offsets[$];
+      offsets = '{-1, 200};
+      for (int k = 0; k < 7; k++) offsets.push_back(1000 + 10 * k);
+      offsets.push_back(1070);
+      offsets.push_back(1080);
+      narrow_top("escape past a full window", offsets, 2, 0, 36, 0, 8, 0);
+      narrow_unit("escape past a full window", offsets, 2, 0, 36, 0, 8, 0, '{9, 10}, none, '{10});
+    end
+
+    // A full delayed window: the window of 0 is [T + 15999, T + 17999]. Singles 1 to 9 lie
+    // in it 240 apart, each a prompt pair with the one before. 1 to 8 pair with it, and 9
+    // leaves it out, closes it and counts it as DELAY_FULL.
+    begin
+      longint offsets[$];
+      offsets.push_back(-1);
+      for (int k = 0; k < 9; k++) offsets.push_back(15_999 + 240 * k);
+      narrow_top("full delayed window", offsets, 0, 1, 8, 8, 0, 8);
+      narrow_unit("full delayed window", offsets, 0, 1, 8, 8, 0, 8, none, '{9}, none);
+    end
+
+    // A full window is left out before the earliest eight are chosen: 1 to 8 at T + 9000 to
+    // 9070 open windows from T + 17000 to 17070, and 9 to 16, 125 apart, fill the delayed
+    // window of 0. 17 at T + 17250 lies in those eight and in the full window of 0, which
+    // starts earliest. It closes the full window and pairs with all eight others. Prompts:
+    // 28 among 1 to 8 and 13 among 9 to 16.
+    begin
+      longint offsets[$];
+      offsets.push_back(-1);
+      for (int k = 0; k < 8; k++) offsets.push_back(9000 + 10 * k);
+      for (int k = 0; k < 8; k++) offsets.push_back(15_999 + 125 * k);
+      offsets.push_back(17_250);
+      narrow_top("full delayed window left out first", offsets, 0, 1, 41, 16, 0, 8);
+      narrow_unit("full delayed window left out first", offsets, 0, 1, 41, 16, 0, 8, none, '{17},
+                  none);
     end
 
     if (failures == 0 && checks > 0) $display("TEST PASSED");
