@@ -38,6 +38,7 @@ module pcp_coinc_pairing_sva
   } owed_t;
 
   kept_t                   history        [         $];
+  int                      taken          [         $];
   int                      allowed        [pair_key_t];
   int                      owed_count     [pair_key_t];
   int                      left           [pair_key_t];
@@ -89,14 +90,15 @@ module pcp_coinc_pairing_sva
     single.sector  = item.sector;
     single.tag     = item.tag;
 
-    // prompt partners
+    // prompt partners, full windows left out
     partners       = 0;
     foreach (history[i]) begin
       tm_settings_t settings;
       settings = i_tm_settings[history[i].tag];
       if (!time_before(
               single.stamp, history[i].stamp
-          ) && single.stamp - history[i].stamp <= time_t'(settings.window))
+          ) && single.stamp - history[i].stamp <= time_t'(settings.window) &&
+          taken[i] < OPEN_MAX)
         partners++;
     end
     if (partners >= OPEN_MAX) return;
@@ -111,7 +113,9 @@ module pcp_coinc_pairing_sva
 
       if (!time_before(
               single.stamp, history[i].stamp
-          ) && single.stamp - history[i].stamp <= time_t'(settings.window)) begin
+          ) && single.stamp - history[i].stamp <= time_t'(settings.window) &&
+          taken[i] < OPEN_MAX) begin
+        taken[i]++;
         key = key_of(0, history[i], single, history[i].stamp);
         if (pass) allowed[key]++;
         if (pass && settings.policy == POLICY_ALL) begin
@@ -135,8 +139,11 @@ module pcp_coinc_pairing_sva
     end
 
     history.push_back(single);
-    while (history.size() > 0 && single.stamp - history[0].stamp > HISTORY_SPAN)
-    void'(history.pop_front());
+    taken.push_back(0);
+    while (history.size() > 0 && single.stamp - history[0].stamp > HISTORY_SPAN) begin
+      void'(history.pop_front());
+      void'(taken.pop_front());
+    end
   endfunction
 
   // a pair owed at a key is settled when it has left as often as it is owed
@@ -154,6 +161,7 @@ module pcp_coinc_pairing_sva
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       history.delete();
+      taken.delete();
       allowed.delete();
       owed_count.delete();
       left.delete();

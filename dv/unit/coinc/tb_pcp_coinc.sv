@@ -88,6 +88,7 @@ module tb_pcp_coinc;
   longint last_take_cycle;
 
   bit coarse_energy;
+  bit narrow_delayed;
   int n_tokens;
   bit end_mark;
   int old_windows;
@@ -284,6 +285,27 @@ module tb_pcp_coinc;
     end
   endfunction
 
+  // An old-tag single at the flagged mark with W = 8 ns, then new-tag singles 42 LSBs apart
+  // with W = 1 ns across its span, about 47 of them, so the old window fills after 8. The
+  // old singles ahead keep their prompt and delayed windows clear of the new singles.
+  // With +narrow_delayed the new singles lie 240 LSBs apart in the old delayed window
+  // instead, one prompt pair each, so that the hold does not fill before it does.
+  function automatic void build_narrow_w();
+    commit = 1;
+    commit_time = 48'd250_000_000 * 4;
+    start_at(commit_time - 48'd24000);
+    random_singles(8, 1500, 2500, 0);
+    add_single(commit_time, 1, 100, pick_energy(), 0);
+    if (narrow_delayed) begin
+      for (int k = 0; 240 * k <= window; k++)
+        add_single(commit_time + time_t'(delay + 240 * k), urand(0, 15), urand(0, 2047),
+                   pick_energy(), 1);
+    end else begin
+      for (int k = 1; 42 * k <= window; k++)
+        add_single(commit_time + time_t'(42 * k), urand(0, 15), urand(0, 2047), pick_energy(), 1);
+    end
+  endfunction
+
   function automatic void build();
     stream.delete();
     commit = 0;
@@ -352,6 +374,7 @@ module tb_pcp_coinc;
         end
       end
       "hold_pass": build_hold_pass();
+      "narrow_w": build_narrow_w();
       "token_stall": begin
         // Tokens take entries of the enumeration's buffer but no slots of the ring,
         // so with the output rarely ready the buffer fills before the ring does.
@@ -528,9 +551,10 @@ module tb_pcp_coinc;
       // a unit that stops taking its input fails here rather than at the time limit
       if (sent < stream.size() && drive_cycles - last_take_cycle > 20000) begin
         check(0, $sformatf(
-              "input stopped: nothing taken in 20000 clocks, %0d of %0d items sent",
+              "input stopped: nothing taken in 20000 clocks, %0d of %0d items sent, next at %0d",
               sent,
-              stream.size()
+              stream.size(),
+              stream[sent].stamp
               ));
         break;
       end
@@ -582,6 +606,31 @@ module tb_pcp_coinc;
       shown++;
     end
     last_released = 1'b1;
+  endtask
+
+  // The new-epoch pairs can fill the hold before the old delayed windows close, which the
+  // specification leaves to clock timing. Those windows hold no live single in the model, so
+  // closing them loses no pair. Their loss words are taken out here and the rest compared.
+  task automatic strip_hold_closed();
+    item_t kept_items[$];
+    int words;
+    int old_windows;
+    words = 0;
+    foreach (got[i]) begin
+      if (got[i].kind == ITEM_LOSS && got[i].code == LOSS_HOLD_CLOSED) words += int'(got[i].value);
+      else kept_items.push_back(got[i]);
+    end
+    got = kept_items;
+    old_windows = 0;
+    foreach (model.opened[a])
+      if (model.opened[a] && model.stream[model.single_pos[a]].tag == 0) old_windows++;
+    $display("HOLD_CLOSED %0d, %0d old delayed windows opened",
+             counts[pcp_reg_pkg::COINC_COUNT_HOLD_CLOSED], old_windows);
+    check(words == int'(counts[pcp_reg_pkg::COINC_COUNT_HOLD_CLOSED]), $sformatf(
+          "HOLD_CLOSED loss words carry %0d, the count is %0d", words,
+          counts[pcp_reg_pkg::COINC_COUNT_HOLD_CLOSED]));
+    check(int'(counts[pcp_reg_pkg::COINC_COUNT_HOLD_CLOSED]) <= old_windows,
+          "HOLD_CLOSED at most the old delayed windows");
   endtask
 
   task automatic compare_exact();
@@ -780,6 +829,7 @@ module tb_pcp_coinc;
     if (!$value$plusargs("credit_case=%s", credit_case)) credit_case = "same_clock";
     if (!$value$plusargs("old_windows=%d", old_windows)) old_windows = 40;
     end_mark = $test$plusargs("end_mark");
+    narrow_delayed = $test$plusargs("narrow_delayed");
     no_tokens = 0;
 
     mid_rst_n = 1'b1;
@@ -807,6 +857,11 @@ module tb_pcp_coinc;
       settings[0].fov_mask[4][10] = 1'b1;
     end
     if (scenario == "hold") settings[1] = make_settings(2000, 8000, 1, 0);
+    if (scenario == "narrow_w") begin
+      int new_window;
+      if (!$value$plusargs("new_window=%d", new_window)) new_window = WINDOW_MIN;
+      settings[1] = make_settings(new_window, delay, policy, 0);
+    end
     if (scenario == "hold_pass") begin
       int new_window, new_delay;
       if (!$value$plusargs("new_window=%d", new_window)) new_window = 2000;
@@ -851,6 +906,7 @@ module tb_pcp_coinc;
     delayeds_seen = 0;
     run_stream();
 
+    if (scenario == "narrow_w") strip_hold_closed();
     if (scenario inside {"hold", "hold_pass"}) compare_hold();
     else compare_exact();
     if (scenario == "hold_pass") check_hold_pass();
@@ -863,6 +919,10 @@ module tb_pcp_coinc;
             "both reorderings around the flagged mark exercised");
     end
     if (scenario == "credit_return") check_credit_return();
+    if (scenario == "narrow_w") begin
+      check(model.window_full_total > 0, "the old prompt window filled");
+      if (narrow_delayed) check(model.delay_full_total > 0, "the old delayed window filled");
+    end
     if (scenario == "rate") begin
       real input_rate;
       real min_rate;

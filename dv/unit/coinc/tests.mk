@@ -217,3 +217,37 @@ coinc_token_stall_FILES := $(UCO)/coinc.f
 coinc_token_stall_TOP   := tb_pcp_coinc
 coinc_token_stall_SEED  := 1
 coinc_token_stall_ARGS  := +scenario=token_stall +ready=5 +min_coinc=30
+
+# W from 8 ns to 1 ns at the flagged mark: an old-tag single on the mark, then
+# new-tag singles 42 LSBs apart for 8 ns, every sector pair passing. The old
+# window fills after 8 later singles; the loss word follows the next mark.
+TESTS += coinc_narrow_w
+coinc_narrow_w_FILES := $(UCO)/coinc.f
+coinc_narrow_w_TOP   := tb_pcp_coinc
+coinc_narrow_w_SEED  := 1
+coinc_narrow_w_ARGS  := +scenario=narrow_w +window=2000 +new_window=250 +delay=25000 +policy=1 +end_mark +min_coinc=200 +max_cycles=100000
+
+TESTS += coinc_narrow_w_ready_half
+coinc_narrow_w_ready_half_FILES := $(UCO)/coinc.f
+coinc_narrow_w_ready_half_TOP   := tb_pcp_coinc
+coinc_narrow_w_ready_half_SEED  := 2
+coinc_narrow_w_ready_half_ARGS  := +scenario=narrow_w +window=2000 +new_window=250 +delay=25000 +policy=1 +ready=50 +end_mark +min_coinc=200 +max_cycles=100000
+
+TESTS += coinc_narrow_w_discard
+coinc_narrow_w_discard_FILES := $(UCO)/coinc.f
+coinc_narrow_w_discard_TOP   := tb_pcp_coinc
+coinc_narrow_w_discard_SEED  := 3
+coinc_narrow_w_discard_ARGS  := +scenario=narrow_w +window=2000 +new_window=250 +delay=25000 +policy=0 +end_mark +min_coinc=1 +max_cycles=100000
+
+TESTS += coinc_narrow_w_best
+coinc_narrow_w_best_FILES := $(UCO)/coinc.f
+coinc_narrow_w_best_TOP   := tb_pcp_coinc
+coinc_narrow_w_best_SEED  := 4
+coinc_narrow_w_best_ARGS  := +scenario=narrow_w +window=2000 +new_window=250 +delay=25000 +policy=2 +coarse_energy +end_mark +min_coinc=5 +max_cycles=100000
+
+# new singles 240 LSBs apart, nine of them in the old delayed window
+TESTS += coinc_narrow_w_delayed
+coinc_narrow_w_delayed_FILES := $(UCO)/coinc.f
+coinc_narrow_w_delayed_TOP   := tb_pcp_coinc
+coinc_narrow_w_delayed_SEED  := 5
+coinc_narrow_w_delayed_ARGS  := +scenario=narrow_w +narrow_delayed +window=2000 +new_window=250 +delay=25000 +policy=1 +end_mark +min_coinc=16 +max_cycles=100000
