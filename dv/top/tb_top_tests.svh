@@ -1059,6 +1059,49 @@ task automatic test_directed();
            model.sector_count[0][SECTOR_COUNT_LATE]);
 endtask
 
+// W from 8 ns to 1 ns at a time-mark commit, every sector pair passing, policy ALL. The last
+// old-epoch single lies one LSB before the mark T, so that its raw time is before T, and the
+// new-epoch singles follow 42 LSBs apart across its window. It fills after 8 of them.
+task automatic test_narrow_w();
+  longint mark;
+  bring_up(32'h0004_0000);
+  reg_write(REG_WINDOW, WINDOW_MAX);
+  reg_write(REG_DELAY, 25000);
+  reg_write(REG_POLICY, POLICY_ALL);
+  write_fov(1, 0, 0);
+  traffic_off();
+  traffic.disorder = 0;
+  start_links();
+  fast_forward_commit();
+  set_time_step(32'hF424_0000);
+
+  reg_write(REG_WINDOW, WINDOW_MIN);
+  commit(2'b01);
+  mark = model.first_mark_after(apb.last_edge);
+  check(mark - local_now() > 64'd2_000_000, "the mark lies ahead of the singles' send times");
+  traffic.push_single(0, 100, 1500, mark - 1);
+  for (int k = 1; 42 * k <= WINDOW_MAX; k++)
+    traffic.push_single(k % N_SECTORS, 100 + k, 1000 + 10 * k, mark - 1 + 42 * k);
+  wait_commit_idle(2'b01, 4000);
+  clocks(2000);
+  drain(flush_timeout * 4);
+
+  // The new prompts can fill the hold while the one old delayed window is open, which the
+  // specification leaves to clock timing. That window holds no single, so closing it loses
+  // no pair and the list-mode is the model's either way.
+  begin
+    longint closed;
+    read_counter(REG_COINC_COUNT_BASE + 4 * COINC_COUNT_HOLD_CLOSED, closed);
+    check(closed <= 1, $sformatf("HOLD_CLOSED %0d with one old delayed window", closed));
+    hold_closed_expected = int'(closed);
+  end
+  finish_and_check();
+  $display("mark %0d: WINDOW_FULL %0d, DELAY_FULL %0d, HOLD_CLOSED %0d, prompts %0d, delayeds %0d",
+           mark, model.window_full, model.delay_full, hold_closed_expected, model.prompts,
+           model.delayeds);
+  check(model.window_full > 0, "the model saw the old window fill");
+endtask
+
 // a single at or after T accepted before the commit request
 task automatic test_late_commit();
   longint mark;
@@ -2217,6 +2260,15 @@ initial begin : run_directed
   if (test_name == "top_directed") begin
     test_found = 1;
     test_directed();
+    test_done = 1;
+  end
+end
+
+initial begin : run_narrow_w
+  wait (test_started);
+  if (test_name == "top_narrow_w") begin
+    test_found = 1;
+    test_narrow_w();
     test_done = 1;
   end
 end

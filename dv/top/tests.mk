@@ -112,6 +112,14 @@ top_randinit_SEED := 5
 top_randinit_ARGS := +test=top_randinit $(TOP_SMALL) +max_cycles=300000
 top_randinit_RANDINIT := pcp_top
 
+# W from 8 ns to 1 ns at a time-mark commit, new-epoch singles 42 LSBs apart
+# across the last old window
+TESTS += top_narrow_w
+top_narrow_w_FILES := $(TOP_DV)/tb_top.f
+top_narrow_w_TOP := tb_top
+top_narrow_w_SEED := 1
+top_narrow_w_ARGS := +test=top_narrow_w $(TOP_SMALL) +max_cycles=300000
+
 TESTS += top_model_selftest
 top_model_selftest_FILES := dv/model/selftest.f
 top_model_selftest_TOP := tb_model_selftest
