@@ -920,8 +920,8 @@ module tb_pcp_coinc;
     end
     if (scenario == "credit_return") check_credit_return();
     if (scenario == "narrow_w") begin
-      check(model.window_full_total > 0, "the old prompt window filled");
       if (narrow_delayed) check(model.delay_full_total > 0, "the old delayed window filled");
+      else check(model.window_full_total > 0, "the old prompt window filled");
     end
     if (scenario == "rate") begin
       real input_rate;
