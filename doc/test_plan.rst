@@ -287,6 +287,62 @@ in the passed window would be the one of a single arriving a clock later. The
 delayed match therefore asserts that the hold counts exactly the windows whose
 credits it returns to the pool, and this assertion is what kills mutant M078.
 
+Full windows
+------------
+
+The full-window rules of the specification (``doc/interface.rst``, Prompt
+pairs and Delayed pairs) act only where windows of different widths meet
+around a time-mark commit. They are checked on both models by hand-worked
+streams in top_model_selftest, on the coincidence unit by the tests of
+``tb_pcp_coinc`` with ``+scenario=narrow_w``, and at the top level by
+top_narrow_w. In each, the commit changes W from 8 ns to 1 ns with every
+sector pair passing. An old-tag single is placed on the flagged mark and
+new-tag singles follow 42 LSBs (0.17 ns) apart across its window, 47 of them.
+At the top level the old single lies one LSB before the mark, because the tag
+follows the raw time there. The old window fills after the eighth new single,
+and the ninth counts it as WINDOW_FULL. The unit tests end past the next time
+mark, so the loss words after it are compared too, and the output and the loss
+counts are compared with the unit model item for item. A unit that takes
+nothing from its input for 20,000 clocks fails the test, and the cycle
+watchdog (``+max_cycles``) ends any other run that does not finish.
+
+Under ALL the new-epoch prompts fill the hold of 64 items while the old
+delayed windows are open, and when that happens depends on clock timing. No
+single lies in those windows, so closing them loses no pair. The testbenches
+check that HOLD_CLOSED equals its loss words and is at most the number of old
+delayed windows, take those loss words out and compare the rest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - top_model_selftest
+     - Both models on the same streams: a window that takes its eighth later
+       single, the ninth inside it unpaired and counted once; a cluster that
+       fills a window, so that the next single escapes the drop with seven
+       partners and the one after it is dropped inside the full window; a
+       delayed window with nine live singles, the ninth counted as
+       DELAY_FULL; and a live single in eight delayed windows and one full
+       one, which pairs with all eight.
+   * - coinc_narrow_w
+     - Policy ALL, the output ready on every clock.
+   * - coinc_narrow_w_ready_half
+     - Policy ALL, the output ready on half the clocks.
+   * - coinc_narrow_w_discard
+     - Policy DISCARD.
+   * - coinc_narrow_w_best
+     - Policy BEST, with energies in steps of 1,000 so that equal sums occur.
+   * - coinc_narrow_w_delayed
+     - Policy ALL, with D = 100 ns and the new singles 240 LSBs apart in the
+       old single's delayed window instead, nine of them. The ninth leaves the
+       window out as DELAY_FULL. The new singles form one prompt pair each, so
+       the hold does not fill.
+   * - top_narrow_w
+     - The case of coinc_narrow_w through the sector models, with the
+       list-mode equal to the model word for word and HOLD_CLOSED 0 or 1.
+
 Coverage
 --------
 
