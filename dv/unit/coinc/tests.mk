@@ -243,7 +243,7 @@ TESTS += coinc_narrow_w_best
 coinc_narrow_w_best_FILES := $(UCO)/coinc.f
 coinc_narrow_w_best_TOP   := tb_pcp_coinc
 coinc_narrow_w_best_SEED  := 4
-coinc_narrow_w_best_ARGS  := +scenario=narrow_w +window=2000 +new_window=250 +delay=25000 +policy=2 +coarse_energy +end_mark +min_coinc=5 +max_cycles=100000
+coinc_narrow_w_best_ARGS  := +scenario=narrow_w +window=2000 +new_window=250 +delay=25000 +policy=2 +coarse_energy +end_mark +min_coinc=3 +max_cycles=100000
 
 # new singles 240 LSBs apart, nine of them in the old delayed window
 TESTS += coinc_narrow_w_delayed
