@@ -117,7 +117,7 @@ Weaknesses
    * - Area
      - Weakness
    * - Storage of the coincidence unit
-     - The arrays of the unit add up to 35,784 bits against the 20,000 or so
+     - The arrays of the unit add up to 35,912 bits against the 20,000 or so
        of its first plan, because the partner buffer, the candidate queue, the
        epoch hold and the output queue keep complete arrivals, records and
        items, the delay-line slots are 80 of 50 bits, and the redesigned

@@ -234,13 +234,14 @@ free. The interface fixes DELAY_CREDITS and HOLD_DEPTH at their defaults.
    Input            pcp_coinc_prompt  Takes up to two items into the input queue
    Prompt compare   pcp_coinc_prompt  Compares the two oldest items with the list of up to 8
                                       open prompt windows as the next update leaves it and
-                                      with each other, drops a single with 8 or more earlier
-                                      partners, and finds the best earlier partner of each
-                                      lane and the update of every window
-   Prompt match     pcp_coinc_prompt  Updates the multiplicity and best partner of every
-                                      open window, appends the kept singles, closes the
-                                      windows that the later single has passed and packs the
-                                      list
+                                      with each other, leaves full windows out, drops a
+                                      single with 8 or more earlier partners, and finds the
+                                      best earlier partner of each lane and the update of
+                                      every window
+   Prompt match     pcp_coinc_prompt  Updates the multiplicity, best partner and taken count
+                                      of every open window, appends the kept singles, closes
+                                      the windows that the later single has passed or found
+                                      full and packs the list
    Ring write       pcp_coinc_prompt  Writes the final state of the closed windows into the
                                       ring
    Delayed match    pcp_coinc_delay   Matches up to two live singles against the open delayed
@@ -260,9 +261,9 @@ free. The interface fixes DELAY_CREDITS and HOLD_DEPTH at their defaults.
                                       and from each bank of delay-line slots in the next
                                       clock, and picks the bank in the clock after
    Decision         pcp_coinc_decide  Takes up to two records from the head of the candidate
-                                      queue once the proven time passes their key plus the
-                                      widest W, and in the next clock reads the narrow state
-                                      of their singles and gives the verdicts
+                                      queue once the slots that their verdicts read are
+                                      final, and in the next clock reads the narrow state of
+                                      their singles and gives the verdicts
    Epoch order      pcp_coinc_order   Routes items of the new epoch into the hold around a
                                       flagged time mark and counts the items that leave
    ================ ================= =========================================================
@@ -271,8 +272,9 @@ Prompt match
 ~~~~~~~~~~~~
 
 The open list keeps its entries in merge order, each with the running
-multiplicity (saturated at 3) and the best passing partner of its single, with
-the energy sum. The input queue, the compare stage and the list update move
+multiplicity (saturated at 3), the best passing partner of its single, with
+the energy sum, and the number of later singles that have taken the window
+(0 to 8). The input queue, the compare stage and the list update move
 together whenever the ring has room and the hand-over queue holds at most two
 items. Both tests read registers only, so nothing that the match decides feeds
 back into the read of the input queue.
@@ -280,8 +282,8 @@ back into the read of the input queue.
 The compare stage tests its two lanes against the list as the update of the
 same clock will leave it. That list holds the open windows and the kept
 singles of the lanes in the update stage. Lane 1 is tested against lane 0 as
-well. A window that the update removes in that clock cannot contain a later
-single, so it is never counted as a partner. Each result is registered at the
+well. A window that the update removes in that clock has been passed, so it
+cannot contain a later single, or found full, so it takes none. Each result is registered at the
 list position that its window takes after the update, so the update reads
 flops only. For each position these are the partner and pass bits of both
 lanes, whether the later single has passed the window, and the window's
@@ -297,13 +299,28 @@ the stage. The test holds only for a later single at or after the window
 start, and a window counts as passed when the later single is not in it. Both
 rest on the merge stream being in time order.
 
+A window is full once 8 later singles have taken it. Whether a list window is
+full, or has one place left, is read from its taken count and the update of
+the list stage, which are both registers, so it is known before the window
+compares end. A lane inside a full window does not take it, and it is not
+counted among the lane's earlier partners for the WINDOW_FULL drop. The first
+single inside a full window, kept or dropped, counts it once as WINDOW_FULL
+and closes it in the next list update, so its final state reaches the ring
+with that single. Lane 0 can take the last place of a window that lane 1 also
+lies in, so the counts of lane 1 are formed both for a kept and for a dropped
+lane 0 and picked by the keep of lane 0, as its partner count already was. A
+window that the update closes in the same clock is not counted again. Each
+lane carries its WINDOW_FULL count, its own drop and the full windows it
+closed, to the delayed rank stage, where the time marks take it.
+
 The best earlier partner of a lane is chosen among up to 11 candidates in a
 single step. The energy of the lane is part of every sum, so the order of the
 sums is the order of the candidate energies. Those are compared pairwise once
 for both lanes. On a tie the earlier candidate wins.
 
-The list update adds each window's update to its score, appends the kept lanes
-and removes the windows that the later single has passed. A window may leave
+The list update adds each window's update to its score and taken count,
+appends the kept lanes and removes the windows that the later single has
+passed or found full. A window may leave
 from any position, and the list is packed again. When no single is in the
 input queue or either stage, windows that the merge horizon has passed leave
 instead. The horizon is compared in two clocks, so it closes windows only
@@ -322,7 +339,7 @@ below.
    Registers                        Bits
    ================================ =====
    Compare stage                    406
-   List update stage                575
+   List update stage                591
    Horizon compare                  194
    Ring write and sequence count    348
    ================================ =====
@@ -349,8 +366,13 @@ live single waits while a window still in its line has started, so the lists
 hold every window that contains it. Because the singles of one tag inside one
 W have at most 8 earlier partners, at most 8 windows of a tag contain a live
 single, and a list of 10 never stops the match for good. Both lanes are
-matched against the same two lists. When more than 8 windows cover a single,
-the 8 that start earliest are kept, ranked by start and then by opener order.
+matched against the same two lists. A window that holds 8 live singles is full,
+and a live single inside it leaves it out, closes it and counts it as
+DELAY_FULL. When more than 8 windows that are not full cover a single, the 8
+that start earliest are kept, ranked by start and then by opener order, and the
+rest are closed and counted in the same way. The full test reads the taken
+count that each list entry keeps, so it adds nothing after the window
+compares.
 
 The lines are kept apart by tag because the openers of the two tags
 interleave in the merge stream around a commit and their delays differ, so
@@ -442,6 +464,11 @@ the window compares.
   each tag (the list head, or the line head when the list is empty). This
   covers every case in which lane 0 lies in windows of both tags, the only
   case in which it can lose windows.
+- Lane 0 is a live single and a live list window holds 7 or 8 live singles.
+  Lane 0 may fill such a window or find it full, so only one lane meets it in
+  a clock and a window is never counted full twice. Within one epoch a window
+  holds at most 8 live singles, so this costs a clock only where a window is
+  that crowded.
 - Lane 0 opens a window (the pool is not zero) and lane 1 lies at or after
   its start.
 - The second slot offer is missing.
@@ -491,18 +518,26 @@ singles. The candidate queue keeps room for the four records in these two
 stages, so the enumeration picks only while at most QUEUE_DEPTH - 6 records
 are queued.
 
-The proven time is the time of the last single that has left the delayed
-match. A single dropped as WINDOW_FULL does not move it, because it closes no
-window. The decision takes it two clocks late, because the bound that a key is
-compared with (the proven time less the wider W of the two tags and one) is
-formed from registers in a clock of its own. The horizon also counts, taken
-six clocks late and only if the input and hand-over queues stayed empty over
-those six clocks, because the match stages close their windows by the horizon
-a few clocks after they see it and the prompt match writes the state into the
-ring a clock later still. A record at the head of the candidate queue is
-decided once its key lies at or before one of the two bounds. A record that
-fails the mask, a record under ALL and a token are decided at once. Up to two
-records are decided a clock, in order.
+A record at the head of the candidate queue is decided once the slots that
+its verdict reads are final. For a prompt pair these are the ring slots of the
+opener and of the anchor. For a delayed pair it is the delay-line slot of the
+opener, because the delayed state of the live single is final when the single
+leaves the delayed match and travels in its record. The final bits are read
+from the slot registers at the queue head, one bit out of 32 for a ring slot
+and one bit out of each bank of 32 delay-line slots, which is shallower than
+the time compare that it replaces. A record that fails the mask, a record under
+ALL and a token are decided at once. Up to two records are decided a clock, in
+order.
+
+Every close that sets a final bit comes no later than the single that would
+have proven the record under a time rule (the first single past the key plus
+the widest W), because the window of the opener and that of the anchor both
+end at or before that time. The full rules bound the wait in singles as well.
+A prompt window is closed at the latest by the ninth later single inside it,
+and a delayed window by the ninth live single inside it. A record therefore
+waits for at most 9 later singles after its anchor to pass the prompt match
+(8 within one epoch, where the first single past the window closes it), and a
+delayed record for at most 9 live singles to pass the delayed match.
 
 The decision registers the two records that it takes, with the ring slots of
 their singles and the delay-line slot of a delayed opener, and reads the
@@ -525,6 +560,18 @@ slot is freed the same way, from the single that follows its close at the
 delayed match. No slot is reused while a record in the queue or in the
 decision stages names it.
 
+These rules bound the ring. Let x be the anchor of the record at the head of
+the queue. Every slot that is not yet freed belongs to a single s whose window
+was still open when x or a later single was matched. Those singles in between
+took the window of s, so s lies at most 9 singles before x. The record of x
+waits for at most 9 singles after x. The ring therefore needs about 20 slots
+in the densest legal stream (an old single with W = 8 ns followed by new
+singles every 0.17 ns with W = 1 ns), and the ring of 32 leaves the input room
+to keep two singles a clock moving. The partner buffer holds the arrivals
+between the delayed match and the enumeration. The record at the head waits
+for at most 9 live singles beyond its anchor, so 32 entries are enough unless
+tokens crowd between them, as under the time rule.
+
 The old epoch is complete when a single after the flagged mark plus the
 offset range has passed the delayed match (or the horizon has passed it while
 the unit is empty), no window of the old tag is open, and every single taken
@@ -541,7 +588,6 @@ Besides their arrays, the later stages hold the registers below.
    Enumeration, entry state and loss report count   82
    Enumeration, picked items                        472
    Enumeration, ring and bank read                  466
-   Decision, proven-time bounds and horizon history 477
    Decision, decided records                        262
    Decision, verdicts                               212
    Epoch order, state, flagged mark and counters    248
@@ -553,13 +599,13 @@ Besides their arrays, the later stages hold the registers below.
    Array                   Module            Entries x bits     Bits
    ======================= ================= ================== ==================
    Input queue             pcp_coinc_prompt  8 x 121            968
-   Open prompt windows     pcp_coinc_prompt  8 x 109            872
-   Hand-over queue         pcp_coinc         4 x 221            884
+   Open prompt windows     pcp_coinc_prompt  8 x 113            904
+   Hand-over queue         pcp_coinc         4 x 225            900
    Ring, single data       pcp_coinc_ring    32 x 29            928
    Ring, narrow state      pcp_coinc_ring    32 x 20            640
    Delay-line heads        pcp_coinc_delay   2 x 2 x 51         204
    Delay-line queues       pcp_coinc_delay   2 x 64 x 51        6,528
-   Open delayed windows    pcp_coinc_delay   2 x 10 x 75        1,500
+   Open delayed windows    pcp_coinc_delay   2 x 10 x 79        1,580
    Matched windows         pcp_coinc_delay   2 x 10 x 31        620
    Ranked energy sums      pcp_coinc_delay   2 x 8 x 13         208
    Delay-line slots        pcp_coinc_delay   80 x 50            4,000
@@ -569,7 +615,7 @@ Besides their arrays, the later stages hold the registers below.
    Output queue            pcp_coinc_order   8 x 96             768
    ======================= ================= ================== ==================
 
-The arrays add up to 35,784 bits, against about 20,000 in the plan. The
+The arrays add up to 35,912 bits, against about 20,000 in the plan. The
 two-lane queues (``pcp_coinc_fifo2``) put even and odd entries in two banks
 and cut the entry into slices, so no array passes 4,096 bits and no queue
 read selects among more than 32 entries. The delay-line slots are kept as
