@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it
 and who read only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second review of the
 plan later added the cases R2-1 to R2-6, and a review of the pipelined
-coincidence unit the cases CR-01 to CR-05. Each row gives the failing case, its
+coincidence unit the cases CR-01 to CR-05. The case DM-04 comes from a
+commit that narrows W. Each row gives the failing case, its
 severity, the fix now in the specification or the reason for none, and the
 test or run that covers it. A row whose test is not yet written says so.
 
@@ -226,16 +227,13 @@ test or run that covers it. A row whose test is not yet written says so.
        in one beat, x makes (a, c) decidable before c' reaches the delayed
        match, and DISCARD emits (a, c) with m(a) read as 1.
      - high
-     - A record is decided once the time of the last single that has left
-       the delayed match lies more than the wider W of the two tags after its
-       key (the horizon of six clocks before counts too, while the unit
-       stayed empty over them). A window writes its final state when it closes, no later than
-       the clock edge at which the single that closes it moves that time. The
-       state is read in the clock after the decision, so it also holds the
-       writes of the decision's own clock, and an assertion checks that it is
-       final. A live single's
-       delayed state is final when it leaves the delayed match and travels
-       in its records.
+     - A record is decided once the slots that its verdict reads are final,
+       which are the ring slots of both singles of a prompt pair and the
+       delay-line slot of a delayed opener. A window writes its final state
+       when it closes. The state is read in the clock after the decision, so
+       it also holds the writes of the decision's own clock, and an assertion
+       checks that it is final. A live single's delayed state is final when
+       it leaves the delayed match and travels in its records.
      - coinc_cr03_final_state
    * - CR-04
      - At 96 Mcps nearly every single opens a delayed window, which gives the
@@ -259,6 +257,23 @@ test or run that covers it. A row whose test is not yet written says so.
        chooses from registered pool, deferred and early counts.
      - coinc_cr05_shared_credits, coinc_credit_return,
        coinc_credit_return_second_lane, coinc_credit_return_dropped
+   * - DM-04
+     - The unit could stop for good around a commit that narrows W. With W
+       from 8 ns to 1 ns at a time-mark commit, an old-tag single at the
+       flagged mark and new-tag singles every 0.17 ns for 8 ns under ALL,
+       about 47 to 64 singles lie in the old window. Each keeps its ring
+       slot until that window closes, so the ring and the partner buffer
+       fill and the prompt match stops. Under DISCARD and BEST the candidate
+       queue waits as well, because a record was decided only once the
+       proven time passed its key plus the widest W.
+     - medium
+     - The specification makes a prompt window full after 8 later singles
+       (no partner, counted once as WINDOW_FULL) and a delayed window full
+       at 8 live singles (left out, closed and counted as DELAY_FULL). A
+       record is decided once the slots that its verdict reads are final,
+       so a slot waits for at most about 9 later singles.
+     - coinc_narrow_w, coinc_narrow_w_ready_half, coinc_narrow_w_discard,
+       coinc_narrow_w_best, coinc_narrow_w_delayed, top_narrow_w
 
 Faults of the review cases
 --------------------------
@@ -292,8 +307,8 @@ catch.
      - Fails: the input stops for 4,000 clocks with the output ready, with 22
        of 1,616 items taken and no item out.
    * - CR-03
-     - The decision takes its proven time from the newest single offered at
-       the input, before the delayed match.
+     - The decision takes a record at the head of the queue without the final
+       bit of its opener's slot.
      - coinc_cr03_final_state
      - Fails, but only on the assertion in ``pcp_coinc_decide`` that a
        decided record reads final state. The checks of the testbench pass,
@@ -308,3 +323,9 @@ catch.
      - Each tag counts its own 64 credits.
      - coinc_cr05_shared_credits
      - Fails: DELAY_FULL is 3 against 6, and the delayeds differ.
+   * - DM-04
+     - A prompt window never counts the later singles that take it, so it
+       never becomes full.
+     - coinc_narrow_w
+     - Fails: the input stops for 20,000 clocks with 51 of 61 items taken,
+       and the pairing check finds pairs of singles that are not partners.
