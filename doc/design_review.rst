@@ -322,7 +322,7 @@ catch.
    * - CR-05
      - Each tag counts its own 64 credits.
      - coinc_cr05_shared_credits
-     - Fails: DELAY_FULL is 3 against 6, and the delayeds differ.
+     - Fails: DELAY_FULL is 5 against 10, and the delayeds differ.
    * - DM-04
      - A prompt window never counts the later singles that take it, so it
        never becomes full.
