@@ -283,7 +283,8 @@ The compare stage tests its two lanes against the list as the update of the
 same clock will leave it. That list holds the open windows and the kept
 singles of the lanes in the update stage. Lane 1 is tested against lane 0 as
 well. A window that the update removes in that clock has been passed, so it
-cannot contain a later single, or found full, so it takes none. Each result is registered at the
+cannot contain a later single, or found full, so it takes none. Each result
+is registered at the
 list position that its window takes after the update, so the update reads
 flops only. For each position these are the partner and pass bits of both
 lanes, whether the later single has passed the window, and the window's
@@ -529,15 +530,16 @@ the time compare that it replaces. A record that fails the mask, a record under
 ALL and a token are decided at once. Up to two records are decided a clock, in
 order.
 
-Every close that sets a final bit comes no later than the single that would
-have proven the record under a time rule (the first single past the key plus
-the widest W), because the window of the opener and that of the anchor both
-end at or before that time. The full rules bound the wait in singles as well.
-A prompt window is closed at the latest by the ninth later single inside it,
-and a delayed window by the ninth live single inside it. A record therefore
-waits for at most 9 later singles after its anchor to pass the prompt match
-(8 within one epoch, where the first single past the window closes it), and a
-delayed record for at most 9 live singles to pass the delayed match.
+A record is never decided later than a test of its key against the time of
+the last single would allow, because the first single past the key plus the
+widest W has passed the windows of both of its singles. The full rules also
+bound the wait in singles. A dropped single takes no window, and every other
+single inside a window takes it until it is full, so a prompt window is
+closed at the latest by the ninth later single that is not dropped. A delayed
+window is closed at the latest by the ninth live single inside it. A record
+therefore waits for at most 9 singles after its anchor to pass the prompt
+match (8 within one epoch, where the first single past the window closes it),
+and a delayed record for at most 9 live singles to pass the delayed match.
 
 The decision registers the two records that it takes, with the ring slots of
 their singles and the delay-line slot of a delayed opener, and reads the
@@ -562,15 +564,18 @@ decision stages names it.
 
 These rules bound the ring. Let x be the anchor of the record at the head of
 the queue. Every slot that is not yet freed belongs to a single s whose window
-was still open when x or a later single was matched. Those singles in between
-took the window of s, so s lies at most 9 singles before x. The record of x
-waits for at most 9 singles after x. The ring therefore needs about 20 slots
-in the densest legal stream (an old single with W = 8 ns followed by new
-singles every 0.17 ns with W = 1 ns), and the ring of 32 leaves the input room
-to keep two singles a clock moving. The partner buffer holds the arrivals
-between the delayed match and the enumeration. The record at the head waits
-for at most 9 live singles beyond its anchor, so 32 entries are enough unless
-tokens crowd between them, as under the time rule.
+was still open when x or a later single was matched. The singles in between
+took the window of s, so s lies at most 9 slots before x, and the record of x
+waits for at most 9 singles after x. Dropped singles take no slot. The ring
+therefore holds about 20 slots that the head record waits on in the densest
+legal stream (an old single with W = 8 ns followed by new singles every
+0.17 ns with W = 1 ns), against 30 that the input may fill, so the match never
+stops for good. The partner buffer holds the arrivals between the delayed
+match and the enumeration, where a single without partners and a dropped
+single take no entry. The record at the head waits for at most 9 live singles
+beyond its anchor, so the 30 entries that the match may fill hold them with
+about 20 tokens among them, and the candidate queue takes the tokens and
+records that the enumeration has already expanded.
 
 The old epoch is complete when a single after the flagged mark plus the
 offset range has passed the delayed match (or the horizon has passed it while
