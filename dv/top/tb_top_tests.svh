@@ -1059,15 +1059,16 @@ task automatic test_directed();
            model.sector_count[0][SECTOR_COUNT_LATE]);
 endtask
 
-// W from 8 ns to 1 ns at a time-mark commit, every sector pair passing, policy ALL. The last
-// old-epoch single lies one LSB before the mark T, so that its raw time is before T, and the
-// new-epoch singles follow 42 LSBs apart across its window. It fills after 8 of them.
-task automatic test_narrow_w();
+// W from 8 ns to 1 ns at a time-mark commit, every sector pair passing. The last old-epoch
+// single lies one LSB before the mark T, so that its raw time is before T, and the
+// new-epoch singles follow 42 LSBs apart across its window, which fills after 8 of them.
+// With delayed set they lie 240 LSBs apart in its delayed window instead, nine of them.
+task automatic test_narrow_w(int policy, bit delayed);
   longint mark;
   bring_up(32'h0004_0000);
   reg_write(REG_WINDOW, WINDOW_MAX);
   reg_write(REG_DELAY, 25000);
-  reg_write(REG_POLICY, POLICY_ALL);
+  reg_write(REG_POLICY, policy);
   write_fov(1, 0, 0);
   traffic_off();
   traffic.disorder = 0;
@@ -1080,16 +1081,21 @@ task automatic test_narrow_w();
   mark = model.first_mark_after(apb.last_edge);
   check(mark - local_now() > 64'd2_000_000, "the mark lies ahead of the singles' send times");
   traffic.push_single(0, 100, 1500, mark - 1);
-  for (int k = 1; 42 * k <= WINDOW_MAX; k++)
-    traffic.push_single(k % N_SECTORS, 100 + k, 1000 + 10 * k, mark - 1 + 42 * k);
+  if (delayed) begin
+    for (int k = 0; 240 * k <= WINDOW_MAX; k++)
+      traffic.push_single((k + 1) % N_SECTORS, 101 + k, 1000 + 10 * k, mark - 1 + 25000 + 240 * k);
+  end else begin
+    for (int k = 1; 42 * k <= WINDOW_MAX; k++)
+      traffic.push_single(k % N_SECTORS, 100 + k, 1000 + 10 * k, mark - 1 + 42 * k);
+  end
   wait_commit_idle(2'b01, 4000);
   clocks(2000);
   drain(flush_timeout * 4);
 
-  // The new prompts can fill the hold while the one old delayed window is open, which the
-  // specification leaves to clock timing. That window holds no single, so closing it loses
-  // no pair and the list-mode is the model's either way.
-  begin
+  // The 220 new prompts under ALL can fill the hold while the one old delayed window is
+  // open, which the specification leaves to clock timing. That window holds no single, so
+  // closing it loses no pair and the list-mode is the model's either way.
+  if (!delayed && policy == POLICY_ALL) begin
     longint closed;
     read_counter(REG_COINC_COUNT_BASE + 4 * COINC_COUNT_HOLD_CLOSED, closed);
     check(closed <= 1, $sformatf("HOLD_CLOSED %0d with one old delayed window", closed));
@@ -1099,7 +1105,8 @@ task automatic test_narrow_w();
   $display("mark %0d: WINDOW_FULL %0d, DELAY_FULL %0d, HOLD_CLOSED %0d, prompts %0d, delayeds %0d",
            mark, model.window_full, model.delay_full, hold_closed_expected, model.prompts,
            model.delayeds);
-  check(model.window_full > 0, "the model saw the old window fill");
+  if (delayed) check(model.delay_full > 0, "the model saw the old delayed window fill");
+  else check(model.window_full > 0, "the model saw the old window fill");
 endtask
 
 // a single at or after T accepted before the commit request
@@ -2268,7 +2275,25 @@ initial begin : run_narrow_w
   wait (test_started);
   if (test_name == "top_narrow_w") begin
     test_found = 1;
-    test_narrow_w();
+    test_narrow_w(POLICY_ALL, 0);
+    test_done = 1;
+  end
+end
+
+initial begin : run_narrow_w_best
+  wait (test_started);
+  if (test_name == "top_narrow_w_best") begin
+    test_found = 1;
+    test_narrow_w(POLICY_BEST, 0);
+    test_done = 1;
+  end
+end
+
+initial begin : run_narrow_w_delayed
+  wait (test_started);
+  if (test_name == "top_narrow_w_delayed") begin
+    test_found = 1;
+    test_narrow_w(POLICY_ALL, 1);
     test_done = 1;
   end
 end

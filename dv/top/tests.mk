@@ -120,6 +120,19 @@ top_narrow_w_TOP := tb_top
 top_narrow_w_SEED := 1
 top_narrow_w_ARGS := +test=top_narrow_w $(TOP_SMALL) +max_cycles=300000
 
+TESTS += top_narrow_w_best
+top_narrow_w_best_FILES := $(TOP_DV)/tb_top.f
+top_narrow_w_best_TOP := tb_top
+top_narrow_w_best_SEED := 1
+top_narrow_w_best_ARGS := +test=top_narrow_w_best $(TOP_SMALL) +max_cycles=300000
+
+# nine new singles 240 LSBs apart in the old single's delayed window
+TESTS += top_narrow_w_delayed
+top_narrow_w_delayed_FILES := $(TOP_DV)/tb_top.f
+top_narrow_w_delayed_TOP := tb_top
+top_narrow_w_delayed_SEED := 1
+top_narrow_w_delayed_ARGS := +test=top_narrow_w_delayed $(TOP_SMALL) +max_cycles=300000
+
 TESTS += top_model_selftest
 top_model_selftest_FILES := dv/model/selftest.f
 top_model_selftest_TOP := tb_model_selftest
