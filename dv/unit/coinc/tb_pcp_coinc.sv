@@ -306,6 +306,49 @@ module tb_pcp_coinc;
     end
   endfunction
 
+  typedef struct {
+    time_t stamp;
+    bit    tag;
+  } planned_t;
+
+  function automatic void plan_burst(ref planned_t plan[$], input time_t from, input int count,
+                                     input int gap);
+    time_t at;
+    at = from;
+    for (int k = 0; k < count; k++) begin
+      at = at + time_t'(urand(0, gap));
+      plan.push_back('{at, 1'b1});
+    end
+  endfunction
+
+  // Four old-tag singles within 3.2 ns of the flagged mark, W = 8 ns, among sparse new-tag
+  // singles and bursts of 8 to 12 inside 1 ns, the first right after the mark, which fills
+  // the old prompt windows. Each burst has an echo D later. With a short old D a burst lies
+  // in the old delayed windows as well, which fills them, and in the delayed windows of the
+  // first burst. With a long one the old delayed windows start past the last new single,
+  // so a full hold closes none that holds a pair.
+  function automatic void build_narrow_random();
+    planned_t plan[$];
+    time_t now;
+    commit = 1;
+    commit_time = 48'd250_000_000 * 4;
+    start_at(commit_time - 48'd3000);
+    for (int k = 0; k < 4; k++) plan.push_back('{commit_time - 48'd800 + time_t'(urand(0, 1600)), 1'b0});
+    plan_burst(plan, commit_time + 48'd200, 10, 20);
+    if (settings[0].delay < 30000) plan_burst(plan, commit_time + time_t'(settings[0].delay) + 48'd900, 10, 20);
+    now = commit_time + 48'd400;
+    while (at_or_after(commit_time + 48'd40000, now)) begin
+      now = now + time_t'(urand(0, 900));
+      plan.push_back('{now, 1'b1});
+      if (urand(0, 99) < 3) begin
+        plan_burst(plan, now, urand(8, 12), 25);
+        plan_burst(plan, now + time_t'(settings[1].delay) + time_t'(urand(0, 100)), urand(9, 12), 20);
+      end
+    end
+    plan.sort() with (item.stamp);
+    foreach (plan[k]) add_single(plan[k].stamp, urand(0, 15), urand(0, 2047), pick_energy(), plan[k].tag);
+  endfunction
+
   function automatic void build();
     stream.delete();
     commit = 0;
@@ -375,6 +418,7 @@ module tb_pcp_coinc;
       end
       "hold_pass": build_hold_pass();
       "narrow_w": build_narrow_w();
+      "narrow_random": build_narrow_random();
       "token_stall": begin
         // Tokens take entries of the enumeration's buffer but no slots of the ring,
         // so with the output rarely ready the buffer fills before the ring does.
@@ -857,10 +901,11 @@ module tb_pcp_coinc;
       settings[0].fov_mask[4][10] = 1'b1;
     end
     if (scenario == "hold") settings[1] = make_settings(2000, 8000, 1, 0);
-    if (scenario == "narrow_w") begin
-      int new_window;
+    if (scenario inside {"narrow_w", "narrow_random"}) begin
+      int new_window, new_delay;
       if (!$value$plusargs("new_window=%d", new_window)) new_window = WINDOW_MIN;
-      settings[1] = make_settings(new_window, delay, policy, 0);
+      if (!$value$plusargs("new_delay=%d", new_delay)) new_delay = delay;
+      settings[1] = make_settings(new_window, new_delay, policy, 0);
     end
     if (scenario == "hold_pass") begin
       int new_window, new_delay;
@@ -906,7 +951,7 @@ module tb_pcp_coinc;
     delayeds_seen = 0;
     run_stream();
 
-    if (scenario == "narrow_w") strip_hold_closed();
+    if (scenario inside {"narrow_w", "narrow_random"}) strip_hold_closed();
     if (scenario inside {"hold", "hold_pass"}) compare_hold();
     else compare_exact();
     if (scenario == "hold_pass") check_hold_pass();
@@ -919,6 +964,16 @@ module tb_pcp_coinc;
             "both reorderings around the flagged mark exercised");
     end
     if (scenario == "credit_return") check_credit_return();
+    if (scenario == "narrow_random") begin
+      int refused;
+      refused = 0;
+      foreach (model.kept[c]) if (model.kept[c] && !model.opened[c]) refused++;
+      $display("openers refused by the delay line: %0d", refused);
+      // the credit rule of the delay line is left to the other tests
+      check(refused == 0, "the delay line never full");
+      check(model.window_full_total > 0, "the model saw full prompt windows");
+      if (settings[0].delay < 30000) check(model.delay_full_total > 0, "the model saw full delayed windows");
+    end
     if (scenario == "narrow_w") begin
       if (narrow_delayed) check(model.delay_full_total > 0, "the old delayed window filled");
       else check(model.window_full_total > 0, "the old prompt window filled");

@@ -251,3 +251,25 @@ coinc_narrow_w_delayed_FILES := $(UCO)/coinc.f
 coinc_narrow_w_delayed_TOP   := tb_pcp_coinc
 coinc_narrow_w_delayed_SEED  := 5
 coinc_narrow_w_delayed_ARGS  := +scenario=narrow_w +narrow_delayed +window=2000 +new_window=250 +delay=25000 +policy=1 +end_mark +min_coinc=16 +max_cycles=100000
+
+# Four old-tag singles around the flagged mark among sparse new-tag singles and
+# bursts, W from 8 ns to 1 ns. With the old D of 256 ns no new single reaches an
+# old delayed window; with 32 ns a burst fills them and lies in more than
+# OPEN_MAX delayed windows.
+TESTS += coinc_narrow_random
+coinc_narrow_random_FILES := $(UCO)/coinc.f
+coinc_narrow_random_TOP   := tb_pcp_coinc
+coinc_narrow_random_SEED  := 1
+coinc_narrow_random_ARGS  := +scenario=narrow_random +window=2000 +new_window=250 +delay=64000 +new_delay=8000 +policy=1 +end_mark +min_coinc=100 +max_cycles=200000
+
+TESTS += coinc_narrow_random_best
+coinc_narrow_random_best_FILES := $(UCO)/coinc.f
+coinc_narrow_random_best_TOP   := tb_pcp_coinc
+coinc_narrow_random_best_SEED  := 2
+coinc_narrow_random_best_ARGS  := +scenario=narrow_random +window=2000 +new_window=250 +delay=8000 +new_delay=8000 +policy=2 +coarse_energy +end_mark +min_coinc=20 +max_cycles=200000
+
+TESTS += coinc_narrow_random_discard
+coinc_narrow_random_discard_FILES := $(UCO)/coinc.f
+coinc_narrow_random_discard_TOP   := tb_pcp_coinc
+coinc_narrow_random_discard_SEED  := 3
+coinc_narrow_random_discard_ARGS  := +scenario=narrow_random +window=2000 +new_window=250 +delay=8000 +new_delay=8000 +policy=0 +end_mark +min_coinc=10 +max_cycles=200000
