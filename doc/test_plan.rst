@@ -339,9 +339,30 @@ delayed windows, take those loss words out and compare the rest.
        old single's delayed window instead, nine of them. The ninth leaves the
        window out as DELAY_FULL. The new singles form one prompt pair each, so
        the hold does not fill.
+   * - coinc_narrow_random
+     - Policy ALL. Four old-tag singles within 3.2 ns of the flagged mark
+       among new-tag singles up to 0.9 ns apart, with bursts of 8 to 12 inside
+       1 ns, the first right after the mark, and an echo of each burst D
+       later. Old windows fill, new singles escape the drop or meet it, and
+       new delayed windows take exactly 8 live singles. The old D is 256 ns,
+       so no new single reaches an old delayed window.
+   * - coinc_narrow_random_best, coinc_narrow_random_discard
+     - The same stream under BEST and DISCARD with an old D of 32 ns. A burst
+       fills the old delayed windows and lies in more than OPEN_MAX delayed
+       windows, some of them full. Few new pairs pass these policies, so the
+       hold does not fill.
    * - top_narrow_w
      - The case of coinc_narrow_w through the sector models, with the
        list-mode equal to the model word for word and HOLD_CLOSED 0 or 1.
+   * - top_narrow_w_best
+     - The same under BEST, with distinct energies.
+   * - top_narrow_w_delayed
+     - The case of coinc_narrow_w_delayed through the sector models.
+
+The random tests also check from the model that the stream meets its purpose:
+a full prompt window, a full delayed window where the old D is short, and no
+opener refused by a full delay line, whose credits the hold could return at a
+time of its own.
 
 Coverage
 --------
