@@ -969,6 +969,17 @@ module tb_pcp_coinc;
       refused = 0;
       foreach (model.kept[c]) if (model.kept[c] && !model.opened[c]) refused++;
       $display("openers refused by the delay line: %0d", refused);
+      begin
+        int largest[2];
+        largest = '{0, 0};
+        foreach (model.open_mult[a]) begin
+          bit tag;
+          tag = model.stream[model.single_pos[a]].tag;
+          if (model.open_mult[a] > largest[tag]) largest[tag] = model.open_mult[a];
+        end
+        $display("most live singles in one delayed window: %0d old, %0d new", largest[0],
+                 largest[1]);
+      end
       // the credit rule of the delay line is left to the other tests
       check(refused == 0, "the delay line never full");
       check(model.window_full_total > 0, "the model saw full prompt windows");
