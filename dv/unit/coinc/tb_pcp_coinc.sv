@@ -289,7 +289,7 @@ module tb_pcp_coinc;
   // with W = 1 ns across its span, about 47 of them, so the old window fills after 8. The
   // old singles ahead keep their prompt and delayed windows clear of the new singles.
   // With +narrow_delayed the new singles lie 240 LSBs apart in the old delayed window
-  // instead, one prompt pair each, so that the hold does not fill before it does.
+  // instead, one prompt pair each, so the hold cannot fill while that window is open.
   function automatic void build_narrow_w();
     commit = 1;
     commit_time = 48'd250_000_000 * 4;
@@ -333,20 +333,24 @@ module tb_pcp_coinc;
     commit = 1;
     commit_time = 48'd250_000_000 * 4;
     start_at(commit_time - 48'd3000);
-    for (int k = 0; k < 4; k++) plan.push_back('{commit_time - 48'd800 + time_t'(urand(0, 1600)), 1'b0});
+    for (int k = 0; k < 4; k++)
+      plan.push_back('{commit_time - 48'd800 + time_t'(urand(0, 1600)), 1'b0});
     plan_burst(plan, commit_time + 48'd200, 10, 20);
-    if (settings[0].delay < 30000) plan_burst(plan, commit_time + time_t'(settings[0].delay) + 48'd900, 10, 20);
+    if (settings[0].delay < 30000)
+      plan_burst(plan, commit_time + time_t'(settings[0].delay) + 48'd900, 10, 20);
     now = commit_time + 48'd400;
     while (at_or_after(commit_time + 48'd40000, now)) begin
       now = now + time_t'(urand(0, 900));
       plan.push_back('{now, 1'b1});
       if (urand(0, 99) < 3) begin
         plan_burst(plan, now, urand(8, 12), 25);
-        plan_burst(plan, now + time_t'(settings[1].delay) + time_t'(urand(0, 100)), urand(9, 12), 20);
+        plan_burst(plan, now + time_t'(settings[1].delay) + time_t'(urand(0, 100)), urand(9, 12),
+                   20);
       end
     end
     plan.sort() with (item.stamp);
-    foreach (plan[k]) add_single(plan[k].stamp, urand(0, 15), urand(0, 2047), pick_energy(), plan[k].tag);
+    foreach (plan[k])
+      add_single(plan[k].stamp, urand(0, 15), urand(0, 2047), pick_energy(), plan[k].tag);
   endfunction
 
   function automatic void build();
@@ -661,7 +665,8 @@ module tb_pcp_coinc;
     int old_windows;
     words = 0;
     foreach (got[i]) begin
-      if (got[i].kind == ITEM_LOSS && got[i].code == LOSS_HOLD_CLOSED) words += int'(got[i].value);
+      if (got[i].kind == ITEM_LOSS && got[i].code == LOSS_HOLD_CLOSED)
+        words += int'(got[i].value);
       else kept_items.push_back(got[i]);
     end
     got = kept_items;
@@ -983,7 +988,8 @@ module tb_pcp_coinc;
       // the credit rule of the delay line is left to the other tests
       check(refused == 0, "the delay line never full");
       check(model.window_full_total > 0, "the model saw full prompt windows");
-      if (settings[0].delay < 30000) check(model.delay_full_total > 0, "the model saw full delayed windows");
+      if (settings[0].delay < 30000)
+        check(model.delay_full_total > 0, "the model saw full delayed windows");
     end
     if (scenario == "narrow_w") begin
       if (narrow_delayed) check(model.delay_full_total > 0, "the old delayed window filled");
