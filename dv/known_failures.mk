@@ -7,14 +7,6 @@
 # loses markers
 KNOWN_FAIL += merge_marker_flood
 
-# the coincidence unit does not apply the full-window rules of the specification;
-# where a commit narrows W from 8 ns to 1 ns it stops for good on an old window
-# that holds 47 later singles, or pairs a ninth live single with a full delayed
-# window
-KNOWN_FAIL += coinc_narrow_w coinc_narrow_w_ready_half coinc_narrow_w_discard coinc_narrow_w_best
-KNOWN_FAIL += coinc_narrow_w_delayed coinc_narrow_random coinc_narrow_random_best
-KNOWN_FAIL += coinc_narrow_random_discard top_narrow_w top_narrow_w_best top_narrow_w_delayed
-
 # Cover points of dv/top/tb_top_cover.sv that no run of make ci hits. make coverage
 # lists them as KNOWN and does not fail on them. Each is listed in doc/known_issues.rst.
 
