@@ -682,6 +682,36 @@ module tb_pcp_coinc;
           "HOLD_CLOSED at most the old delayed windows");
   endtask
 
+  // the stream meets its purpose in the model
+  task automatic check_narrow();
+    if (scenario == "narrow_random") begin
+      int refused;
+      refused = 0;
+      foreach (model.kept[c]) if (model.kept[c] && !model.opened[c]) refused++;
+      $display("openers refused by the delay line: %0d", refused);
+      begin
+        int largest[2];
+        largest = '{0, 0};
+        foreach (model.open_mult[a]) begin
+          bit tag;
+          tag = model.stream[model.single_pos[a]].tag;
+          if (model.open_mult[a] > largest[tag]) largest[tag] = model.open_mult[a];
+        end
+        $display("most live singles in one delayed window: %0d old, %0d new", largest[0],
+                 largest[1]);
+      end
+      // the credit rule of the delay line is left to the other tests
+      check(refused == 0, "the delay line never full");
+      check(model.window_full_total > 0, "the model saw full prompt windows");
+      if (settings[0].delay < 30000)
+        check(model.delay_full_total > 0, "the model saw full delayed windows");
+    end
+    if (scenario == "narrow_w") begin
+      if (narrow_delayed) check(model.delay_full_total > 0, "the old delayed window filled");
+      else check(model.window_full_total > 0, "the old prompt window filled");
+    end
+  endtask
+
   task automatic compare_exact();
     int coinc;
     int shown;
@@ -956,7 +986,10 @@ module tb_pcp_coinc;
     delayeds_seen = 0;
     run_stream();
 
-    if (scenario inside {"narrow_w", "narrow_random"}) strip_hold_closed();
+    if (scenario inside {"narrow_w", "narrow_random"}) begin
+      strip_hold_closed();
+      check_narrow();
+    end
     if (scenario inside {"hold", "hold_pass"}) compare_hold();
     else compare_exact();
     if (scenario == "hold_pass") check_hold_pass();
@@ -969,32 +1002,6 @@ module tb_pcp_coinc;
             "both reorderings around the flagged mark exercised");
     end
     if (scenario == "credit_return") check_credit_return();
-    if (scenario == "narrow_random") begin
-      int refused;
-      refused = 0;
-      foreach (model.kept[c]) if (model.kept[c] && !model.opened[c]) refused++;
-      $display("openers refused by the delay line: %0d", refused);
-      begin
-        int largest[2];
-        largest = '{0, 0};
-        foreach (model.open_mult[a]) begin
-          bit tag;
-          tag = model.stream[model.single_pos[a]].tag;
-          if (model.open_mult[a] > largest[tag]) largest[tag] = model.open_mult[a];
-        end
-        $display("most live singles in one delayed window: %0d old, %0d new", largest[0],
-                 largest[1]);
-      end
-      // the credit rule of the delay line is left to the other tests
-      check(refused == 0, "the delay line never full");
-      check(model.window_full_total > 0, "the model saw full prompt windows");
-      if (settings[0].delay < 30000)
-        check(model.delay_full_total > 0, "the model saw full delayed windows");
-    end
-    if (scenario == "narrow_w") begin
-      if (narrow_delayed) check(model.delay_full_total > 0, "the old delayed window filled");
-      else check(model.window_full_total > 0, "the old prompt window filled");
-    end
     if (scenario == "rate") begin
       real input_rate;
       real min_rate;
