@@ -2279,33 +2279,6 @@ initial begin : run_directed
   end
 end
 
-initial begin : run_narrow_w
-  wait (test_started);
-  if (test_name == "top_narrow_w") begin
-    test_found = 1;
-    test_narrow_w(POLICY_ALL, 0);
-    test_done = 1;
-  end
-end
-
-initial begin : run_narrow_w_best
-  wait (test_started);
-  if (test_name == "top_narrow_w_best") begin
-    test_found = 1;
-    test_narrow_w(POLICY_BEST, 0);
-    test_done = 1;
-  end
-end
-
-initial begin : run_narrow_w_delayed
-  wait (test_started);
-  if (test_name == "top_narrow_w_delayed") begin
-    test_found = 1;
-    test_narrow_w(POLICY_ALL, 1);
-    test_done = 1;
-  end
-end
-
 initial begin : run_late_commit
   wait (test_started);
   if (test_name == "top_late_commit") begin
@@ -2517,6 +2490,34 @@ initial begin : run_hold_closed
   if (test_name == "top_hold_closed") begin
     test_found = 1;
     test_hold_closed();
+    test_done = 1;
+  end
+end
+
+// declared after every earlier test process, so that their random streams stay as they were
+initial begin : run_narrow_w
+  wait (test_started);
+  if (test_name == "top_narrow_w") begin
+    test_found = 1;
+    test_narrow_w(POLICY_ALL, 0);
+    test_done = 1;
+  end
+end
+
+initial begin : run_narrow_w_best
+  wait (test_started);
+  if (test_name == "top_narrow_w_best") begin
+    test_found = 1;
+    test_narrow_w(POLICY_BEST, 0);
+    test_done = 1;
+  end
+end
+
+initial begin : run_narrow_w_delayed
+  wait (test_started);
+  if (test_name == "top_narrow_w_delayed") begin
+    test_found = 1;
+    test_narrow_w(POLICY_ALL, 1);
     test_done = 1;
   end
 end
