@@ -108,8 +108,9 @@ Failing tests and unmet targets
        integrated design.
    * - coinc_narrow_w, coinc_narrow_w_ready_half, coinc_narrow_w_discard,
        coinc_narrow_w_best, coinc_narrow_w_delayed, coinc_narrow_random,
-       coinc_narrow_random_best, coinc_narrow_random_discard, top_narrow_w,
-       top_narrow_w_best, top_narrow_w_delayed
+       coinc_narrow_random_best, coinc_narrow_random_discard,
+       coinc_narrow_rank_full, top_narrow_w, top_narrow_w_best,
+       top_narrow_w_delayed
      - The coincidence unit does not apply the full-window rules of the
        specification (Prompt pairs and Delayed pairs), which the models
        follow. Where a commit narrows W from 8 ns to 1 ns and 47 new singles
@@ -119,7 +120,8 @@ Failing tests and unmet targets
        ``make test-one T=top_narrow_w`` it writes 171 of the 235 list-mode
        words, with 165 of 228 prompts and WINDOW_FULL 0 where the model
        counts 1. Where it does not stop, it pairs a ninth live single with a
-       full delayed window (coinc_narrow_w_delayed, top_narrow_w_delayed) and
+       full delayed window (coinc_narrow_w_delayed, coinc_narrow_rank_full,
+       top_narrow_w_delayed) and
        counts neither rule, as in ``make test-one
        T=coinc_narrow_random_discard`` with WINDOW_FULL 15 and DELAY_FULL 0
        where the model counts 17 and 4.

@@ -351,6 +351,14 @@ delayed windows, take those loss words out and compare the rest.
        fills the old delayed windows and lies in more than OPEN_MAX delayed
        windows, some of them full. Few new pairs pass these policies, so the
        hold does not fill.
+   * - coinc_narrow_rank_full, coinc_narrow_rank_open
+     - The last case of top_model_selftest on the unit, with W = 8 ns and
+       D = 64 ns before the mark. A live single lies in the delayed windows of
+       eight new openers and in the old single's, which starts earliest. In
+       coinc_narrow_rank_full that window holds 8 live singles and is left
+       out as full, so the single pairs with the eight others. In
+       coinc_narrow_rank_open it holds 7, so it is among the eight earliest
+       and the window of the last opener is left out instead.
    * - top_narrow_w
      - The case of coinc_narrow_w through the sector models, with the
        list-mode equal to the model word for word and HOLD_CLOSED 0 or 1.

@@ -306,6 +306,27 @@ module tb_pcp_coinc;
     end
   endfunction
 
+  // The hand-worked case of the model self-test, with W = 8 ns and D = 64 ns before the
+  // mark and W = 1 ns and D = 32 ns after it: openers 1 to 8 at T + 9000 to 9070, then
+  // +rank_fill live singles 125 LSBs apart from T + 16000 in the old delayed window, then
+  // one at T + 17250 inside all nine windows. With 8 the old window is full and is left
+  // out, with 7 it starts earliest and the window of opener 8 is left out instead.
+  function automatic void build_narrow_rank();
+    int fill;
+    if (!$value$plusargs("rank_fill=%d", fill)) fill = 8;
+    commit = 1;
+    no_tokens = 1;
+    commit_time = 48'd250_000_000 * 4;
+    start_at(commit_time - 48'd2000);
+    add_single(commit_time, 1, 100, pick_energy(), 0);
+    for (int k = 0; k < 8; k++)
+      add_single(commit_time + 48'd9000 + time_t'(10 * k), k + 2, urand(0, 2047), pick_energy(), 1);
+    for (int k = 0; k < fill; k++)
+      add_single(commit_time + 48'd16000 + time_t'(125 * k), urand(0, 15), urand(0, 2047),
+                 pick_energy(), 1);
+    add_single(commit_time + 48'd17250, 12, 1200, pick_energy(), 1);
+  endfunction
+
   typedef struct {
     time_t stamp;
     bit    tag;
@@ -423,6 +444,7 @@ module tb_pcp_coinc;
       "hold_pass": build_hold_pass();
       "narrow_w": build_narrow_w();
       "narrow_random": build_narrow_random();
+      "narrow_rank": build_narrow_rank();
       "token_stall": begin
         // Tokens take entries of the enumeration's buffer but no slots of the ring,
         // so with the output rarely ready the buffer fills before the ring does.
@@ -706,6 +728,21 @@ module tb_pcp_coinc;
       if (settings[0].delay < 30000)
         check(model.delay_full_total > 0, "the model saw full delayed windows");
     end
+    if (scenario == "narrow_rank") begin
+      int c;
+      int old_pairs;
+      int fill;
+      if (!$value$plusargs("rank_fill=%d", fill)) fill = 8;
+      c = model.single_pos.size() - 2;
+      old_pairs = 0;
+      for (int i = 0; i < model.windows[c].size(); i++)
+        if (model.stream[model.single_pos[model.windows[c][i]]].tag == 0) old_pairs++;
+      $display("the single at T + 17250 pairs with %0d delayed windows, %0d of them old, %0d %s",
+               model.windows[c].size(), old_pairs, model.delay_full_at[c], "DELAY_FULL");
+      check(model.windows[c].size() == OPEN_MAX && model.delay_full_at[c] == 1 &&
+            old_pairs == (fill < OPEN_MAX ? 1 : 0),
+            "the model pairs the last single with 8 delayed windows and leaves the right one out");
+    end
     if (scenario == "narrow_w") begin
       if (narrow_delayed) check(model.delay_full_total > 0, "the old delayed window filled");
       else check(model.window_full_total > 0, "the old prompt window filled");
@@ -936,7 +973,7 @@ module tb_pcp_coinc;
       settings[0].fov_mask[4][10] = 1'b1;
     end
     if (scenario == "hold") settings[1] = make_settings(2000, 8000, 1, 0);
-    if (scenario inside {"narrow_w", "narrow_random"}) begin
+    if (scenario inside {"narrow_w", "narrow_random", "narrow_rank"}) begin
       int new_window, new_delay;
       if (!$value$plusargs("new_window=%d", new_window)) new_window = WINDOW_MIN;
       if (!$value$plusargs("new_delay=%d", new_delay)) new_delay = delay;
@@ -986,7 +1023,7 @@ module tb_pcp_coinc;
     delayeds_seen = 0;
     run_stream();
 
-    if (scenario inside {"narrow_w", "narrow_random"}) begin
+    if (scenario inside {"narrow_w", "narrow_random", "narrow_rank"}) begin
       strip_hold_closed();
       check_narrow();
     end

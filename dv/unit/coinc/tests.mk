@@ -273,3 +273,16 @@ coinc_narrow_random_discard_FILES := $(UCO)/coinc.f
 coinc_narrow_random_discard_TOP   := tb_pcp_coinc
 coinc_narrow_random_discard_SEED  := 3
 coinc_narrow_random_discard_ARGS  := +scenario=narrow_random +window=2000 +new_window=250 +delay=8000 +new_delay=8000 +policy=0 +end_mark +min_coinc=10 +max_cycles=200000
+
+# a live single in nine delayed windows, the earliest of them full or not
+TESTS += coinc_narrow_rank_full
+coinc_narrow_rank_full_FILES := $(UCO)/coinc.f
+coinc_narrow_rank_full_TOP   := tb_pcp_coinc
+coinc_narrow_rank_full_SEED  := 1
+coinc_narrow_rank_full_ARGS  := +scenario=narrow_rank +rank_fill=8 +window=2000 +new_window=250 +delay=16000 +new_delay=8000 +policy=1 +end_mark +min_coinc=50 +max_cycles=100000
+
+TESTS += coinc_narrow_rank_open
+coinc_narrow_rank_open_FILES := $(UCO)/coinc.f
+coinc_narrow_rank_open_TOP   := tb_pcp_coinc
+coinc_narrow_rank_open_SEED  := 2
+coinc_narrow_rank_open_ARGS  := +scenario=narrow_rank +rank_fill=7 +window=2000 +new_window=250 +delay=16000 +new_delay=8000 +policy=1 +end_mark +min_coinc=50 +max_cycles=100000
