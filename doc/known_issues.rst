@@ -108,9 +108,8 @@ Failing tests and unmet targets
        integrated design.
    * - coinc_narrow_w, coinc_narrow_w_ready_half, coinc_narrow_w_discard,
        coinc_narrow_w_best, coinc_narrow_w_delayed, coinc_narrow_random,
-       coinc_narrow_random_best, coinc_narrow_random_discard,
-       coinc_narrow_rank_full, top_narrow_w, top_narrow_w_best,
-       top_narrow_w_delayed
+       coinc_narrow_random_best, coinc_narrow_random_discard, top_narrow_w,
+       top_narrow_w_best, top_narrow_w_delayed
      - The coincidence unit does not apply the full-window rules of the
        specification (Prompt pairs and Delayed pairs), which the models
        follow. Where a commit narrows W from 8 ns to 1 ns and 47 new singles
@@ -120,11 +119,18 @@ Failing tests and unmet targets
        ``make test-one T=top_narrow_w`` it writes 171 of the 235 list-mode
        words, with 165 of 228 prompts and WINDOW_FULL 0 where the model
        counts 1. Where it does not stop, it pairs a ninth live single with a
-       full delayed window (coinc_narrow_w_delayed, coinc_narrow_rank_full,
-       top_narrow_w_delayed) and
+       full delayed window (coinc_narrow_w_delayed, top_narrow_w_delayed) and
        counts neither rule, as in ``make test-one
        T=coinc_narrow_random_discard`` with WINDOW_FULL 15 and DELAY_FULL 0
        where the model counts 17 and 4.
+   * - coinc_narrow_rank_full
+     - The coincidence unit does not leave a full delayed window out before
+       it chooses the OPEN_MAX earliest windows of a live single. A live
+       single that lies in eight new delayed windows and in a full old one,
+       which starts earliest, is paired with the full window, and a new
+       window is left out instead, with the same DELAY_FULL count. ``make
+       test-one T=coinc_narrow_rank_full`` shows the extra old delayed pair at
+       T + 17250 with a time-of-flight of 1,250 LSBs.
 
 Weaknesses
 ----------

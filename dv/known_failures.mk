@@ -13,8 +13,11 @@ KNOWN_FAIL += merge_marker_flood
 # window
 KNOWN_FAIL += coinc_narrow_w coinc_narrow_w_ready_half coinc_narrow_w_discard coinc_narrow_w_best
 KNOWN_FAIL += coinc_narrow_w_delayed coinc_narrow_random coinc_narrow_random_best
-KNOWN_FAIL += coinc_narrow_random_discard coinc_narrow_rank_full top_narrow_w top_narrow_w_best
-KNOWN_FAIL += top_narrow_w_delayed
+KNOWN_FAIL += coinc_narrow_random_discard top_narrow_w top_narrow_w_best top_narrow_w_delayed
+
+# a live single in nine delayed windows whose earliest is full: the unit pairs it
+# with the full window and leaves a new one out
+KNOWN_FAIL += coinc_narrow_rank_full
 
 # Cover points of dv/top/tb_top_cover.sv that no run of make ci hits. make coverage
 # lists them as KNOWN and does not fail on them. Each is listed in doc/known_issues.rst.
