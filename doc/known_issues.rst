@@ -95,6 +95,14 @@ Failing tests and unmet targets
        because every run spends about 3.6 s of ECG time on its start and its
        eight learning beats. Only top_ecg_beats_1 runs in ``make ci``, and
        the others run in ``make long``.
+   * - coinc_narrow_rank_full
+     - The coincidence unit does not leave a full delayed window out before
+       it chooses the OPEN_MAX earliest windows of a live single. A live
+       single that lies in eight new delayed windows and in a full old one,
+       which starts earliest, is paired with the full window, and a new
+       window is left out instead, with the same DELAY_FULL count. ``make
+       test-one T=coinc_narrow_rank_full`` shows the extra old delayed pair at
+       T + 17250 with a time-of-flight of 1,250 LSBs.
    * - merge_marker_flood
      - The merge keeps one pending stale and one pending recovery marker per
        sector, and a sector waits with its next stale declaration or rejoin
@@ -123,14 +131,6 @@ Failing tests and unmet targets
        counts neither rule, as in ``make test-one
        T=coinc_narrow_random_discard`` with WINDOW_FULL 15 and DELAY_FULL 0
        where the model counts 17 and 4.
-   * - coinc_narrow_rank_full
-     - The coincidence unit does not leave a full delayed window out before
-       it chooses the OPEN_MAX earliest windows of a live single. A live
-       single that lies in eight new delayed windows and in a full old one,
-       which starts earliest, is paired with the full window, and a new
-       window is left out instead, with the same DELAY_FULL count. ``make
-       test-one T=coinc_narrow_rank_full`` shows the extra old delayed pair at
-       T + 17250 with a time-of-flight of 1,250 LSBs.
 
 Weaknesses
 ----------

@@ -1,6 +1,10 @@
 # Tests known to fail. They still run; make test prints KNOWN (or FIXED when one
 # passes) and does not fail on them. One line per test, each with its reason.
 
+# a live single in nine delayed windows whose earliest is full: the unit pairs it
+# with the full window and leaves a new one out
+KNOWN_FAIL += coinc_narrow_rank_full
+
 # the merge keeps one pending stale and one pending recovery marker per sector;
 # this test drives stale and rejoin without waiting for the busy marker, faster
 # than STALE_TIMEOUT allows, so a sector that flaps faster than the token walk
@@ -14,10 +18,6 @@ KNOWN_FAIL += merge_marker_flood
 KNOWN_FAIL += coinc_narrow_w coinc_narrow_w_ready_half coinc_narrow_w_discard coinc_narrow_w_best
 KNOWN_FAIL += coinc_narrow_w_delayed coinc_narrow_random coinc_narrow_random_best
 KNOWN_FAIL += coinc_narrow_random_discard top_narrow_w top_narrow_w_best top_narrow_w_delayed
-
-# a live single in nine delayed windows whose earliest is full: the unit pairs it
-# with the full window and leaves a new one out
-KNOWN_FAIL += coinc_narrow_rank_full
 
 # Cover points of dv/top/tb_top_cover.sv that no run of make ci hits. make coverage
 # lists them as KNOWN and does not fail on them. Each is listed in doc/known_issues.rst.
