@@ -81,6 +81,14 @@ Failing tests and unmet targets
        was not kept. Its worst path moves from run to run, because synthesis
        recovers area on paths that have slack. The scaled entries have not
        been shortened.
+   * - coinc_narrow_rank_full
+     - The coincidence unit does not leave a full delayed window out before
+       it chooses the OPEN_MAX earliest windows of a live single. A live
+       single that lies in eight new delayed windows and in a full old one,
+       which starts earliest, is paired with the full window, and a new
+       window is left out instead, with the same DELAY_FULL count. ``make
+       test-one T=coinc_narrow_rank_full`` shows the extra old delayed pair at
+       T + 17250 with a time-of-flight of 1,250 LSBs.
    * - Cost of the top-level ECG tests
      - The simulator runs pcp_top with the ECG model at 8,000 to 9,000
        clocks a processor second (15,000 through the quiet lead-off of
@@ -95,14 +103,6 @@ Failing tests and unmet targets
        because every run spends about 3.6 s of ECG time on its start and its
        eight learning beats. Only top_ecg_beats_1 runs in ``make ci``, and
        the others run in ``make long``.
-   * - coinc_narrow_rank_full
-     - The coincidence unit does not leave a full delayed window out before
-       it chooses the OPEN_MAX earliest windows of a live single. A live
-       single that lies in eight new delayed windows and in a full old one,
-       which starts earliest, is paired with the full window, and a new
-       window is left out instead, with the same DELAY_FULL count. ``make
-       test-one T=coinc_narrow_rank_full`` shows the extra old delayed pair at
-       T + 17250 with a time-of-flight of 1,250 LSBs.
    * - merge_marker_flood
      - The merge keeps one pending stale and one pending recovery marker per
        sector, and a sector waits with its next stale declaration or rejoin
