@@ -345,9 +345,9 @@ module tb_pcp_coinc;
   // Four old-tag singles within 3.2 ns of the flagged mark, W = 8 ns, among sparse new-tag
   // singles and bursts of 8 to 12 inside 1 ns, the first right after the mark, which fills
   // the old prompt windows. Each burst has an echo D later. With a short old D a burst lies
-  // in the old delayed windows as well, which fills them, and in the delayed windows of the
-  // first burst. With a long one the old delayed windows start past the last new single,
-  // so a full hold closes none that holds a pair.
+  // in the old delayed windows as well, which fills them, and two singles lie in those and
+  // in the delayed windows of eight new openers. With a long one the old delayed windows
+  // start past the last new single, so a full hold closes none that holds a pair.
   function automatic void build_narrow_random();
     planned_t plan[$];
     time_t now;
@@ -357,8 +357,14 @@ module tb_pcp_coinc;
     for (int k = 0; k < 4; k++)
       plan.push_back('{commit_time - 48'd800 + time_t'(urand(0, 1600)), 1'b0});
     plan_burst(plan, commit_time + 48'd200, 10, 20);
-    if (settings[0].delay < 30000)
+    if (settings[0].delay < 30000) begin
       plan_burst(plan, commit_time + time_t'(settings[0].delay) + 48'd900, 10, 20);
+      // eight openers past the old prompt windows, and two singles in all their delayed
+      // windows and in the old ones
+      plan_burst(plan, commit_time + 48'd3000, 8, 12);
+      plan.push_back('{commit_time + 48'd3150 + time_t'(settings[1].delay), 1'b1});
+      plan.push_back('{commit_time + 48'd3220 + time_t'(settings[1].delay), 1'b1});
+    end
     now = commit_time + 48'd400;
     while (at_or_after(commit_time + 48'd40000, now)) begin
       now = now + time_t'(urand(0, 900));
@@ -721,6 +727,25 @@ module tb_pcp_coinc;
         end
         $display("most live singles in one delayed window: %0d old, %0d new", largest[0],
                  largest[1]);
+      end
+      begin
+        int most;
+        most = 0;
+        foreach (model.kept[c]) begin
+          int over;
+          if (!model.kept[c]) continue;
+          over = 0;
+          for (int a = 0; a < c; a++) begin
+            longint unsigned d;
+            d = tdiff(model.t(c), model.start_of(a));
+            if (model.opened[a] && d < 64'h8000_0000_0000 && d <= longint'(model.set_of(a).window))
+              over++;
+          end
+          if (over > most) most = over;
+        end
+        $display("most delayed windows over one live single: %0d", most);
+        if (settings[0].delay < 30000)
+          check(most > OPEN_MAX, "a live single lies in more than OPEN_MAX delayed windows");
       end
       // the credit rule of the delay line is left to the other tests
       check(refused == 0, "the delay line never full");

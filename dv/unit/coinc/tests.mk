@@ -254,8 +254,8 @@ coinc_narrow_w_delayed_ARGS  := +scenario=narrow_w +narrow_delayed +window=2000 
 
 # Four old-tag singles around the flagged mark among sparse new-tag singles and
 # bursts, W from 8 ns to 1 ns. With the old D of 256 ns no new single reaches an
-# old delayed window; with 32 ns a burst fills them and lies in more than
-# OPEN_MAX delayed windows.
+# old delayed window; with 40 ns a burst fills them, and two singles lie in more
+# than OPEN_MAX delayed windows.
 TESTS += coinc_narrow_random
 coinc_narrow_random_FILES := $(UCO)/coinc.f
 coinc_narrow_random_TOP   := tb_pcp_coinc
@@ -266,13 +266,13 @@ TESTS += coinc_narrow_random_best
 coinc_narrow_random_best_FILES := $(UCO)/coinc.f
 coinc_narrow_random_best_TOP   := tb_pcp_coinc
 coinc_narrow_random_best_SEED  := 2
-coinc_narrow_random_best_ARGS  := +scenario=narrow_random +window=2000 +new_window=250 +delay=8000 +new_delay=8000 +policy=2 +coarse_energy +end_mark +min_coinc=20 +max_cycles=200000
+coinc_narrow_random_best_ARGS  := +scenario=narrow_random +window=2000 +new_window=250 +delay=10000 +new_delay=8000 +policy=2 +coarse_energy +end_mark +min_coinc=20 +max_cycles=200000
 
 TESTS += coinc_narrow_random_discard
 coinc_narrow_random_discard_FILES := $(UCO)/coinc.f
 coinc_narrow_random_discard_TOP   := tb_pcp_coinc
 coinc_narrow_random_discard_SEED  := 3
-coinc_narrow_random_discard_ARGS  := +scenario=narrow_random +window=2000 +new_window=250 +delay=8000 +new_delay=8000 +policy=0 +end_mark +min_coinc=10 +max_cycles=200000
+coinc_narrow_random_discard_ARGS  := +scenario=narrow_random +window=2000 +new_window=250 +delay=10000 +new_delay=8000 +policy=0 +end_mark +min_coinc=10 +max_cycles=200000
 
 # a live single in nine delayed windows, the earliest of them full or not
 TESTS += coinc_narrow_rank_full
