@@ -344,13 +344,14 @@ delayed windows, take those loss words out and compare the rest.
        among new-tag singles up to 0.9 ns apart, with bursts of 8 to 12 inside
        1 ns, the first right after the mark, and an echo of each burst D
        later. Old windows fill, new singles escape the drop or meet it, and
-       new delayed windows take exactly 8 live singles. The old D is 256 ns,
-       so no new single reaches an old delayed window.
+       some new delayed windows take 8 live singles. The old D is 256 ns, so
+       no new single reaches an old delayed window.
    * - coinc_narrow_random_best, coinc_narrow_random_discard
-     - The same stream under BEST and DISCARD with an old D of 32 ns. A burst
-       fills the old delayed windows and lies in more than OPEN_MAX delayed
-       windows, some of them full. Few new pairs pass these policies, so the
-       hold does not fill.
+     - The same stream under BEST and DISCARD with an old D of 40 ns. A burst
+       fills the old delayed windows. Eight new openers are placed past the
+       old prompt windows, and two singles lie in their delayed windows and
+       in the old ones, 11 and 12 windows in the two tests. Few new pairs pass
+       these policies, so the hold does not fill.
    * - coinc_narrow_rank_full, coinc_narrow_rank_open
      - The last case of top_model_selftest on the unit, with W = 8 ns and
        D = 64 ns before the mark. A live single lies in the delayed windows of
@@ -368,9 +369,9 @@ delayed windows, take those loss words out and compare the rest.
      - The case of coinc_narrow_w_delayed through the sector models.
 
 The random tests also check from the model that the stream meets its purpose:
-a full prompt window, a full delayed window where the old D is short, and no
-opener refused by a full delay line, whose credits the hold could return at a
-time of its own.
+a full prompt window, a full delayed window and a live single in more than
+OPEN_MAX delayed windows where the old D is short, and no opener refused by a
+full delay line, whose credits the hold could return at a time of its own.
 
 Coverage
 --------
