@@ -127,10 +127,10 @@ Failing tests and unmet targets
        ``make test-one T=top_narrow_w`` it writes 171 of the 235 list-mode
        words, with 165 of 228 prompts and WINDOW_FULL 0 where the model
        counts 1. Where it does not stop, it pairs a ninth live single with a
-       full delayed window (coinc_narrow_w_delayed, top_narrow_w_delayed) and
-       counts neither rule, as in ``make test-one
-       T=coinc_narrow_random_discard`` with WINDOW_FULL 15 and DELAY_FULL 0
-       where the model counts 17 and 4.
+       full delayed window (coinc_narrow_w_delayed, top_narrow_w_delayed),
+       and its pairs and counts differ from the models', as in ``make
+       test-one T=coinc_narrow_random_discard`` with WINDOW_FULL 16 where the
+       model counts 18.
 
 Weaknesses
 ----------

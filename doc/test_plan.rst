@@ -350,8 +350,10 @@ delayed windows, take those loss words out and compare the rest.
      - The same stream under BEST and DISCARD with an old D of 40 ns. A burst
        fills the old delayed windows. Eight new openers are placed past the
        old prompt windows, and two singles lie in their delayed windows and
-       in the old ones, 11 and 12 windows in the two tests. Few new pairs pass
-       these policies, so the hold does not fill.
+       in the old ones, 11 windows in ``make test-one
+       T=coinc_narrow_random_best`` and 12 in ``make test-one
+       T=coinc_narrow_random_discard``. Few new pairs pass these policies, so
+       the hold does not fill.
    * - coinc_narrow_rank_full, coinc_narrow_rank_open
      - The last case of top_model_selftest on the unit, with W = 8 ns and
        D = 64 ns before the mark. A live single lies in the delayed windows of
