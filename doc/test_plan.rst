@@ -344,13 +344,24 @@ delayed windows, take those loss words out and compare the rest.
        among new-tag singles up to 0.9 ns apart, with bursts of 8 to 12 inside
        1 ns, the first right after the mark, and an echo of each burst D
        later. Old windows fill, new singles escape the drop or meet it, and
-       new delayed windows take exactly 8 live singles. The old D is 256 ns,
-       so no new single reaches an old delayed window.
+       some new delayed windows take 8 live singles. The old D is 256 ns, so
+       no new single reaches an old delayed window.
    * - coinc_narrow_random_best, coinc_narrow_random_discard
-     - The same stream under BEST and DISCARD with an old D of 32 ns. A burst
-       fills the old delayed windows and lies in more than OPEN_MAX delayed
-       windows, some of them full. Few new pairs pass these policies, so the
-       hold does not fill.
+     - The same stream under BEST and DISCARD with an old D of 40 ns. A burst
+       fills the old delayed windows. Eight new openers are placed past the
+       old prompt windows, and two singles lie in their delayed windows and
+       in the old ones, 11 windows in ``make test-one
+       T=coinc_narrow_random_best`` and 12 in ``make test-one
+       T=coinc_narrow_random_discard``. Few new pairs pass these policies, so
+       the hold does not fill.
+   * - coinc_narrow_rank_full, coinc_narrow_rank_open
+     - The last case of top_model_selftest on the unit, with W = 8 ns and
+       D = 64 ns before the mark. A live single lies in the delayed windows of
+       eight new openers and in the old single's, which starts earliest. In
+       coinc_narrow_rank_full that window holds 8 live singles and is left
+       out as full, so the single pairs with the eight others. In
+       coinc_narrow_rank_open it holds 7, so it is among the eight earliest
+       and the window of the last opener is left out instead.
    * - top_narrow_w
      - The case of coinc_narrow_w through the sector models, with the
        list-mode equal to the model word for word and HOLD_CLOSED 0 or 1.
@@ -360,9 +371,9 @@ delayed windows, take those loss words out and compare the rest.
      - The case of coinc_narrow_w_delayed through the sector models.
 
 The random tests also check from the model that the stream meets its purpose:
-a full prompt window, a full delayed window where the old D is short, and no
-opener refused by a full delay line, whose credits the hold could return at a
-time of its own.
+a full prompt window, a full delayed window and a live single in more than
+OPEN_MAX delayed windows where the old D is short, and no opener refused by a
+full delay line, whose credits the hold could return at a time of its own.
 
 Coverage
 --------

@@ -306,6 +306,27 @@ module tb_pcp_coinc;
     end
   endfunction
 
+  // The hand-worked case of the model self-test, with W = 8 ns and D = 64 ns before the
+  // mark and W = 1 ns and D = 32 ns after it: openers 1 to 8 at T + 9000 to 9070, then
+  // +rank_fill live singles 125 LSBs apart from T + 16000 in the old delayed window, then
+  // one at T + 17250 inside all nine windows. With 8 the old window is full and is left
+  // out, with 7 it starts earliest and the window of opener 8 is left out instead.
+  function automatic void build_narrow_rank();
+    int fill;
+    if (!$value$plusargs("rank_fill=%d", fill)) fill = 8;
+    commit = 1;
+    no_tokens = 1;
+    commit_time = 48'd250_000_000 * 4;
+    start_at(commit_time - 48'd2000);
+    add_single(commit_time, 1, 100, pick_energy(), 0);
+    for (int k = 0; k < 8; k++)
+      add_single(commit_time + 48'd9000 + time_t'(10 * k), k + 2, urand(0, 2047), pick_energy(), 1);
+    for (int k = 0; k < fill; k++)
+      add_single(commit_time + 48'd16000 + time_t'(125 * k), urand(0, 15), urand(0, 2047),
+                 pick_energy(), 1);
+    add_single(commit_time + 48'd17250, 12, 1200, pick_energy(), 1);
+  endfunction
+
   typedef struct {
     time_t stamp;
     bit    tag;
@@ -324,9 +345,9 @@ module tb_pcp_coinc;
   // Four old-tag singles within 3.2 ns of the flagged mark, W = 8 ns, among sparse new-tag
   // singles and bursts of 8 to 12 inside 1 ns, the first right after the mark, which fills
   // the old prompt windows. Each burst has an echo D later. With a short old D a burst lies
-  // in the old delayed windows as well, which fills them, and in the delayed windows of the
-  // first burst. With a long one the old delayed windows start past the last new single,
-  // so a full hold closes none that holds a pair.
+  // in the old delayed windows as well, which fills them, and two singles lie in those and
+  // in the delayed windows of eight new openers. With a long one the old delayed windows
+  // start past the last new single, so a full hold closes none that holds a pair.
   function automatic void build_narrow_random();
     planned_t plan[$];
     time_t now;
@@ -336,8 +357,14 @@ module tb_pcp_coinc;
     for (int k = 0; k < 4; k++)
       plan.push_back('{commit_time - 48'd800 + time_t'(urand(0, 1600)), 1'b0});
     plan_burst(plan, commit_time + 48'd200, 10, 20);
-    if (settings[0].delay < 30000)
+    if (settings[0].delay < 30000) begin
       plan_burst(plan, commit_time + time_t'(settings[0].delay) + 48'd900, 10, 20);
+      // eight openers past the old prompt windows, and two singles in all their delayed
+      // windows and in the old ones
+      plan_burst(plan, commit_time + 48'd3000, 8, 12);
+      plan.push_back('{commit_time + 48'd3150 + time_t'(settings[1].delay), 1'b1});
+      plan.push_back('{commit_time + 48'd3220 + time_t'(settings[1].delay), 1'b1});
+    end
     now = commit_time + 48'd400;
     while (at_or_after(commit_time + 48'd40000, now)) begin
       now = now + time_t'(urand(0, 900));
@@ -423,6 +450,7 @@ module tb_pcp_coinc;
       "hold_pass": build_hold_pass();
       "narrow_w": build_narrow_w();
       "narrow_random": build_narrow_random();
+      "narrow_rank": build_narrow_rank();
       "token_stall": begin
         // Tokens take entries of the enumeration's buffer but no slots of the ring,
         // so with the output rarely ready the buffer fills before the ring does.
@@ -700,11 +728,45 @@ module tb_pcp_coinc;
         $display("most live singles in one delayed window: %0d old, %0d new", largest[0],
                  largest[1]);
       end
+      begin
+        int most;
+        most = 0;
+        foreach (model.kept[c]) begin
+          int over;
+          if (!model.kept[c]) continue;
+          over = 0;
+          for (int a = 0; a < c; a++) begin
+            longint unsigned d;
+            d = tdiff(model.t(c), model.start_of(a));
+            if (model.opened[a] && d < 64'h8000_0000_0000 && d <= longint'(model.set_of(a).window))
+              over++;
+          end
+          if (over > most) most = over;
+        end
+        $display("most delayed windows over one live single: %0d", most);
+        if (settings[0].delay < 30000)
+          check(most > OPEN_MAX, "a live single lies in more than OPEN_MAX delayed windows");
+      end
       // the credit rule of the delay line is left to the other tests
       check(refused == 0, "the delay line never full");
       check(model.window_full_total > 0, "the model saw full prompt windows");
       if (settings[0].delay < 30000)
         check(model.delay_full_total > 0, "the model saw full delayed windows");
+    end
+    if (scenario == "narrow_rank") begin
+      int c;
+      int old_pairs;
+      int fill;
+      if (!$value$plusargs("rank_fill=%d", fill)) fill = 8;
+      c = model.single_pos.size() - 2;
+      old_pairs = 0;
+      for (int i = 0; i < model.windows[c].size(); i++)
+        if (model.stream[model.single_pos[model.windows[c][i]]].tag == 0) old_pairs++;
+      $display("the single at T + 17250 pairs with %0d delayed windows, %0d of them old, %0d %s",
+               model.windows[c].size(), old_pairs, model.delay_full_at[c], "DELAY_FULL");
+      check(model.windows[c].size() == OPEN_MAX && model.delay_full_at[c] == 1 &&
+            old_pairs == (fill < OPEN_MAX ? 1 : 0),
+            "the model pairs the last single with 8 delayed windows and leaves the right one out");
     end
     if (scenario == "narrow_w") begin
       if (narrow_delayed) check(model.delay_full_total > 0, "the old delayed window filled");
@@ -936,7 +998,7 @@ module tb_pcp_coinc;
       settings[0].fov_mask[4][10] = 1'b1;
     end
     if (scenario == "hold") settings[1] = make_settings(2000, 8000, 1, 0);
-    if (scenario inside {"narrow_w", "narrow_random"}) begin
+    if (scenario inside {"narrow_w", "narrow_random", "narrow_rank"}) begin
       int new_window, new_delay;
       if (!$value$plusargs("new_window=%d", new_window)) new_window = WINDOW_MIN;
       if (!$value$plusargs("new_delay=%d", new_delay)) new_delay = delay;
@@ -986,7 +1048,7 @@ module tb_pcp_coinc;
     delayeds_seen = 0;
     run_stream();
 
-    if (scenario inside {"narrow_w", "narrow_random"}) begin
+    if (scenario inside {"narrow_w", "narrow_random", "narrow_rank"}) begin
       strip_hold_closed();
       check_narrow();
     end
