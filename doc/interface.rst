@@ -299,7 +299,7 @@ prompt or delayed, opens no window, is no live single for delayed windows and
 counts in no multiplicity) and is counted as WINDOW_FULL.
 
 A window is full once OPEN_MAX = 8 later singles have taken its opener as an
-earlier partner. A later single inside a full window, dropped or not, does
+earlier partner (a dropped single takes none). A later single inside a full window, dropped or not, does
 not count it as an earlier partner, and the first such single counts the
 window once as WINDOW_FULL. Within one epoch a window never becomes full,
 because no span of W holds more than OPEN_MAX live singles of the epoch, so
