@@ -353,13 +353,15 @@ past ``t_a + D_a + W_a``, by a live single that leaves it out as DELAY_FULL
 (see below), or by the hold as HOLD_CLOSED. A window that no live single
 closes before the merge horizon passes its end is given back by the next live
 single, as if that single had closed it. An entry given back by live single x
-can be taken again only by an opener at least two places after x in the merge
-stream of singles, where every single counts, dropped or not, and tokens do
-not. Single x and the single right after it therefore still find the entry
-taken. An opener that finds all 64 entries taken opens no delayed window and
-is counted as DELAY_FULL. An entry freed by HOLD_CLOSED returns at a time that
-depends on clock timing. A live single contained in more than OPEN_MAX delayed
-windows that are not full is paired only with the OPEN_MAX of them that start
+can be taken again only by an opener at least RETURN_PLACES = 6 places after x
+in the merge stream of singles, where every single counts, dropped or not, and
+tokens do not. Single x and the five singles right after it therefore still
+find the entry taken. The number covers the three clocks from the admission of
+a single to the return of its credits, at two singles a clock. An opener that
+finds all 64 entries taken opens no delayed window and is counted as
+DELAY_FULL. An entry freed by HOLD_CLOSED returns at a time that depends on
+clock timing. A live single contained in more than OPEN_MAX delayed windows
+that are not full is paired only with the OPEN_MAX of them that start
 earliest, whatever their epoch tags, and each window left out is closed and
 counted as DELAY_FULL. Windows that start at the same time are ranked by the
 merge order of their openers. Around a commit the windows of the old and new
