@@ -3,8 +3,9 @@ coinc/pcp_coinc_fifo2.sv
 coinc/pcp_coinc_prompt.sv
 coinc/pcp_coinc_ring.sv
 coinc/pcp_coinc_delay_line.sv
+coinc/pcp_coinc_delay_admit.sv
 coinc/pcp_coinc_delay_compare.sv
-coinc/pcp_coinc_delay_match.sv
+coinc/pcp_coinc_delay_resolve.sv
 coinc/pcp_coinc_delay_slots.sv
 coinc/pcp_coinc_delay_rank.sv
 coinc/pcp_coinc_delay_best.sv

@@ -28,6 +28,7 @@ module pcp_coinc
 );
 
   localparam int MATCH_W = $bits(match_t);
+  localparam int HAND_W = MATCH_W + $bits(hand_extra_t);
   localparam int HAND_CW = $clog2(HAND_DEPTH + 1);
 
   pairing_t settings_r[2];
@@ -51,11 +52,16 @@ module pcp_coinc
   logic slot_room;
 
   // hand-over
-  logic [MATCH_W-1:0] hand_in[2];
-  logic [MATCH_W-1:0] hand_out[2];
+  hand_extra_t hand_extra_in[LANES];
+  logic last_live_valid_r;
+  time_t last_live_time_r;
+  logic [DELAY_W-1:0] last_live_delay_r;
+  logic [HAND_W-1:0] hand_in[2];
+  logic [HAND_W-1:0] hand_out[2];
   logic [1:0] hand_pop;
   logic [HAND_CW-1:0] hand_count;
   match_t hand_lanes[LANES];
+  hand_extra_t hand_extra[LANES];
 
   // ring
   logic [TOF_W-1:0] slot_start[SLOT_DEPTH];
@@ -71,6 +77,7 @@ module pcp_coinc
   logic [TOF_W-1:0] line_start[LINE_SLOTS];
   logic [LINE_SLOTS-1:0] line_tag;
   logic [1:0] line_empty;
+  logic delay_busy;
   seq_t delay_next;
   logic last_valid;
   time_t last_time;
@@ -169,11 +176,52 @@ module pcp_coinc
       .o_state        (slot_state)
   );
 
-  assign hand_in[0] = match_lanes[0];
-  assign hand_in[1] = match_lanes[1];
+  // Each entry gets the low bits of its delayed window's start and its distance
+  // from the live single before it as it is written, so that the admission of
+  // the delayed match reads them from the queue.
+  always_comb begin
+    logic prev_valid;
+    time_t prev_time;
+    logic [DELAY_W-1:0] prev_delay;
+    for (int l = 0; l < LANES; l++) begin
+      time_t gap;
+      if (l == 1 && match_lanes[0].single) begin
+        prev_valid = 1'b1;
+        prev_time  = match_lanes[0].entry.stamp;
+        prev_delay = settings_r[match_lanes[0].entry.tag].delay;
+      end else begin
+        prev_valid = last_live_valid_r;
+        prev_time  = last_live_time_r;
+        prev_delay = last_live_delay_r;
+      end
+      gap = time_sub(match_lanes[l].entry.stamp, prev_time);
+      hand_extra_in[l].start = START_W'(match_lanes[l].entry.stamp) +
+          START_W'(settings_r[match_lanes[l].entry.tag].delay);
+      hand_extra_in[l].gap = (!prev_valid || gap[TIME_W-1:GAP_W] != '0) ? '1 : gap[GAP_W-1:0];
+      hand_extra_in[l].reach = !prev_valid || gap[TIME_W-1:DELAY_W] != '0 ||
+          gap[DELAY_W-1:0] >= prev_delay;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_live_valid_r <= 1'b0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        if (match_valid[l] && match_lanes[l].single) begin
+          last_live_valid_r <= 1'b1;
+          last_live_time_r  <= match_lanes[l].entry.stamp;
+          last_live_delay_r <= settings_r[match_lanes[l].entry.tag].delay;
+        end
+      end
+    end
+  end
+
+  assign hand_in[0] = {hand_extra_in[0], match_lanes[0]};
+  assign hand_in[1] = {hand_extra_in[1], match_lanes[1]};
 
   pcp_coinc_fifo2 #(
-      .WIDTH(MATCH_W),
+      .WIDTH(HAND_W),
       .DEPTH(HAND_DEPTH)
   ) u_hand (
       .i_clk      (i_clk),
@@ -186,8 +234,8 @@ module pcp_coinc
       .o_count    (hand_count)
   );
 
-  assign hand_lanes[0] = match_t'(hand_out[0]);
-  assign hand_lanes[1] = match_t'(hand_out[1]);
+  assign {hand_extra[0], hand_lanes[0]} = hand_out[0];
+  assign {hand_extra[1], hand_lanes[1]} = hand_out[1];
 
   pcp_coinc_delay #(
       .LINE_SLOTS   (LINE_SLOTS),
@@ -197,6 +245,7 @@ module pcp_coinc
       .i_rst_n       (i_rst_n),
       .i_settings    (settings_r),
       .i_lanes       (hand_lanes),
+      .i_extra       (hand_extra),
       .i_lane_count  (3'(hand_count)),
       .o_pop         (hand_pop),
       .i_room        (buffer_room),
@@ -211,6 +260,7 @@ module pcp_coinc
       .o_line_start  (line_start),
       .o_line_tag    (line_tag),
       .o_line_empty  (line_empty),
+      .o_busy        (delay_busy),
       .o_next        (delay_next),
       .o_last_valid  (last_valid),
       .o_last_time   (last_time),
@@ -259,7 +309,7 @@ module pcp_coinc
       .o_head        (queue_head),
       .i_last_valid  (last_valid),
       .i_last_time   (last_time),
-      .i_idle        (in_empty && hand_count == '0),
+      .i_idle        (in_empty && hand_count == '0 && !delay_busy),
       .i_horizon     (horizon_r),
       .i_slot_state  (slot_state),
       .i_line_state  (line_state),
@@ -278,7 +328,7 @@ module pcp_coinc
       if (!old_clear_r && !open_tags[cur_tag] && line_empty[cur_tag] &&
           ((last_valid && bound_covers(
               last_time, 1'b1, flag_end
-          )) || (in_empty && hand_count == '0 && bound_covers(
+          )) || (in_empty && hand_count == '0 && !delay_busy && bound_covers(
               horizon_r, 1'b0, flag_end
           )))) begin
         old_clear_r <= 1'b1;

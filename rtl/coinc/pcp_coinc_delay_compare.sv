@@ -2,176 +2,214 @@ module pcp_coinc_delay_compare
   import pcp_pkg::*;
   import pcp_coinc_pkg::*;
 (
-    input  pairing_t                                    i_settings      [     2],
-    input  match_t                                      i_lanes         [ LANES],
-    input  window_t                                     i_list          [     2] [LOOK],
-    input  logic     [          1:0][       LOOK-1:0]   i_list_valid,
-    input  logic     [          1:0][       LOOK-1:0]   i_list_dead,
-    input  opener_t                                     i_line_head     [     2] [   2],
-    input  logic     [          1:0][            1:0]   i_line_ready,
-    input  time_t                                       i_base,
-    input  logic     [TIME_W-NEAR_W-1:0]                i_base_up,
-    input  logic     [TIME_W-NEAR_W-1:0]                i_base_down,
-    input  time_t                                       i_horizon,
-    output logic     [          1:0][            1:0]   o_line_pop,
-    output window_t                                     o_work          [     2] [LOOK],
-    output logic     [          1:0][       LOOK-1:0]   o_work_valid,
-    output logic     [          1:0][       LOOK-1:0]   o_work_live,
-    output logic     [    LANES-1:0][1:0][LOOK-1:0]     o_covered,
-    output logic     [    LANES-1:0][1:0][LOOK-1:0]     o_passed,
-    output logic     [    LANES-1:0][1:0][LOOK-1:0]     o_pass,
-    output logic     [    LANES-1:0][1:0][LOOK-1:0]     o_kept,
-    output sum_t                                        o_sum           [ LANES] [   2][LOOK],
-    output logic     [    LANES-1:0][            4:0]   o_lost,
-    output logic     [          1:0][       LOOK-1:0]   o_horizon_passed,
-    output logic     [    LANES-1:0][            1:0]   o_head_started,
-    output logic     [          1:0]                    o_first_started,
-    output logic                                        o_opened_reached,
-    output start_t                                      o_opened_start  [ LANES],
-    output logic     [TIME_W-NEAR_W-1:0]                o_stamp_up      [ LANES],
-    output logic     [TIME_W-NEAR_W-1:0]                o_stamp_down    [ LANES]
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  pairing_t                                     i_settings  [    2],
+    input  logic                                         i_advance,
+    input  logic         [          1:0]                 i_close_all,
+    // from the admission
+    input  delay_lane_t                                  i_lanes     [LANES],
+    input  delay_group_t                                 i_group,
+    input  opener_t                                      i_head      [    2] [2],
+    input  logic         [          1:0][           1:0] i_head_valid,
+    input  logic         [    GAP_W-1:0]                 i_head_offset[    2] [2],
+    input  time_t                                        i_base,
+    // windows open in the slots, from the resolve stage
+    input  logic         [          1:0][      LOOK-1:0] i_open,
+    output logic         [          1:0]                 o_load_count[    2],
+    output logic         [          1:0][      LOOK-1:0] o_load,
+    // the windows in their slots, with their start order
+    output partner_t                                     o_window    [    2] [LOOK],
+    output logic         [          1:0][LOOK-1:0][LOOK-1:0] o_older,
+    output logic         [          1:0][LOOK-1:0][LOOK-1:0] o_cross,
+    // to the resolve stage
+    output delay_lane_t                                  o_lanes     [LANES],
+    output delay_group_t                                 o_group,
+    output logic         [    LANES-1:0][1:0][LOOK-1:0]  o_covered,
+    output logic         [    LANES-1:0][1:0][LOOK-1:0]  o_passed,
+    output logic         [    LANES-1:0][1:0][LOOK-1:0]  o_pass,
+    output sum_t                                         o_sum       [LANES] [2][LOOK]
 );
 
-  // {passed, covered} of a window for a point in time, given the point's span
-  // class against the base
-  function automatic logic [1:0] relation(logic [1:0] span, start_t point, start_t start,
-                                          logic [WINDOW_W-1:0] window);
+  localparam int SLOT_W = $clog2(LOOK);
+
+  time_t start_r[2][LOOK];
+  partner_t window_r[2][LOOK];
+  logic [1:0][LOOK-1:0][LOOK-1:0] older_r;
+  logic [1:0][LOOK-1:0][LOOK-1:0] cross_r;
+
+  // a window that starts before another, or with it and opened earlier
+  function automatic logic ranks_before(start_t start_a, seq_t seq_a, start_t start_b, seq_t seq_b);
     start_t diff;
-    logic   beyond;
-    diff   = start_sub(point, start);
-    beyond = (diff[START_W-2:WINDOW_W] != '0) || above(16'(diff[WINDOW_W-1:0]), 16'(window));
-    if (span[0]) return 2'b10;
-    if (span[1] || diff[START_W-1]) return 2'b00;
-    return {beyond, !beyond};
+    diff = start_sub(start_b, start_a);
+    return (!diff[START_W-1] && diff != '0) || (diff == '0 && seq_before(seq_a, seq_b));
   endfunction
 
-  // Refill from the line heads, so a window pushed in one clock is matched in
-  // the next. The list is packed, so its first two gaps follow from the valid
-  // bits next to them.
+  // Loads from the line heads into the first two free slots. A slot closed in
+  // the resolve stage is free from the next clock, after its last update.
+  logic [SLOT_W-1:0] free_slot[2][2];
+  time_t head_start[2][2];
+
   always_comb begin
-    o_work = i_list;
-    o_work_valid = i_list_valid;
     for (int t = 0; t < 2; t++) begin
-      logic [1:0] ready;
-      ready = i_line_ready[t];
-      for (int i = 0; i < LOOK; i++) begin
-        logic first_gap;
-        logic second_gap;
-        first_gap = !i_list_valid[t][i] && (i == 0 || i_list_valid[t][(i+LOOK-1)%LOOK]);
-        second_gap = i > 0 && !i_list_valid[t][(i+LOOK-1)%LOOK] &&
-            (i == 1 || i_list_valid[t][(i+LOOK-2)%LOOK]);
-        if (first_gap && ready[0]) begin
-          o_work[t][i] = '0;
-          o_work[t][i].opener = i_line_head[t][0];
-          o_work_valid[t][i] = 1'b1;
-        end
-        if (second_gap && ready[1]) begin
-          o_work[t][i] = '0;
-          o_work[t][i].opener = i_line_head[t][1];
-          o_work_valid[t][i] = 1'b1;
+      logic [1:0] found;
+      logic [1:0] free_count;
+      logic [1:0] head_count;
+      found = '0;
+      free_slot[t] = '{default: '0};
+      for (int i = LOOK - 1; i >= 0; i--) begin
+        if (!i_open[t][i]) begin
+          free_slot[t][1] = free_slot[t][0];
+          free_slot[t][0] = SLOT_W'(i);
+          found = {found[0], 1'b1};
         end
       end
-      o_line_pop[t] = {1'b0, ready[0] && !i_list_valid[t][LOOK-1]} +
-          {1'b0, ready[1] && !i_list_valid[t][LOOK-2]};
-    end
-    // refilled positions are never dead
-    o_work_live = o_work_valid & ~(i_list_valid & i_list_dead);
-  end
-
-  // each lane and the horizon against every window
-  logic [LANES-1:0][1:0] span;
-  start_t point[LANES];
-  logic [1:0] horizon_span;
-  logic [LANES-1:0][1:0][LOOK-1:0] covered;
-
-  always_comb begin
-    horizon_span = span_class(i_horizon, i_base);
-    for (int t = 0; t < 2; t++) begin
-      for (int i = 0; i < LOOK; i++) begin
-        o_horizon_passed[t][i] = o_work_valid[t][i] &&
-            relation(horizon_span, i_horizon[START_W-1:0], o_work[t][i].opener.start,
-                     i_settings[t].window) == 2'b10;
+      free_count = {1'b0, found[0]} + {1'b0, found[1]};
+      head_count = {1'b0, i_head_valid[t][0]} + {1'b0, i_head_valid[t][1]};
+      if (i_close_all[t]) o_load_count[t] = '0;
+      else if (free_count < head_count) o_load_count[t] = free_count;
+      else o_load_count[t] = head_count;
+      o_load[t] = '0;
+      for (int h = 0; h < 2; h++) begin
+        if (2'(h) < o_load_count[t]) o_load[t][free_slot[t][h]] = 1'b1;
+        head_start[t][h] = time_add(i_base, TIME_W'(i_head_offset[t][h]));
       end
     end
-    // A lane is near when its high bits are those of the base or one step from
-    // them. Equal compares are shorter than the subtract that the horizon takes.
-    for (int l = 0; l < LANES; l++) begin
-      logic [TIME_W-NEAR_W-1:0] high;
-      high = i_lanes[l].entry.stamp[TIME_W-1:NEAR_W];
-      span[l] = {1'b0, high != i_base[TIME_W-1:NEAR_W] && high != i_base_up && high != i_base_down};
-      o_stamp_up[l] = high + 1'b1;
-      o_stamp_down[l] = high - 1'b1;
-      point[l] = i_lanes[l].entry.stamp[START_W-1:0];
-      for (int t = 0; t < 2; t++) begin
-        for (int i = 0; i < LOOK; i++) begin
-          logic [1:0] found;
-          found = relation(span[l], point[l], o_work[t][i].opener.start, i_settings[t].window);
-          covered[l][t][i] = o_work_live[t][i] && found[0];
-          o_passed[l][t][i] = o_work_valid[t][i] && found[1];
-          o_pass[l][t][i] = pass_bit(i_settings[t].fov_mask, o_work[t][i].opener.partner.sector,
-                                     i_lanes[l].entry.sector);
-          o_sum[l][t][i] = energy_sum(o_work[t][i].opener.partner.energy, i_lanes[l].entry.energy);
-        end
-        o_head_started[l][t] = relation(
-            span[l], point[l], i_line_head[t][o_line_pop[t]!='0].start, '0
-        ) != 2'b00;
-      end
-      o_opened_start[l] = point[l] + START_W'(i_settings[i_lanes[l].entry.tag].delay);
-    end
-    o_covered = covered;
   end
 
-  // Lane 0 against the earliest window of each tag, for the stall of lane 1.
-  // The list head and the line head are read before the refill, so these stay
-  // off the path through the list count.
-  always_comb begin
-    for (int t = 0; t < 2; t++) begin
-      start_t first;
-      logic   present;
-      first   = i_list_valid[t][0] ? i_list[t][0].opener.start : i_line_head[t][0].start;
-      present = i_list_valid[t][0] || i_line_ready[t][0];
-      o_first_started[t] = present && relation(span[0], point[0], first, '0) != 2'b00;
-    end
-    o_opened_reached = relation(span[1], point[1], o_opened_start[0], '0) != 2'b00;
-  end
-
-  // past OPEN_MAX windows, the ones that start earliest stay
-  logic [1:0][LOOK-1:0][LOOK-1:0] starts_before;
+  // start order of each loaded window against the windows of the other tag
+  logic [1:0][1:0][LOOK-1:0] other_before;
+  logic [1:0][1:0] head_before;
 
   always_comb begin
-    logic [LOOK-1:0] own_before;
-    logic [LANES-1:0][4:0] count;
-    logic [LANES-1:0] overflow;
-    own_before = '0;
     for (int t = 0; t < 2; t++) begin
-      for (int i = 0; i < LOOK; i++) begin
+      for (int h = 0; h < 2; h++) begin
         for (int j = 0; j < LOOK; j++) begin
-          start_t diff;
-          diff = start_sub(o_work[t][i].opener.start, o_work[1-t][j].opener.start);
-          starts_before[t][i][j] = (!diff[START_W-1] && diff != '0) ||
-              (diff == '0 &&
-               seq_before(o_work[1-t][j].opener.partner.seq, o_work[t][i].opener.partner.seq));
+          other_before[t][h][j] = ranks_before(
+              start_r[1-t][j][START_W-1:0], window_r[1-t][j].seq,
+              i_head[t][h].start, i_head[t][h].partner.seq);
         end
       end
     end
-    // the order by start and opener is total, so exactly OPEN_MAX stay
-    o_kept = covered;
-    for (int l = 0; l < LANES; l++) begin
-      count[l] = ones(16'(covered[l][0])) + ones(16'(covered[l][1]));
-      overflow[l] = count[l] > 5'(OPEN_MAX);
-      o_lost[l] = overflow[l] ? count[l] - 5'(OPEN_MAX) : '0;
-      for (int t = 0; t < 2; t++) begin
-        for (int i = 0; i < LOOK; i++) begin
-          for (int j = 0; j < LOOK; j++) own_before[j] = (j < i) && covered[l][t][j];
-          if (overflow[l] && ones(
-                  16'(own_before)
-              ) + ones(
-                  16'(covered[l][1-t] & starts_before[t][i])
-              ) >= 5'(OPEN_MAX))
-            o_kept[l][t][i] = 1'b0;
+    // [h0][h1]: head h1 of tag 1 ranks before head h0 of tag 0
+    for (int h0 = 0; h0 < 2; h0++) begin
+      for (int h1 = 0; h1 < 2; h1++) begin
+        head_before[h0][h1] = ranks_before(
+            i_head[1][h1].start, i_head[1][h1].partner.seq,
+            i_head[0][h0].start, i_head[0][h0].partner.seq);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < 2; t++) begin
+      for (int h = 0; h < 2; h++) begin
+        if (2'(h) < o_load_count[t]) begin
+          start_r[t][free_slot[t][h]]  <= head_start[t][h];
+          window_r[t][free_slot[t][h]] <= i_head[t][h].partner;
         end
       end
     end
   end
+
+  // Start order, recorded as each window is loaded. Within a tag the windows
+  // load in start order, so every open window is older than a new one.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      older_r <= '0;
+      cross_r <= '0;
+    end else begin
+      for (int t = 0; t < 2; t++) begin
+        for (int h = 0; h < 2; h++) begin
+          if (2'(h) < o_load_count[t]) begin
+            for (int j = 0; j < LOOK; j++) older_r[t][j][free_slot[t][h]] <= 1'b0;
+          end
+        end
+        for (int h = 0; h < 2; h++) begin
+          if (2'(h) < o_load_count[t]) begin
+            for (int j = 0; j < LOOK; j++) begin
+              older_r[t][free_slot[t][h]][j] <= i_open[t][j] ||
+                  (h == 1 && SLOT_W'(j) == free_slot[t][0]);
+              cross_r[t][free_slot[t][h]][j] <= other_before[t][h][j];
+              cross_r[1-t][j][free_slot[t][h]] <= !other_before[t][h][j];
+            end
+          end
+        end
+      end
+      for (int h0 = 0; h0 < 2; h0++) begin
+        for (int h1 = 0; h1 < 2; h1++) begin
+          if (2'(h0) < o_load_count[0] && 2'(h1) < o_load_count[1]) begin
+            cross_r[0][free_slot[0][h0]][free_slot[1][h1]] <= head_before[h0][h1];
+            cross_r[1][free_slot[1][h1]][free_slot[0][h0]] <= !head_before[h0][h1];
+          end
+        end
+      end
+    end
+  end
+
+  assign o_window = window_r;
+  assign o_older  = older_r;
+  assign o_cross  = cross_r;
+
+  // every lane against every open window of both tags
+  logic [LANES-1:0][1:0][LOOK-1:0] covered;
+  logic [LANES-1:0][1:0][LOOK-1:0] passed;
+  logic [LANES-1:0][1:0][LOOK-1:0] pass;
+  sum_t sum[LANES][2][LOOK];
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int t = 0; t < 2; t++) begin
+        for (int i = 0; i < LOOK; i++) begin
+          time_t diff;
+          logic  beyond;
+          diff = time_sub(i_lanes[l].entry.stamp, start_r[t][i]);
+          beyond = (diff[TIME_W-2:WINDOW_W] != '0) ||
+              above(16'(diff[WINDOW_W-1:0]), 16'(i_settings[t].window));
+          covered[l][t][i] = i_open[t][i] && !diff[TIME_W-1] && !beyond;
+          passed[l][t][i] = i_open[t][i] && !diff[TIME_W-1] && beyond;
+          pass[l][t][i] = pass_bit(i_settings[t].fov_mask, window_r[t][i].sector, i_lanes[l].sector);
+          sum[l][t][i] = energy_sum(window_r[t][i].energy, i_lanes[l].energy);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int l = 0; l < LANES; l++) o_lanes[l] <= '0;
+      o_group <= '0;
+    end else if (i_advance) begin
+      o_lanes <= i_lanes;
+      o_group <= i_group;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      o_covered <= covered;
+      o_passed  <= passed;
+      o_pass    <= pass;
+      o_sum     <= sum;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // a window is loaded only into a slot that no window holds
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_load & i_open) == '0);
+
+  // a lane lies in a window or has passed it, not both
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (covered & passed) == '0);
+
+  // The lists hold every window that started at or before an admitted live
+  // single, so the oldest window still in a line starts after it.
+  for (genvar l = 0; l < LANES; l++) begin : g_loaded_check
+    for (genvar t = 0; t < 2; t++) begin : g_tag
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_lanes[l].kind == LANE_LIVE && i_head_valid[t][0] |->
+          stamp_before(i_lanes[l].entry.stamp, head_start[t][0]));
+    end
+  end
+`endif
 
 endmodule

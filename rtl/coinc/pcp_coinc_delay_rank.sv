@@ -40,7 +40,7 @@ module pcp_coinc_delay_rank
   assign move = i_valid && (!o_valid || i_drain);
   assign o_ready = !i_valid || move;
 
-  // opener order: a tag's windows are in order, the other tag's by sequence number
+  // opener order, by sequence number
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     logic [1:0][LOOK-1:0][4:0] rank;
     logic [1:0][LOOK-1:0] pass;
@@ -52,7 +52,7 @@ module pcp_coinc_delay_rank
           logic [LOOK-1:0] own_before;
           logic [LOOK-1:0] other_before;
           for (int j = 0; j < LOOK; j++) begin
-            own_before[j] = (j < i) && i_kept[l][t][j];
+            own_before[j] = i_kept[l][t][j] && seq_before(i_windows[t][j].seq, i_windows[t][i].seq);
             other_before[j] = i_kept[l][1-t][j] &&
                 seq_before(i_windows[1-t][j].seq, i_windows[t][i].seq);
           end

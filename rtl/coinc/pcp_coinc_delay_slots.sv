@@ -15,6 +15,8 @@ module pcp_coinc_delay_slots
     input  logic        [           1:0][LOOK-1:0] i_close,
     input  line_close_t                            i_close_state  [         2][LOOK],
     input  logic        [           1:0]           i_close_all,
+    input  logic        [           1:0][     1:0] i_line_close,
+    input  line_id_t                               i_line_close_id[         2][   2],
     input  seq_t                                   i_release,
     input  seq_t                                   i_done,
     output narrow_t                                o_state        [LINE_SLOTS],
@@ -141,6 +143,15 @@ module pcp_coinc_delay_slots
             release_r[s] <= i_release;
           end
         end
+        // a window closed in its line was never matched
+        for (int t = 0; t < 2; t++) begin
+          for (int h = 0; h < 2; h++) begin
+            if (i_line_close[t][h] && i_line_close_id[t][h] == line_id_t'(s)) begin
+              state_r[s].final_bit <= 1'b1;
+              release_r[s] <= i_release;
+            end
+          end
+        end
         for (int t = 0; t < 2; t++) begin
           for (int i = 0; i < LOOK; i++) begin
             if (i_close[t][i] && i_close_state[t][i].id == line_id_t'(s)) begin
@@ -179,6 +190,14 @@ module pcp_coinc_delay_slots
       offer_r[1] |-> offer_r[0] && offer_id_r[0] != offer_id_r[1]);
 
   // a close names a taken slot that is not yet final
+  for (genvar t = 0; t < 2; t++) begin : g_line_close_check
+    for (genvar h = 0; h < 2; h++) begin : g_head
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_line_close[t][h] |-> busy_r[i_line_close_id[t][h]] &&
+          !state_r[i_line_close_id[t][h]].final_bit);
+    end
+  end
+
   for (genvar t = 0; t < 2; t++) begin : g_close_check
     for (genvar i = 0; i < LOOK; i++) begin : g_position
       assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -20,13 +20,16 @@ package pcp_coinc_pkg;
   localparam int CREDIT_W = 8;
   // open prompt windows and the other lane
   localparam int PROMPT_N = OPEN_MAX + 1;
-  // open delayed windows of one tag in front of its line
+  // window slots of one tag's list of open delayed windows
   localparam int LOOK = OPEN_MAX + 2;
-  // Low bits of a delayed window's start. Every start in a line or list lies
-  // within 2^NEAR_W of the last matched single, and a time is compared with it
-  // only when it lies within 2^(NEAR_W + 1) of that single.
-  localparam int NEAR_W = 17;
-  localparam int START_W = NEAR_W + 3;
+  // Low bits of a delayed window's start. A window in a line starts after the
+  // last admitted live single and at most DELAY_MAX after it.
+  localparam int START_W = 20;
+  // distance of a single from the live single before it, saturated
+  localparam int GAP_W = 17;
+  // a returned credit can be taken this many places after the single that closed its window
+  localparam int RETURN_PLACES = 6;
+  localparam int PLACE_W = 3;
   localparam int BODY_W = 2 * CRYSTAL_W + TOF_W;
   // the widest select of one stage; the delay-line slots are read in banks of this size
   localparam int BANK_SLOTS = 32;
@@ -133,11 +136,6 @@ package pcp_coinc_pkg;
     partner_t partner;
   } opener_t;
 
-  // an open delayed window in front of the line
-  typedef struct packed {
-    opener_t opener;
-    score_t  score;
-  } window_t;
 
   // a single in the partner buffer: prompt partners by list position, delayed
   // openers in opener order
@@ -182,6 +180,47 @@ package pcp_coinc_pkg;
     seq_t                    seq;
     logic [ENTRY_BODY_W-1:0] body;
   } entry_t;
+
+  // what the hand-over queue adds to an entry as it is written
+  typedef struct packed {
+    start_t           start;
+    logic [GAP_W-1:0] gap;
+    logic             reach;
+  } hand_extra_t;
+
+  // a lane of the delayed match; a probe is a live single that waits, compared
+  // only for the windows it passes
+  typedef enum logic [2:0] {
+    LANE_NONE,
+    LANE_LIVE,
+    LANE_DROPPED,
+    LANE_TOKEN,
+    LANE_PROBE,
+    LANE_HORIZON
+  } lane_kind_e;
+
+  typedef struct packed {
+    lane_kind_e         kind;
+    entry_t             entry;
+    sector_t            sector;
+    energy_t            energy;
+    logic [PLACE_W-1:0] place;
+    logic               refused;
+    logic [2:0]         swept;
+  } delay_lane_t;
+
+  // what passes with the lanes of one clock
+  typedef struct packed {
+    seq_t  next;
+    logic  last;
+    time_t stamp;
+  } delay_group_t;
+
+  // running state of an open delayed window
+  typedef struct packed {
+    logic [3:0] count;
+    score_t     score;
+  } window_state_t;
 
   // an arrival as the partner buffer keeps it, each prompt partner named by its
   // distance back in sequence numbers
@@ -340,15 +379,6 @@ package pcp_coinc_pkg;
 
 
 
-
-  // where t lies against a base: {far before, far after}, or near within 2^NEAR_W
-  function automatic logic [1:0] span_class(time_t t, time_t base);
-    time_t diff;
-    diff = time_sub(t, base);
-    return {
-      diff[TIME_W-1] && !(&diff[TIME_W-2:NEAR_W]), !diff[TIME_W-1] && (|diff[TIME_W-2:NEAR_W])
-    };
-  endfunction
 
   function automatic start_t start_sub(start_t a, start_t b);
     return START_W'(time_sub(TIME_W'(a), TIME_W'(b)));

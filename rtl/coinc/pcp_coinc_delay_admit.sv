@@ -1,0 +1,414 @@
+module pcp_coinc_delay_admit
+  import pcp_pkg::*;
+  import pcp_coinc_pkg::*;
+#(
+    parameter int unsigned DELAY_CREDITS = 64,
+    localparam int unsigned LINE_CW = $clog2((1 << $clog2(DELAY_CREDITS)) + 1)
+) (
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  pairing_t                        i_settings     [    2],
+    input  match_t                          i_lanes        [LANES],
+    input  hand_extra_t                     i_extra        [LANES],
+    input  logic         [             2:0] i_lane_count,
+    output logic         [             1:0] o_pop,
+    input  logic                            i_idle,
+    input  time_t                           i_horizon,
+    input  logic         [             1:0] i_close_all,
+    input  logic                            i_advance,
+    // lines
+    input  opener_t                         i_head         [    2] [2],
+    input  logic         [             1:0][1:0] i_head_valid,
+    input  logic         [     LINE_CW-1:0] i_line_count   [    2],
+    input  logic         [             1:0] i_load_count   [    2],
+    output logic         [             1:0][1:0] o_sweep,
+    output logic         [             1:0][1:0] o_push,
+    output opener_t                         o_push_data    [    2] [2],
+    output logic         [       GAP_W-1:0] o_head_offset  [    2] [2],
+    output time_t                           o_base,
+    input  logic         [             1:0] i_list_open,
+    // delay-line slots
+    input  line_id_t                        i_free_id      [    2],
+    input  logic         [             1:0] i_free_found,
+    output logic         [             1:0] o_alloc,
+    output logic         [             1:0] o_alloc_tag,
+    output crystal_t                        o_alloc_crystal[    2],
+    output logic         [       TOF_W-1:0] o_alloc_start  [    2],
+    output logic         [             1:0][1:0] o_line_close,
+    output line_id_t                        o_line_close_id[    2] [2],
+    // credits
+    input  logic         [    CREDIT_W-1:0] i_return       [    2],
+    input  logic         [     PLACE_W-1:0] i_return_place [    2],
+    input  logic         [    CREDIT_W-1:0] i_hold_return,
+    output logic         [    CREDIT_W-1:0] o_pool,
+    output logic         [    CREDIT_W-1:0] o_held,
+    // to the compare stage
+    output delay_lane_t                     o_lanes        [LANES],
+    output delay_group_t                    o_group,
+    output seq_t                            o_next
+);
+
+  localparam logic [GAP_W-1:0] GAP_FAR = '1;
+
+  logic [CREDIT_W-1:0] pool_r, pool_nxt;
+  logic [CREDIT_W-1:0] held_r[1<<PLACE_W];
+  logic [CREDIT_W-1:0] held_nxt[1<<PLACE_W];
+  logic [PLACE_W-1:0] place_r, place_nxt;
+  seq_t next_r, next_nxt;
+  time_t base_r, base_nxt;
+  delay_lane_t lanes_nxt[LANES];
+  delay_group_t group_nxt;
+
+  function automatic logic [GAP_W-1:0] gap_add(logic [GAP_W-1:0] a, logic [GAP_W-1:0] b);
+    logic [GAP_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[GAP_W] ? GAP_FAR : sum[GAP_W-1:0];
+  endfunction
+
+  // head starts against the last admitted live single, which every one of them follows
+  logic [GAP_W-1:0] head_offset[2][2];
+  logic [GAP_W-1:0] head_end[2][2];
+
+  always_comb begin
+    for (int t = 0; t < 2; t++) begin
+      for (int h = 0; h < 2; h++) begin
+        start_t offset;
+        offset = start_sub(i_head[t][h].start, base_r[START_W-1:0]);
+        head_offset[t][h] = offset[GAP_W-1:0];
+        head_end[t][h] = head_offset[t][h] + GAP_W'(i_settings[t].window);
+      end
+    end
+  end
+
+  assign o_head_offset = head_offset;
+  assign o_base = base_r;
+
+  // the horizon against the same base, for the heads it has passed
+  logic [GAP_W-1:0] horizon_offset;
+
+  always_comb begin
+    time_t diff;
+    diff = time_sub(i_horizon, base_r);
+    if (diff[TIME_W-1]) horizon_offset = '0;
+    else if (diff[TIME_W-2:GAP_W] != '0) horizon_offset = GAP_FAR;
+    else horizon_offset = diff[GAP_W-1:0];
+  end
+
+  // lanes against the heads that the loader leaves in the line
+  logic [LANES-1:0] present;
+  logic [LANES-1:0] live;
+  logic [LANES-1:0] single;
+  logic [GAP_W-1:0] offset[LANES];
+  logic [LANES-1:0][1:0][1:0] started;
+  logic [LANES-1:0][1:0][1:0] passed;
+  logic [1:0][1:0] horizon_passed;
+  logic [1:0][1:0] lane_sweep;
+  logic [1:0][1:0] horizon_sweep;
+  logic [1:0] block0;
+  logic [1:0] block1;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      present[l] = i_lane_count > 3'(l);
+      live[l] = i_lanes[l].single;
+      single[l] = i_lanes[l].single || i_lanes[l].dropped;
+    end
+    offset[0] = i_extra[0].gap;
+    offset[1] = live[0] ? gap_add(i_extra[0].gap, i_extra[1].gap) : i_extra[1].gap;
+    for (int t = 0; t < 2; t++) begin
+      for (int h = 0; h < 2; h++) begin
+        for (int l = 0; l < LANES; l++) begin
+          started[l][t][h] = i_head_valid[t][h] && offset[l] >= head_offset[t][h];
+          passed[l][t][h]  = offset[l] > head_end[t][h];
+        end
+        horizon_passed[t][h] = i_head_valid[t][h] && horizon_offset > head_end[t][h];
+      end
+    end
+
+    // Past the two head registers the start of the third entry is not known,
+    // so the second head stands for it.
+    for (int t = 0; t < 2; t++) begin
+      logic more;
+      more = i_line_count[t] > LINE_CW'(2);
+      lane_sweep[t] = '0;
+      horizon_sweep[t] = '0;
+      block0[t] = 1'b0;
+      case (i_load_count[t])
+        2'd0: begin
+          if (started[0][t][0]) begin
+            if (passed[0][t][0]) begin
+              lane_sweep[t][0] = 1'b1;
+              if (started[0][t][1]) begin
+                if (passed[0][t][1]) begin
+                  lane_sweep[t][1] = 1'b1;
+                  block0[t] = more;
+                end else block0[t] = 1'b1;
+              end
+            end else block0[t] = 1'b1;
+          end
+          block1[t] = started[1][t][0];
+          horizon_sweep[t][0] = horizon_passed[t][0];
+          horizon_sweep[t][1] = horizon_passed[t][0] && horizon_passed[t][1];
+        end
+        2'd1: begin
+          if (started[0][t][1]) begin
+            if (passed[0][t][1]) begin
+              lane_sweep[t][1] = 1'b1;
+              block0[t] = more;
+            end else block0[t] = 1'b1;
+          end
+          block1[t] = started[1][t][1];
+          horizon_sweep[t][1] = horizon_passed[t][1];
+        end
+        default: begin
+          block0[t] = more && started[0][t][1];
+          block1[t] = more && started[1][t][1];
+        end
+      endcase
+    end
+  end
+
+  // credits that the lanes may take: the pool and those held back to their places
+  logic [CREDIT_W-1:0] held_first;
+  logic [CREDIT_W-1:0] held_second;
+  logic avail_first;
+  logic [CREDIT_W:0] avail_second;
+
+  always_comb begin
+    held_first = held_r[place_r];
+    held_second = held_r[place_r+1'b1];
+    avail_first = pool_r != '0 || held_first != '0;
+    avail_second = {1'b0, pool_r} + {1'b0, held_first} +
+        (single[0] ? {1'b0, held_second} : '0);
+  end
+
+  // lanes in order
+  logic [LANES-1:0] move;
+  logic [LANES-1:0] opens;
+  logic both_tags;
+  logic stop;
+  logic horizon_lane;
+  logic [1:0] places;
+
+  always_comb begin
+    logic wait0;
+    logic wait1;
+    stop = !i_advance || i_close_all != '0;
+    both_tags = (i_list_open[0] || i_line_count[0] != '0) && (i_list_open[1] || i_line_count[1] != '0);
+
+    wait0 = live[0] && (block0 != '0 || !i_free_found[0]);
+    move[0] = present[0] && !stop && !wait0;
+    opens[0] = move[0] && live[0] && avail_first;
+
+    wait1 = both_tags || (live[1] &&
+        (block1 != '0 || !i_free_found[1] || (opens[0] && i_extra[1].reach)));
+    move[1] = move[0] && present[1] && !wait1;
+    opens[1] = move[1] && live[1] &&
+        (opens[0] ? avail_second > (CREDIT_W + 1)'(1) : avail_second != '0);
+
+    horizon_lane = !stop && i_lane_count == '0 && i_idle;
+    places = {1'b0, move[0] && single[0]} + {1'b0, move[1] && single[1]};
+  end
+
+  assign o_pop = {1'b0, move[0]} + {1'b0, move[1]};
+
+  always_comb begin
+    if (!stop && present[0] && live[0]) o_sweep = lane_sweep;
+    else if (horizon_lane) o_sweep = horizon_sweep;
+    else o_sweep = '0;
+  end
+
+  // openers take their slot and credit and enter their tag's line
+  always_comb begin
+    logic [1:0] pushed;
+    logic taken;
+    pushed = '0;
+    taken = 1'b0;
+    o_push = '0;
+    o_push_data = '{default: '0};
+    o_alloc = '0;
+    o_alloc_tag = '0;
+    o_alloc_crystal = '{default: '0};
+    o_alloc_start = '{default: '0};
+    for (int l = 0; l < LANES; l++) begin
+      if (opens[l]) begin
+        logic tag;
+        opener_t opener;
+        tag = i_lanes[l].entry.tag;
+        opener.start = i_extra[l].start;
+        opener.partner.id = i_free_id[taken];
+        opener.partner.seq = i_lanes[l].seq;
+        opener.partner.sector = i_lanes[l].entry.sector;
+        opener.partner.energy = i_lanes[l].entry.energy;
+        o_alloc[taken] = 1'b1;
+        o_alloc_tag[taken] = tag;
+        o_alloc_crystal[taken] = i_lanes[l].entry.crystal;
+        o_alloc_start[taken] = i_extra[l].start[TOF_W-1:0];
+        o_push[tag][pushed[tag]] = 1'b1;
+        o_push_data[tag][pushed[tag]] = opener;
+        pushed[tag] = 1'b1;
+        taken = 1'b1;
+      end
+    end
+  end
+
+  // the lanes as they enter the compare stage
+  always_comb begin
+    logic [2:0] swept;
+    logic [PLACE_W-1:0] place;
+    swept = 3'(o_sweep[0][0]) + 3'(o_sweep[0][1]) + 3'(o_sweep[1][0]) + 3'(o_sweep[1][1]);
+    place = place_r;
+    next_nxt = next_r;
+    base_nxt = base_r;
+    group_nxt = '0;
+    group_nxt.stamp = o_group.stamp;
+    for (int l = 0; l < LANES; l++) begin
+      match_t lane;
+      arrival_t arrival;
+      token_t token_body;
+      lane = i_lanes[l];
+      arrival = '0;
+      token_body = '0;
+      lanes_nxt[l] = '0;
+      lanes_nxt[l].kind = LANE_NONE;
+      lanes_nxt[l].entry.kind = lane.entry.kind;
+      lanes_nxt[l].entry.tag = lane.entry.tag;
+      lanes_nxt[l].entry.stamp = lane.entry.stamp;
+      lanes_nxt[l].entry.seq = lane.seq;
+      lanes_nxt[l].sector = lane.entry.sector;
+      lanes_nxt[l].energy = lane.entry.energy;
+      lanes_nxt[l].place = place;
+      if (l == 0) lanes_nxt[l].swept = swept;
+      if (move[l]) begin
+        if (live[l]) begin
+          lanes_nxt[l].kind = LANE_LIVE;
+          lanes_nxt[l].refused = !opens[l];
+          arrival.crystal = lane.entry.crystal;
+          arrival.prompt = lane.partners;
+          arrival.prompt_pass = lane.pass;
+          arrival.prompt_seq = lane.partner_seq;
+          lanes_nxt[l].entry.body = ENTRY_BODY_W'(arrival);
+          next_nxt = lane.seq + 1'b1;
+          base_nxt = lane.entry.stamp;
+          group_nxt.last = 1'b1;
+          group_nxt.stamp = lane.entry.stamp;
+        end else if (lane.dropped) begin
+          lanes_nxt[l].kind = LANE_DROPPED;
+        end else begin
+          lanes_nxt[l].kind = LANE_TOKEN;
+          token_body.flag = lane.entry.flag;
+          token_body.sector = lane.entry.sector;
+          token_body.code = lane.entry.code;
+          token_body.value = lane.entry.value;
+          lanes_nxt[l].entry.body = ENTRY_BODY_W'(token_body);
+          next_nxt = lane.seq;
+        end
+      end else if (!stop && present[l] && live[l] && (l == 0 || move[0])) begin
+        lanes_nxt[l].kind = LANE_PROBE;
+      end
+      if (single[l]) place = place + 1'b1;
+    end
+    if (horizon_lane) begin
+      lanes_nxt[0] = '0;
+      lanes_nxt[0].kind = LANE_HORIZON;
+      lanes_nxt[0].entry.stamp = i_horizon;
+      lanes_nxt[0].swept = swept;
+    end
+    group_nxt.next = next_nxt;
+  end
+
+  // Credits. A credit given back by a single at place p joins the pool once
+  // place p + RETURN_PLACES is reached, so the held counts are kept by place.
+  always_comb begin
+    logic [CREDIT_W-1:0] merged;
+    logic [PLACE_W-1:0] second;
+    second = place_r + 1'b1;
+    merged = '0;
+    if (places != '0) merged = held_first;
+    if (places == 2'd2) merged = merged + held_second;
+    pool_nxt = pool_r + merged - CREDIT_W'({1'b0, opens[0]} + {1'b0, opens[1]}) + i_hold_return;
+    for (int p = 0; p < (1 << PLACE_W); p++) begin
+      held_nxt[p] = held_r[p];
+      if ((places != '0 && PLACE_W'(p) == place_r) || (places == 2'd2 && PLACE_W'(p) == second))
+        held_nxt[p] = '0;
+      for (int k = 0; k < 2; k++) begin
+        if (PLACE_W'(p) == i_return_place[k] + PLACE_W'(RETURN_PLACES))
+          held_nxt[p] = held_nxt[p] + i_return[k];
+      end
+    end
+    place_nxt = place_r + PLACE_W'(places);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pool_r <= CREDIT_W'(DELAY_CREDITS);
+      held_r <= '{default: '0};
+      place_r <= '0;
+      next_r <= '0;
+      base_r <= '0;
+      o_line_close <= '0;
+      for (int l = 0; l < LANES; l++) o_lanes[l] <= '0;
+      o_group <= '0;
+    end else begin
+      pool_r <= pool_nxt;
+      held_r <= held_nxt;
+      place_r <= place_nxt;
+      next_r <= next_nxt;
+      base_r <= base_nxt;
+      o_line_close <= o_sweep;
+      if (i_advance) begin
+        o_lanes <= lanes_nxt;
+        o_group <= group_nxt;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < 2; t++) begin
+      for (int h = 0; h < 2; h++) o_line_close_id[t][h] <= i_head[t][h].partner.id;
+    end
+  end
+
+  assign o_next = next_r;
+  assign o_pool = pool_r;
+
+  always_comb begin
+    o_held = '0;
+    for (int p = 0; p < (1 << PLACE_W); p++) o_held = o_held + held_r[p];
+  end
+
+`ifndef SYNTHESIS
+  // a lane moves only behind the lanes ahead of it, and a popped lane was there
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      3'(o_pop) <= i_lane_count && (!move[1] || move[0]));
+
+  // lane 1 never moves while both tags have windows open or queued
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) both_tags |-> !move[1]);
+
+  // an opener takes a credit from the pool or one held back to its place
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      opens[0] |-> avail_first);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_alloc & ~i_free_found) == '0 && (!o_alloc[1] || o_alloc[0]));
+
+  // a credit given back is never held at a place that is joining the pool
+  for (genvar k = 0; k < 2; k++) begin : g_return_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_return[k] != '0 |->
+        i_return_place[k] + PLACE_W'(RETURN_PLACES) != place_r &&
+        (places != 2'd2 || i_return_place[k] + PLACE_W'(RETURN_PLACES) != place_r + 1'b1));
+  end
+
+  // the line and the sweeps never take more than the two heads
+  for (genvar t = 0; t < 2; t++) begin : g_sweep_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_sweep[t] & i_head_valid[t]) == o_sweep[t] &&
+        3'(o_sweep[t][0]) + 3'(o_sweep[t][1]) + 3'(i_load_count[t]) <= 3'd2);
+  end
+
+  // nothing moves in a clock of the full epoch hold
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close_all != '0 |-> o_pop == '0);
+`endif
+
+endmodule
