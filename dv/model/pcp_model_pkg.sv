@@ -804,6 +804,9 @@ package pcp_model_pkg;
         best[node] = partner;
     endfunction
 
+    // a returned delay-line entry is taken again this many singles after the one that gave it back
+    localparam int RETURN_PLACES = 6;
+
     function void run_coincidences(ref model_item_t coincidences[$]);
       int count;
       bit dropped[];
@@ -916,9 +919,9 @@ package pcp_model_pkg;
           end
         end
 
-        // An entry given back by single i stays taken for i and the single after it, dropped
-        // or not, so returned[] keeps the place of the single that closed each window.
-        while (returned.size() > 0 && returned[0] + 2 <= i) void'(returned.pop_front());
+        // An entry given back by single i stays taken for i and the five singles after it,
+        // dropped or not, so returned[] keeps the place of the single that closed each window.
+        while (returned.size() > 0 && returned[0] + RETURN_PLACES <= i) void'(returned.pop_front());
         if (delay_line.size() + returned.size() >= DELAY_LINE_DEPTH) begin
           delay_full++;
         end else begin

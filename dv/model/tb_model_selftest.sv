@@ -444,29 +444,29 @@ module tb_model_selftest;
     expect_value("refractory: count", model.refractory_count, 2);
     expect_value("refractory: beats", model.beat_count[BEAT_COUNT_BEATS], 2);
 
-    // credits: x (64) passes the first window and gives its entry back, x and the next single
-    // (65) are refused, 66 takes it; the first probe (67) then passes the other 63 windows,
-    // so it and 68 are refused and 69 opens, and only 66's window holds a live single (69).
-    // Mark M_2 falls between 64 and 65 and moves no place.
+    // credits: x (64) passes the first window and gives its entry back, so x and the five
+    // singles after it (65 to 69) are refused and 70 takes the entry. The probe (71) passes
+    // the other 63 windows and is refused, and only 70's window holds it, since 69 opened
+    // none. 64 to 70 lie 120 apart, so each pairs with the two before it (11 prompts).
+    // Mark M_2 falls between 65 and 66 and takes no place.
     begin
       longint stamps[$];
       longint base;
       base = 500_000_000 - 64_400;
       credit_openers(stamps, base);
-      stamps.push_back(base + 64_260);
-      stamps.push_back(base + 64_520);
-      stamps.push_back(base + 64_780);
-      stamps.push_back(base + 128_360);
-      stamps.push_back(base + 128_620);
-      stamps.push_back(base + 128_880);
-      credit_top("credit two places on", stamps, 600_000_000, 0, 4, 0, 1, 66, 69);
-      credit_unit("credit two places on", stamps, 65, 0, 4, 0, 1, '{64, 65, 67, 68}, 66);
+      for (int k = 0; k < 7; k++) stamps.push_back(base + 64_260 + 120 * k);
+      stamps.push_back(base + 129_000);
+      credit_top("credit six places on", stamps, 600_000_000, 0, 7, 11, 1, 70, 71);
+      credit_unit("credit six places on", stamps, 66, 0, 7, 11, 1, '{64, 65, 66, 67, 68, 69, 71},
+                  70);
     end
 
-    // a dropped single between: 64 to 70 fall in the first window and are refused, 71 passes
-    // it and is refused, 72 has 8 earlier partners and is dropped, 73 is two places after 71
-    // and opens, and the probe (74) is in 73's window and refused. Prompts are 21 among 64 to
-    // 70, 7 of 71 and 5 of 73; delayeds are the first window with 64 to 70, and 73 with 74.
+    // a dropped single among the places: 64 to 70 fall in the first window and are refused,
+    // 71 passes it and is refused, 72 has 8 earlier partners and is dropped, 73 to 76 are
+    // refused, 77 is six places after 71 and opens, and 78 finds the line full again. The
+    // probe (79) lies in the windows of 77 and 78 but not of 76, and is refused. Prompts are
+    // 21 among 64 to 70, 7 of 71, 5 of 73 and 0 to 4 of 74 to 78 (43); delayeds are the first
+    // window with 64 to 70, and 77 with 79.
     begin
       longint stamps[$];
       longint base;
@@ -476,16 +476,18 @@ module tb_model_selftest;
       stamps.push_back(base + 64_260);
       stamps.push_back(base + 64_270);
       stamps.push_back(base + 64_470);
-      stamps.push_back(base + 128_500);
-      credit_top("credit past a dropped single", stamps, 300_000_000, 1, 9, 33, 8, 73, 74);
-      credit_unit("credit past a dropped single", stamps, -1, 1, 9, 33, 8,
-                  '{64, 65, 66, 67, 68, 69, 70, 71, 74}, 73);
+      for (int k = 0; k < 5; k++) stamps.push_back(base + 64_730 + 60 * k);
+      stamps.push_back(base + 129_130);
+      credit_top("credit past a dropped single", stamps, 300_000_000, 1, 14, 43, 8, 77, 79);
+      credit_unit("credit past a dropped single", stamps, -1, 1, 14, 43, 8,
+                  '{64, 65, 66, 67, 68, 69, 70, 71, 73, 74, 75, 76, 78, 79}, 77);
     end
 
     // a dropped single first past the stop closes nothing: 64 to 71 fall in the first window
-    // and are refused, 72 is dropped, 73 closes the window and is refused, 74 is refused and
-    // 75 opens, and the probe (76) is in 75's window and refused. Prompts are 28 among 64 to
-    // 71 and 6 of 73; delayeds are the first window with 64 to 71, and 75 with 76.
+    // and are refused, 72 is dropped, 73 closes the window and is refused, 74 to 78 are
+    // refused, 79 opens and 80 is refused. The probe (81) lies in the windows of 79 and 80 but
+    // not of 78. Prompts are 28 among 64 to 71, 6 of 73 and 0 to 6 of 74 to 80 (55); delayeds
+    // are the first window with 64 to 71, and 79 with 81.
     begin
       longint stamps[$];
       longint base;
@@ -494,12 +496,11 @@ module tb_model_selftest;
       for (int k = 0; k < 8; k++) stamps.push_back(base + 64_200 + 7 * k);
       stamps.push_back(base + 64_260);
       stamps.push_back(base + 64_460);
-      stamps.push_back(base + 64_720);
-      stamps.push_back(base + 64_975);
-      stamps.push_back(base + 129_000);
-      credit_top("credit after a dropped single", stamps, 300_000_000, 1, 11, 34, 9, 75, 76);
-      credit_unit("credit after a dropped single", stamps, -1, 1, 11, 34, 9,
-                  '{64, 65, 66, 67, 68, 69, 70, 71, 73, 74, 76}, 75);
+      for (int k = 0; k < 7; k++) stamps.push_back(base + 64_720 + 40 * k);
+      stamps.push_back(base + 129_150);
+      credit_top("credit after a dropped single", stamps, 300_000_000, 1, 16, 55, 9, 79, 81);
+      credit_unit("credit after a dropped single", stamps, -1, 1, 16, 55, 9,
+                  '{64, 65, 66, 67, 68, 69, 70, 71, 73, 74, 75, 76, 77, 78, 80, 81}, 79);
     end
 
     if (failures == 0 && checks > 0) $display("TEST PASSED");

@@ -20,6 +20,9 @@ package pcp_coinc_model_pkg;
   endfunction
 
   class coinc_model;
+    // a returned delay-line entry is taken again this many singles after the one that gave it back
+    localparam int RETURN_PLACES = 6;
+
     tm_settings_t settings[2];
     bit has_commit;
     bit old_tag;
@@ -45,7 +48,7 @@ package pcp_coinc_model_pkg;
 
     int window_full_at[$];
     int delay_full_at[$];
-    // refused with fewer than 64 windows open, and opened on an entry given back two places before
+    // refused with fewer than 64 windows open, and opened on an entry given back six places before
     bit credit_held_at[$];
     bit credit_reuse_at[$];
     int window_full_total;
@@ -245,16 +248,16 @@ package pcp_coinc_model_pkg;
             if (d < 64'h8000_0000_0000 && d > longint'(set_of(a).window)) closed[a] = 1;
           end
 
-          // An entry given back by single c stays taken for c and the single after it, dropped
-          // or not, so returned[] keeps the place of the single that closed each window.
+          // An entry given back by single c stays taken for c and the five singles after it,
+          // dropped or not, so returned[] keeps the place of the single that closed each window.
           foreach (line[i]) begin
             if (closed[line[i]]) returned.push_back(c);
             else still_open.push_back(line[i]);
           end
           line  = still_open;
           freed = 0;
-          while (returned.size() > 0 && returned[0] + 2 <= c) begin
-            if (returned[0] + 2 == c) freed++;
+          while (returned.size() > 0 && returned[0] + RETURN_PLACES <= c) begin
+            if (returned[0] + RETURN_PLACES == c) freed++;
             void'(returned.pop_front());
           end
           if (line.size() + returned.size() >= DELAY_LINE_DEPTH) begin
