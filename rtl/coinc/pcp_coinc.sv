@@ -55,6 +55,7 @@ module pcp_coinc
   hand_extra_t hand_extra_in[LANES];
   logic last_live_valid_r;
   time_t last_live_time_r;
+  logic [TIME_W-GAP_W-1:0] last_live_up_r;
   logic [DELAY_W-1:0] last_live_delay_r;
   logic [HAND_W-1:0] hand_in[2];
   logic [HAND_W-1:0] hand_out[2];
@@ -179,27 +180,41 @@ module pcp_coinc
   // Each entry gets the low bits of its delayed window's start and its distance
   // from the live single before it as it is written, so that the admission of
   // the delayed match reads them from the queue.
+  // The distance is found from the low GAP_W bits and an equality of the high
+  // bits, a step shorter than a full subtraction.
+  function automatic hand_extra_t extra_of(match_t lane, logic [DELAY_W-1:0] delay,
+                                           logic prev_valid, time_t prev_time,
+                                           logic [TIME_W-GAP_W-1:0] prev_up,
+                                           logic [DELAY_W-1:0] prev_delay);
+    hand_extra_t extra;
+    logic [GAP_W:0] low;
+    logic [TIME_W-GAP_W-1:0] high;
+    high = lane.entry.stamp[TIME_W-1:GAP_W];
+    low = {1'b0, lane.entry.stamp[GAP_W-1:0]} - {1'b0, prev_time[GAP_W-1:0]};
+    extra.start = START_W'(lane.entry.stamp) + START_W'(delay);
+    if (prev_valid && ((high == prev_time[TIME_W-1:GAP_W] && !low[GAP_W]) ||
+                       (high == prev_up && low[GAP_W])))
+      extra.gap = low[GAP_W-1:0];
+    else extra.gap = '1;
+    extra.reach = extra.gap >= GAP_W'(prev_delay);
+    return extra;
+  endfunction
+
+  // Lane 1 follows lane 0 when lane 0 is a live single, because the prompt
+  // match writes lane 1 only with lane 0.
   always_comb begin
-    logic prev_valid;
-    time_t prev_time;
-    logic [DELAY_W-1:0] prev_delay;
+    hand_extra_t after_first;
+    hand_extra_t after_last;
+    logic [TIME_W-GAP_W-1:0] first_up;
+    first_up = match_lanes[0].entry.stamp[TIME_W-1:GAP_W] + 1'b1;
     for (int l = 0; l < LANES; l++) begin
-      time_t gap;
-      if (l == 1 && match_lanes[0].single) begin
-        prev_valid = 1'b1;
-        prev_time  = match_lanes[0].entry.stamp;
-        prev_delay = settings_r[match_lanes[0].entry.tag].delay;
-      end else begin
-        prev_valid = last_live_valid_r;
-        prev_time  = last_live_time_r;
-        prev_delay = last_live_delay_r;
-      end
-      gap = time_sub(match_lanes[l].entry.stamp, prev_time);
-      hand_extra_in[l].start = START_W'(match_lanes[l].entry.stamp) +
-          START_W'(settings_r[match_lanes[l].entry.tag].delay);
-      hand_extra_in[l].gap = (!prev_valid || gap[TIME_W-1:GAP_W] != '0) ? '1 : gap[GAP_W-1:0];
-      hand_extra_in[l].reach = !prev_valid || gap[TIME_W-1:DELAY_W] != '0 ||
-          gap[DELAY_W-1:0] >= prev_delay;
+      after_last = extra_of(match_lanes[l], settings_r[match_lanes[l].entry.tag].delay,
+                            last_live_valid_r, last_live_time_r, last_live_up_r,
+                            last_live_delay_r);
+      after_first = extra_of(match_lanes[l], settings_r[match_lanes[l].entry.tag].delay, 1'b1,
+                             match_lanes[0].entry.stamp, first_up,
+                             settings_r[match_lanes[0].entry.tag].delay);
+      hand_extra_in[l] = (l == 1 && match_lanes[0].single) ? after_first : after_last;
     end
   end
 
@@ -211,6 +226,7 @@ module pcp_coinc
         if (match_valid[l] && match_lanes[l].single) begin
           last_live_valid_r <= 1'b1;
           last_live_time_r  <= match_lanes[l].entry.stamp;
+          last_live_up_r    <= match_lanes[l].entry.stamp[TIME_W-1:GAP_W] + 1'b1;
           last_live_delay_r <= settings_r[match_lanes[l].entry.tag].delay;
         end
       end
@@ -388,6 +404,9 @@ module pcp_coinc
   end
 
 `ifndef SYNTHESIS
+  // the prompt match writes its lanes into the hand-over queue in order
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) match_valid[1] |-> match_valid[0]);
+
   // a flagged mark waits only while a commit is pending
   assert property (@(posedge i_clk) disable iff (!i_rst_n) holding |-> i_tm_pending);
 

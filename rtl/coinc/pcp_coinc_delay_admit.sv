@@ -48,8 +48,6 @@ module pcp_coinc_delay_admit
     output seq_t                            o_next
 );
 
-  localparam logic [GAP_W-1:0] GAP_FAR = '1;
-
   logic [CREDIT_W-1:0] pool_r, pool_nxt;
   logic [CREDIT_W-1:0] held_r[1<<PLACE_W];
   logic [CREDIT_W-1:0] held_nxt[1<<PLACE_W];
@@ -59,15 +57,10 @@ module pcp_coinc_delay_admit
   delay_lane_t lanes_nxt[LANES];
   delay_group_t group_nxt;
 
-  function automatic logic [GAP_W-1:0] gap_add(logic [GAP_W-1:0] a, logic [GAP_W-1:0] b);
-    logic [GAP_W:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[GAP_W] ? GAP_FAR : sum[GAP_W-1:0];
-  endfunction
-
-  // head starts against the last admitted live single, which every one of them follows
+  // Head starts against the last admitted live single, which every one of
+  // them follows by at most DELAY_MAX, for the loader.
   logic [GAP_W-1:0] head_offset[2][2];
-  logic [GAP_W-1:0] head_end[2][2];
+  start_t head_end[2][2];
 
   always_comb begin
     for (int t = 0; t < 2; t++) begin
@@ -75,7 +68,7 @@ module pcp_coinc_delay_admit
         start_t offset;
         offset = start_sub(i_head[t][h].start, base_r[START_W-1:0]);
         head_offset[t][h] = offset[GAP_W-1:0];
-        head_end[t][h] = head_offset[t][h] + GAP_W'(i_settings[t].window);
+        head_end[t][h] = i_head[t][h].start + START_W'(i_settings[t].window);
       end
     end
   end
@@ -83,22 +76,12 @@ module pcp_coinc_delay_admit
   assign o_head_offset = head_offset;
   assign o_base = base_r;
 
-  // the horizon against the same base, for the heads it has passed
-  logic [GAP_W-1:0] horizon_offset;
-
-  always_comb begin
-    time_t diff;
-    diff = time_sub(i_horizon, base_r);
-    if (diff[TIME_W-1]) horizon_offset = '0;
-    else if (diff[TIME_W-2:GAP_W] != '0) horizon_offset = GAP_FAR;
-    else horizon_offset = diff[GAP_W-1:0];
-  end
-
-  // lanes against the heads that the loader leaves in the line
+  // A lane less than 2^GAP_W after the base lies less than 2^(START_W - 1)
+  // from every head, so the low bits place it. A far lane has passed them all.
   logic [LANES-1:0] present;
   logic [LANES-1:0] live;
   logic [LANES-1:0] single;
-  logic [GAP_W-1:0] offset[LANES];
+  logic [LANES-1:0] far;
   logic [LANES-1:0][1:0][1:0] started;
   logic [LANES-1:0][1:0][1:0] passed;
   logic [1:0][1:0] horizon_passed;
@@ -108,20 +91,34 @@ module pcp_coinc_delay_admit
   logic [1:0] block1;
 
   always_comb begin
+    logic [GAP_W:0] gap_sum;
+    time_t horizon_diff;
+    logic horizon_before;
+    logic horizon_far;
     for (int l = 0; l < LANES; l++) begin
       present[l] = i_lane_count > 3'(l);
       live[l] = i_lanes[l].single;
       single[l] = i_lanes[l].single || i_lanes[l].dropped;
     end
-    offset[0] = i_extra[0].gap;
-    offset[1] = live[0] ? gap_add(i_extra[0].gap, i_extra[1].gap) : i_extra[1].gap;
+    gap_sum = {1'b0, i_extra[0].gap} + {1'b0, i_extra[1].gap};
+    far[0] = &i_extra[0].gap;
+    far[1] = live[0] ? (gap_sum[GAP_W] || &gap_sum[GAP_W-1:0]) : &i_extra[1].gap;
+    horizon_diff = time_sub(i_horizon, base_r);
+    horizon_before = horizon_diff[TIME_W-1];
+    horizon_far = horizon_diff[TIME_W-2:GAP_W] != '0;
     for (int t = 0; t < 2; t++) begin
       for (int h = 0; h < 2; h++) begin
+        start_t to_end;
         for (int l = 0; l < LANES; l++) begin
-          started[l][t][h] = i_head_valid[t][h] && offset[l] >= head_offset[t][h];
-          passed[l][t][h]  = offset[l] > head_end[t][h];
+          start_t to_start;
+          to_start = start_sub(i_lanes[l].entry.stamp[START_W-1:0], i_head[t][h].start);
+          to_end = start_sub(i_lanes[l].entry.stamp[START_W-1:0], head_end[t][h]);
+          started[l][t][h] = i_head_valid[t][h] && (far[l] || !to_start[START_W-1]);
+          passed[l][t][h] = far[l] || (!to_end[START_W-1] && to_end != '0);
         end
-        horizon_passed[t][h] = i_head_valid[t][h] && horizon_offset > head_end[t][h];
+        to_end = start_sub(i_horizon[START_W-1:0], head_end[t][h]);
+        horizon_passed[t][h] = i_head_valid[t][h] && !horizon_before &&
+            (horizon_far || (!to_end[START_W-1] && to_end != '0));
       end
     end
 
@@ -319,22 +316,27 @@ module pcp_coinc_delay_admit
 
   // Credits. A credit given back by a single at place p joins the pool once
   // place p + RETURN_PLACES is reached, so the held counts are kept by place.
+  // The sums for each number of places are formed from registers, and the
+  // lanes only select among them.
   always_comb begin
-    logic [CREDIT_W-1:0] merged;
+    logic [CREDIT_W-1:0] sum[3];
+    logic [1:0] taken;
     logic [PLACE_W-1:0] second;
+    sum[0] = pool_r + i_hold_return;
+    sum[1] = sum[0] + held_first;
+    sum[2] = sum[1] + held_second;
+    taken = {1'b0, opens[0]} + {1'b0, opens[1]};
+    pool_nxt = sum[places] - CREDIT_W'(taken);
     second = place_r + 1'b1;
-    merged = '0;
-    if (places != '0) merged = held_first;
-    if (places == 2'd2) merged = merged + held_second;
-    pool_nxt = pool_r + merged - CREDIT_W'({1'b0, opens[0]} + {1'b0, opens[1]}) + i_hold_return;
     for (int p = 0; p < (1 << PLACE_W); p++) begin
-      held_nxt[p] = held_r[p];
+      logic [CREDIT_W-1:0] kept;
+      kept = held_r[p];
+      for (int k = 0; k < 2; k++) begin
+        if (PLACE_W'(p) == i_return_place[k] + PLACE_W'(RETURN_PLACES)) kept = kept + i_return[k];
+      end
       if ((places != '0 && PLACE_W'(p) == place_r) || (places == 2'd2 && PLACE_W'(p) == second))
         held_nxt[p] = '0;
-      for (int k = 0; k < 2; k++) begin
-        if (PLACE_W'(p) == i_return_place[k] + PLACE_W'(RETURN_PLACES))
-          held_nxt[p] = held_nxt[p] + i_return[k];
-      end
+      else held_nxt[p] = kept;
     end
     place_nxt = place_r + PLACE_W'(places);
   end

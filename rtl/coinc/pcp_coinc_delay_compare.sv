@@ -157,8 +157,11 @@ module pcp_coinc_delay_compare
   logic [LANES-1:0][1:0][LOOK-1:0] pass;
   sum_t sum[LANES][2][LOOK];
 
+  logic [LANES-1:0] lane_valid;
+
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
+      lane_valid[l] = i_lanes[l].kind != LANE_NONE;
       for (int t = 0; t < 2; t++) begin
         for (int i = 0; i < LOOK; i++) begin
           time_t diff;
@@ -166,8 +169,8 @@ module pcp_coinc_delay_compare
           diff = time_sub(i_lanes[l].entry.stamp, start_r[t][i]);
           beyond = (diff[TIME_W-2:WINDOW_W] != '0) ||
               above(16'(diff[WINDOW_W-1:0]), 16'(i_settings[t].window));
-          covered[l][t][i] = i_open[t][i] && !diff[TIME_W-1] && !beyond;
-          passed[l][t][i] = i_open[t][i] && !diff[TIME_W-1] && beyond;
+          covered[l][t][i] = lane_valid[l] && i_open[t][i] && !diff[TIME_W-1] && !beyond;
+          passed[l][t][i] = lane_valid[l] && i_open[t][i] && !diff[TIME_W-1] && beyond;
           pass[l][t][i] = pass_bit(i_settings[t].fov_mask, window_r[t][i].sector, i_lanes[l].sector);
           sum[l][t][i] = energy_sum(window_r[t][i].energy, i_lanes[l].energy);
         end

@@ -43,6 +43,14 @@ module pcp_coinc_delay_slots
   line_id_t found_id[2];
   logic [1:0] found;
 
+  // An allocation is written into its slot a clock later, off the admission's
+  // paths, and its slot stays out of the search until then.
+  logic [1:0] alloc_r;
+  line_id_t alloc_id_r[2];
+  logic [1:0] alloc_tag_r;
+  crystal_t alloc_crystal_r[2];
+  logic [TOF_W-1:0] alloc_start_r[2];
+
   always_comb begin
     logic [SEARCH_W-1:0] rest;
     logic [SEARCH_W-1:0] low_valid;
@@ -53,6 +61,7 @@ module pcp_coinc_delay_slots
     rest[LINE_SLOTS-1:0] = ~busy_r;
     for (int k = 0; k < 2; k++) begin
       if (offer_r[k]) rest[offer_id_r[k]] = 1'b0;
+      if (alloc_r[k]) rest[alloc_id_r[k]] = 1'b0;
     end
     low_valid = rest;
     high_valid = rest;
@@ -107,12 +116,21 @@ module pcp_coinc_delay_slots
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) offer_r <= '0;
-    else offer_r <= offer_nxt;
+    if (!i_rst_n) begin
+      offer_r <= '0;
+      alloc_r <= '0;
+    end else begin
+      offer_r <= offer_nxt;
+      alloc_r <= i_alloc;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     offer_id_r <= offer_id_nxt;
+    alloc_id_r <= offer_id_r;
+    alloc_tag_r <= i_alloc_tag;
+    alloc_crystal_r <= i_alloc_crystal;
+    alloc_start_r <= i_alloc_start;
   end
 
   assign o_free_id = offer_id_r;
@@ -129,11 +147,11 @@ module pcp_coinc_delay_slots
         if (busy_r[s] && state_r[s].final_bit && seq_at_or_before(release_r[s], i_done))
           busy_r[s] <= 1'b0;
         for (int k = 0; k < 2; k++) begin
-          if (i_alloc[k] && offer_id_r[k] == line_id_t'(s)) begin
+          if (alloc_r[k] && alloc_id_r[k] == line_id_t'(s)) begin
             busy_r[s] <= 1'b1;
-            tag_r[s] <= i_alloc_tag[k];
-            crystal_r[s] <= i_alloc_crystal[k];
-            start_r[s] <= i_alloc_start[k];
+            tag_r[s] <= alloc_tag_r[k];
+            crystal_r[s] <= alloc_crystal_r[k];
+            start_r[s] <= alloc_start_r[k];
             state_r[s] <= '0;
           end
         end

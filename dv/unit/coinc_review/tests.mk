@@ -86,3 +86,11 @@ coinc_cr02_two_epoch_windows_FILES := $(UCR)/coinc_review.f
 coinc_cr02_two_epoch_windows_TOP   := tb_pcp_coinc_review
 coinc_cr02_two_epoch_windows_SEED  := 1
 coinc_cr02_two_epoch_windows_ARGS  := +scenario=two_epoch +window=2000 +delay=11000 +new_delay=8000 +policy=1 +ready=50 +min_coinc=500
+
+# the same flow with D = 32 ns, where each window is loaded about two clocks
+# after its opener is admitted
+TESTS += coinc_cr04_delay_rate_32ns
+coinc_cr04_delay_rate_32ns_FILES := $(UCR)/coinc_review.f
+coinc_cr04_delay_rate_32ns_TOP   := tb_pcp_coinc_review
+coinc_cr04_delay_rate_32ns_SEED  := 1
+coinc_cr04_delay_rate_32ns_ARGS  := +scenario=delay_rate +window=1000 +delay=8000 +policy=1 +count=8999 +flow=3 +flow_den=2 +min_rate=1.4975 +min_coinc=1000
