@@ -92,8 +92,8 @@ module tb_pcp_coinc;
   bit end_mark;
   int old_windows;
 
-  // delay-line credits: stream place of the closing single and the two after it, and the
-  // lane and clock offset that each must be taken in
+  // delay-line credits: stream positions of the closer and of the singles five and six places
+  // after it, and the lane and clock offset that each must be taken in
   string credit_case;
   bit no_tokens;
   int credit_keys[$];
@@ -101,6 +101,13 @@ module tb_pcp_coinc;
   int credit_clocks[$];
   longint taken_cycle[int];
   int taken_lane[int];
+
+  // stream positions of the closers of the delayed-match runs
+  int closers[$];
+  bit dm_token;
+  int burst;
+  // every item must be taken within this many clocks of the first offer, if set
+  int take_within;
 
   function automatic int urand(int lo, int hi);
     return lo + ($urandom % (hi - lo + 1));
@@ -210,8 +217,8 @@ module tb_pcp_coinc;
   endfunction
 
   // 64 openers 990 LSBs apart take every delay-line entry (W = 250, D = 64000). The first
-  // window stops at base + 64250 and the second starts at base + 64990. Each probe falls in
-  // the delayed window of one single of the group, so the pairs show which of them opened.
+  // window stops at base + 64250 and the second starts at base + 64990. A probe in the window
+  // of the single six places after the closer and not of the one before shows which opened.
   function automatic void credit_single(time_t stamp, int sector, bit key, int lane, int clock);
     if (key) begin
       credit_keys.push_back(stream.size());
@@ -219,6 +226,10 @@ module tb_pcp_coinc;
       credit_clocks.push_back(clock);
     end
     add_single(stamp, sector, stream.size() % 2048, 1000);
+  endfunction
+
+  function automatic void credit_openers(time_t base);
+    for (int k = 0; k < 64; k++) credit_single(base + time_t'(990 * k), k % 16, 0, 0, 0);
   endfunction
 
   function automatic void build_credit_return();
@@ -231,39 +242,128 @@ module tb_pcp_coinc;
     base = last_time;
     // a token ahead moves every single one lane on and takes no place
     if (credit_case == "dropped") add_token(ITEM_LOSS, base, 3);
-    for (int k = 0; k < 64; k++) credit_single(base + time_t'(990 * k), k % 16, 0, 0, 0);
+    credit_openers(base);
     case (credit_case)
       "second_lane": begin
+        // a live single of the first window in lane 0 puts the closer in lane 1, so places 5
+        // and 6 share a clock
         credit_single(base + 48'd64240, 1, 0, 0, 0);
-        credit_single(base + 48'd64500, 2, 1, 1, 0);
-        credit_single(base + 48'd64740, 3, 1, 0, 1);
-        credit_single(base + 48'd64980, 4, 1, 1, 1);
-        credit_single(base + 48'd128600, 5, 0, 0, 0);
-        credit_single(base + 48'd128860, 6, 0, 0, 0);
-        credit_single(base + 48'd129100, 7, 0, 0, 0);
+        credit_single(base + 48'd64260, 2, 1, 1, 0);
+        for (int k = 1; k <= 7; k++)
+        credit_single(base + time_t'(64260 + 100 * k), 2 + k, k >= 5 && k <= 6, k == 6, 3);
+        credit_single(base + 48'd128920, 11, 0, 0, 0);
+        credit_single(base + 48'd129050, 12, 0, 0, 0);
       end
-      "dropped": begin
-        // seven singles in the first window make the one after the closer WINDOW_FULL
+      "dropped", "dropped_second_lane": begin
+        // seven live singles in the first window make places 1 and 3 WINDOW_FULL
         for (int k = 0; k < 7; k++) credit_single(base + time_t'(64200 + 8 * k), k, 0, 0, 0);
-        credit_single(base + 48'd64260, 8, 1, 0, 0);
-        credit_single(base + 48'd64270, 9, 1, 1, 0);
-        credit_single(base + 48'd64470, 10, 1, 0, 1);
-        credit_single(base + 48'd64730, 11, 0, 0, 0);
-        credit_single(base + 48'd128400, 12, 0, 0, 0);
-        credit_single(base + 48'd128600, 13, 0, 0, 0);
-        credit_single(base + 48'd128850, 14, 0, 0, 0);
+        credit_single(base + 48'd64260, 7, 1, credit_case != "dropped", 0);
+        credit_single(base + 48'd64262, 8, 0, 0, 0);
+        credit_single(base + 48'd64455, 9, 0, 0, 0);
+        credit_single(base + 48'd64456, 10, 0, 0, 0);
+        credit_single(base + 48'd64720, 11, 0, 0, 0);
+        if (credit_case == "dropped") begin
+          credit_single(base + 48'd64780, 12, 1, 1, 2);
+          credit_single(base + 48'd64840, 13, 1, 0, 3);
+        end else begin
+          credit_single(base + 48'd64780, 12, 1, 0, 3);
+          credit_single(base + 48'd64840, 13, 1, 1, 3);
+        end
+        credit_single(base + 48'd64900, 14, 0, 0, 0);
+        credit_single(base + 48'd128820, 15, 0, 0, 0);
+        credit_single(base + 48'd128880, 0, 0, 0, 0);
       end
       default: begin
         credit_single(base + 48'd64260, 1, 1, 0, 0);
-        credit_single(base + 48'd64520, 2, 1, 1, 0);
-        credit_single(base + 48'd64780, 3, 1, 0, 1);
-        credit_single(base + 48'd64980, 4, 0, 0, 0);
-        credit_single(base + 48'd128360, 5, 0, 0, 0);
-        credit_single(base + 48'd128620, 6, 0, 0, 0);
-        credit_single(base + 48'd128850, 7, 0, 0, 0);
-        credit_single(base + 48'd129150, 8, 0, 0, 0);
+        for (int k = 1; k <= 7; k++)
+        credit_single(base + time_t'(64260 + 100 * k), 1 + k, k >= 5 && k <= 6, k == 5, 2 + k / 6);
+        credit_single(base + 48'd128820, 10, 0, 0, 0);
+        credit_single(base + 48'd128890, 11, 0, 0, 0);
       end
     endcase
+  endfunction
+
+  // One tag, nine openers 2 ns apart, then a single at 48 ns inside the last three of their
+  // delayed windows and past the other six.
+  function automatic void build_nine_openers();
+    time_t base;
+    no_tokens = 1;
+    start_at(48'd30_000_000);
+    base = last_time + 48'd20000;
+    if (dm_token) add_token(ITEM_LOSS, base, 3);
+    for (int k = 0; k < 9; k++) add_single(base + time_t'(500 * k), k, 10 + k, 1000 + 100 * k);
+    add_single(base + 48'd12000, 9, 20, 1500);
+  endfunction
+
+  // Runs that each start with every delay-line entry taken. A closer passes one window (or
+  // two, where the run before it left a gap) and the singles after it come 100 LSBs apart,
+  // so each place from 1 to 8 is tried. Two probes per run fall in the window of the single
+  // six places after the closer, one also in the window before it and one in the window
+  // after it.
+  function automatic void dm_run(time_t gap, int places, int token_after, int second_closer);
+    time_t stamp;
+    closers.push_back(stream.size());
+    stamp = gap + 48'd10;
+    add_single(stamp, 1, stream.size() % 2048, 1000);
+    for (int k = 1; k <= places; k++) begin
+      if (k == second_closer) stamp = gap + 48'd1000;
+      else stamp = stamp + 48'd100;
+      add_single(stamp, (1 + k) % 16, stream.size() % 2048, 1000 + 10 * k);
+      if (k == token_after) add_token(ITEM_STALE, stamp, 4);
+    end
+  endfunction
+
+  function automatic void build_delay_places();
+    time_t base;
+    time_t gap[10];
+    time_t sixth[$];
+    no_tokens = 1;
+    closers.delete();
+    start_at(48'd20_000_000);
+    base = last_time + 48'd20000;
+    credit_openers(base);
+    for (int k = 0; k < 10; k++) gap[k] = base + time_t'(64250 + 990 * k);
+    dm_run(gap[0], 7, 0, 0);
+    dm_run(gap[1], 8, 0, 0);
+    dm_run(gap[2], 7, 0, 0);
+    // nothing passes window 3, so the closer in gap 4 gives back two entries
+    dm_run(gap[4], 8, 0, 0);
+    // the single at place 3 passes window 6 and gives back an entry of its own
+    dm_run(gap[5], 9, 0, 3);
+    dm_run(gap[7], 7, 2, 0);
+    dm_run(gap[8], 7, 5, 0);
+    dm_run(gap[9], 8, 0, 0);
+    // probes, 64000 on
+    foreach (closers[r]) begin
+      int p;
+      int n;
+      p = closers[r];
+      n = 0;
+      while (n < 6) begin
+        p++;
+        if (stream[p].kind == ITEM_SINGLE) n++;
+      end
+      sixth.push_back(stream[p].stamp);
+    end
+    foreach (sixth[r]) begin
+      add_single(sixth[r] + 48'd64030, 2, 100 + r, 1200);
+      add_single(sixth[r] + 48'd64160, 3, 200 + r, 1300);
+    end
+  endfunction
+
+  // An opener whose delayed window the last single of a burst falls in, at its end for a1,
+  // inside for a2 and at its start for a3. The far last single is held back, so the horizon
+  // passes the three windows right behind the burst.
+  function automatic void build_burst_close();
+    time_t t0;
+    no_tokens = 1;
+    start_at(48'd40_000_000);
+    t0 = last_time + 48'd20000;
+    add_single(t0, 1, 11, 2000);
+    add_single(t0 + 48'd400, 2, 12, 2100);
+    add_single(t0 + 48'd1000, 3, 13, 2200);
+    for (int k = burst - 1; k >= 0; k--)
+    add_single(t0 + 48'd9000 - time_t'(50 * k), 4 + k, 20 + k, 1000 + 50 * k);
   endfunction
 
   // Old-epoch window j ends at e_j = C + 1000 (j + 1) and holds one live single, the
@@ -405,6 +505,9 @@ module tb_pcp_coinc;
         random_singles(6000, 0, 5208, 0);
       end
       "credit_return": build_credit_return();
+      "nine_openers": build_nine_openers();
+      "delay_places": build_delay_places();
+      "burst_close": build_burst_close();
       default: begin
         start_at(48'd13_000_000);
         for (int r = 0; r < 30; r++) cluster(urand(1, 9), urand(0, window));
@@ -413,7 +516,7 @@ module tb_pcp_coinc;
     endcase
     // a triple and a lone pair last, whose windows only the horizon closes
     // while the far single is held back
-    if (hold_last && scenario != "commit_close") begin
+    if (hold_last && !(scenario inside {"commit_close", "burst_close"})) begin
       add_single(last_time + time_t'(2 * window + 1), 7, 70, 1000);
       add_single(last_time + time_t'(window / 3), 8, 80, 2000);
       add_single(last_time + time_t'(window / 3), 9, 90, 3000);
@@ -525,6 +628,11 @@ module tb_pcp_coinc;
       @(posedge clk);
       if (sent >= stream.size()) quiet++;
       if (got.size() >= model.expected.size() && sent >= stream.size() && quiet > 400) break;
+      if (take_within > 0 && sent < stream.size() && drive_cycles > take_within) begin
+        check(0, $sformatf(
+              "%0d of %0d items taken in %0d clocks", sent, stream.size(), take_within));
+        break;
+      end
       // a unit that stops taking its input fails here rather than at the time limit
       if (sent < stream.size() && drive_cycles - last_take_cycle > 20000) begin
         check(0, $sformatf(
@@ -619,8 +727,8 @@ module tb_pcp_coinc;
     show_credits();
   endtask
 
-  // Openers that the two-place rule alone refused, and those that opened on an entry given
-  // back two places earlier, the earliest a returned entry can be taken again.
+  // Openers that the six-place rule alone refused, and those that opened on an entry given
+  // back six places earlier, the earliest a returned entry can be taken again.
   function automatic void show_credits();
     int held;
     int reused;
@@ -633,10 +741,10 @@ module tb_pcp_coinc;
       reused += model.credit_reuse_at[c];
       if (first < 0 && model.credit_held_at[c]) first = c;
     end
-    $display("credit rule: %0d openers refused on held entries%s, %0d took an entry two places on",
+    $display("credit rule: %0d openers refused on held entries%s, %0d took an entry six places on",
              held, first < 0 ? "" : $sformatf
              (" (first: single %0d at %0d)", first, model.t(first)), reused);
-    $display("cover c_credit_two_places hits %0d", reused);
+    $display("cover c_credit_six_places hits %0d", reused);
   endfunction
 
   // with an overflowing hold, old delayeds may be lost and counted
@@ -728,18 +836,27 @@ module tb_pcp_coinc;
     check(emitted > 0 && emitted < openers, "the hold closed old windows in the middle of the stream");
   endtask
 
-  // The closer and the single after it must find the entry taken and the next one must
-  // take it. The singles must also have come in the lanes and clocks under test.
+  // outcome of single s in the model
+  function automatic string outcome(int s);
+    if (!model.kept[s]) return "dropped";
+    if (model.opened[s]) return model.credit_reuse_at[s] ? "reuse" : "opens";
+    return model.credit_held_at[s] ? "held" : "full";
+  endfunction
+
+  // The closer and the five singles after it must find the entry taken or be dropped, and the
+  // sixth must take it. The closer and the singles five and six places on must also have come
+  // in the lanes and clocks under test.
   task automatic check_credit_return();
-    check(credit_keys.size() == 3, "three singles under test");
+    int closer;
+    int dropped;
+    check(credit_keys.size() == 3, "closer and places 5 and 6 under test");
+    closer = model.pos_single[credit_keys[0]];
     foreach (credit_keys[i]) begin
       int p;
-      int single;
       p = credit_keys[i];
-      single = model.pos_single[p];
-      $display("credit %s: place %0d kept %0d opened %0d DELAY_FULL %0d, lane %0d clock %0d",
-               i == 0 ? "closer" : $sformatf("closer + %0d", i), single, model.kept[single],
-               model.opened[single], model.delay_full_at[single], taken_lane[p],
+      $display("credit %s: single %0d %s, lane %0d clock %0d",
+               i == 0 ? "closer" : $sformatf("place %0d", model.pos_single[p] - closer),
+               model.pos_single[p], outcome(model.pos_single[p]), taken_lane[p],
                taken_cycle[p] - taken_cycle[credit_keys[0]]);
       check(taken_lane.exists(p) && taken_lane[p] == credit_lanes[i], $sformatf(
             "single %0d of the group taken in lane %0d", i, credit_lanes[i]));
@@ -747,18 +864,60 @@ module tb_pcp_coinc;
             ) && taken_cycle[p] - taken_cycle[credit_keys[0]] == credit_clocks[i], $sformatf(
             "single %0d of the group taken %0d clocks after the closer", i, credit_clocks[i]));
     end
-    check(model.delay_full_at[model.pos_single[credit_keys[0]]] == 1,
+    check(model.pos_single[credit_keys[1]] == closer + 5, "model: second key five places on");
+    check(model.pos_single[credit_keys[2]] == closer + 6, "model: third key six places on");
+    check(model.delay_full_at[closer] == 1 && model.credit_held_at[closer],
           "model: the closer finds its own entry taken");
-    if (credit_case == "dropped")
-      check(!model.kept[model.pos_single[credit_keys[1]]],
-            "model: the single after the closer is WINDOW_FULL");
-    else
-      check(model.delay_full_at[model.pos_single[credit_keys[1]]] == 1,
-            "model: the single after the closer finds the entry taken");
-    check(model.opened[model.pos_single[credit_keys[2]]],
-          "model: the second single after the closer takes the entry");
-    check(model.credit_reuse_at[model.pos_single[credit_keys[2]]],
-          "an entry given back and taken two places later");
+    dropped = 0;
+    for (int d = 1; d <= 5; d++) begin
+      if (!model.kept[closer+d]) dropped++;
+      else
+        check(model.delay_full_at[closer+d] == 1 && model.credit_held_at[closer+d], $sformatf(
+              "model: the single %0d places after the closer finds the entry taken", d));
+    end
+    check(model.kept[closer+5] && model.credit_held_at[closer+5],
+          "model: the single five places on is refused on the held entry");
+    check(model.opened[closer+6] && model.credit_reuse_at[closer+6],
+          "model: the single six places on takes the entry given back");
+    if (credit_case inside {"dropped", "dropped_second_lane"})
+      check(dropped == 2, $sformatf("model: %0d WINDOW_FULL singles among the places, expected 2",
+                                    dropped));
+    else check(dropped == 0, "model: no WINDOW_FULL single among the places");
+  endtask
+
+  // Each run starts with every entry taken, the closer refused and the places tried from 1
+  // to 8. The table counts the outcomes at each distance, which must cover the boundary.
+  task automatic check_delay_places();
+    int held[10];
+    int opens[10];
+    int full[10];
+    held  = '{default: 0};
+    opens = '{default: 0};
+    full  = '{default: 0};
+    foreach (closers[r]) begin
+      int c;
+      string line;
+      c = model.pos_single[closers[r]];
+      line = $sformatf("run %0d: closer %0d lane %0d %s |", r, c, taken_lane[closers[r]],
+                       outcome(c));
+      check(model.delay_full_at[c] == 1, $sformatf("model: closer of run %0d refused", r));
+      for (int d = 1; d <= 9 && c + d < model.kept.size(); d++) begin
+        if (r + 1 < closers.size() && c + d >= model.pos_single[closers[r+1]]) break;
+        line = {line, $sformatf(" %0d:%s", d, outcome(c + d))};
+        if (!model.kept[c+d]) continue;
+        if (model.opened[c+d]) opens[d]++;
+        else if (model.credit_held_at[c+d]) held[d]++;
+        else full[d]++;
+      end
+      $display("%s", line);
+    end
+    for (int d = 1; d <= 5; d++)
+    check(held[d] >= 1 && opens[d] == 0, $sformatf(
+          "model: place %0d refused on a held entry in %0d runs and taken in %0d", d, held[d], opens[d]));
+    check(opens[6] == closers.size(), $sformatf("model: place 6 opens in %0d of %0d runs", opens[6],
+                                                closers.size()));
+    check(opens[7] >= 1 && full[7] >= 1, $sformatf(
+          "model: place 7 opens in %0d runs and finds the line full in %0d", opens[7], full[7]));
   endtask
 
   initial begin
@@ -773,12 +932,15 @@ module tb_pcp_coinc;
     if (!$value$plusargs("min_coinc=%d", min_coinc)) min_coinc = 200;
     if (!$value$plusargs("reset_after=%d", reset_after)) reset_after = 0;
     random_mask = $test$plusargs("random_mask");
-    hold_last   = $test$plusargs("hold_last") || scenario == "commit_close";
+    hold_last   = $test$plusargs("hold_last") || scenario inside {"commit_close", "burst_close"};
     if (!$value$plusargs("release_clocks=%d", release_clocks)) release_clocks = 2000;
     coarse_energy = $test$plusargs("coarse_energy");
     if (!$value$plusargs("tokens=%d", n_tokens)) n_tokens = 40;
     if (!$value$plusargs("credit_case=%s", credit_case)) credit_case = "same_clock";
     if (!$value$plusargs("old_windows=%d", old_windows)) old_windows = 40;
+    if (!$value$plusargs("take_within=%d", take_within)) take_within = 0;
+    if (!$value$plusargs("burst=%d", burst)) burst = 6;
+    dm_token = $test$plusargs("dm_token");
     end_mark = $test$plusargs("end_mark");
     no_tokens = 0;
 
@@ -863,6 +1025,7 @@ module tb_pcp_coinc;
             "both reorderings around the flagged mark exercised");
     end
     if (scenario == "credit_return") check_credit_return();
+    if (scenario == "delay_places") check_delay_places();
     if (scenario == "rate") begin
       real input_rate;
       real min_rate;

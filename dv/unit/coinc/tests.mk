@@ -159,27 +159,71 @@ coinc_horizon_close_TOP   := tb_pcp_coinc
 coinc_horizon_close_SEED  := 3
 coinc_horizon_close_ARGS  := +scenario=policy +policy=0 +random_mask +coarse_energy +hold_last
 
-# 64 openers hold every delay-line entry. The single that closes the first window and the
-# one after it come in one clock, and the next two in the clock after.
+# 64 openers hold every delay-line entry. The closer and the next single come in
+# one clock, so place 5 is in lane 1 and place 6 in lane 0 of the clock after.
 TESTS += coinc_credit_return
 coinc_credit_return_FILES := $(UCO)/coinc.f
 coinc_credit_return_TOP   := tb_pcp_coinc
 coinc_credit_return_SEED  := 1
 coinc_credit_return_ARGS  := +scenario=credit_return +window=250 +delay=64000 +policy=1 +offer=100 +min_coinc=3
 
-# the closer on the second lane, the next two singles in the clock after
+# the closer in lane 1, so places 5 and 6 share a clock
 TESTS += coinc_credit_return_second_lane
 coinc_credit_return_second_lane_FILES := $(UCO)/coinc.f
 coinc_credit_return_second_lane_TOP   := tb_pcp_coinc
 coinc_credit_return_second_lane_SEED  := 1
 coinc_credit_return_second_lane_ARGS  := +scenario=credit_return +credit_case=second_lane +window=250 +delay=64000 +policy=1 +offer=100 +min_coinc=3
 
-# a WINDOW_FULL single beside the closer, the next single in the clock after
+# places 1 and 3 WINDOW_FULL, the closer in lane 0 behind a token
 TESTS += coinc_credit_return_dropped
 coinc_credit_return_dropped_FILES := $(UCO)/coinc.f
 coinc_credit_return_dropped_TOP   := tb_pcp_coinc
 coinc_credit_return_dropped_SEED  := 1
 coinc_credit_return_dropped_ARGS  := +scenario=credit_return +credit_case=dropped +window=250 +delay=64000 +policy=1 +offer=100 +min_coinc=3
+
+# the same with the closer in lane 1
+TESTS += coinc_credit_return_dropped_second_lane
+coinc_credit_return_dropped_second_lane_FILES := $(UCO)/coinc.f
+coinc_credit_return_dropped_second_lane_TOP   := tb_pcp_coinc
+coinc_credit_return_dropped_second_lane_SEED  := 1
+coinc_credit_return_dropped_second_lane_ARGS  := +scenario=credit_return +credit_case=dropped_second_lane +window=250 +delay=64000 +policy=1 +offer=100 +min_coinc=3
+
+# Nine openers 2 ns apart (W = 4 ns, D = 32 ns) and a single at 48 ns, with the
+# input offered every clock. Every item must be taken within 200 clocks.
+TESTS += coinc_dm01_nine_openers
+coinc_dm01_nine_openers_FILES := $(UCO)/coinc.f
+coinc_dm01_nine_openers_TOP   := tb_pcp_coinc
+coinc_dm01_nine_openers_SEED  := 1
+coinc_dm01_nine_openers_ARGS  := +scenario=nine_openers +window=1000 +delay=8000 +policy=1 +offer=100 +take_within=200 +max_cycles=20000 +min_coinc=18
+
+# the same behind a token, which moves every single one lane on
+TESTS += coinc_dm01_nine_openers_token
+coinc_dm01_nine_openers_token_FILES := $(UCO)/coinc.f
+coinc_dm01_nine_openers_token_TOP   := tb_pcp_coinc
+coinc_dm01_nine_openers_token_SEED  := 1
+coinc_dm01_nine_openers_token_ARGS  := +scenario=nine_openers +dm_token +window=1000 +delay=8000 +policy=1 +offer=100 +take_within=200 +max_cycles=20000 +min_coinc=18
+
+# eight runs from a full delay line, each trying places 1 to 7 or more after
+# a closer, with two returns, a second closer and tokens among the places
+TESTS += coinc_dm02_delay_places
+coinc_dm02_delay_places_FILES := $(UCO)/coinc.f
+coinc_dm02_delay_places_TOP   := tb_pcp_coinc
+coinc_dm02_delay_places_SEED  := 1
+coinc_dm02_delay_places_ARGS  := +scenario=delay_places +window=250 +delay=64000 +policy=1 +offer=100 +min_coinc=50
+
+# the last single of a burst at the end, inside and at the start of three
+# delayed windows, and the horizon past them in the clock after it is taken
+TESTS += coinc_dm03_burst_close
+coinc_dm03_burst_close_FILES := $(UCO)/coinc.f
+coinc_dm03_burst_close_TOP   := tb_pcp_coinc
+coinc_dm03_burst_close_SEED  := 1
+coinc_dm03_burst_close_ARGS  := +scenario=burst_close +burst=6 +window=1000 +delay=8000 +policy=1 +offer=100 +min_coinc=20
+
+TESTS += coinc_dm03_burst_close_second_lane
+coinc_dm03_burst_close_second_lane_FILES := $(UCO)/coinc.f
+coinc_dm03_burst_close_second_lane_TOP   := tb_pcp_coinc
+coinc_dm03_burst_close_second_lane_SEED  := 1
+coinc_dm03_burst_close_second_lane_ARGS  := +scenario=burst_close +burst=7 +window=1000 +delay=8000 +policy=1 +offer=100 +min_coinc=20
 
 # Every single after the flagged mark passes an old window, so the full hold
 # closes windows in a clock where the waiting single passes one. At the slowest
