@@ -874,10 +874,11 @@ module tb_pcp_coinc_review;
                 ));
         end
         // Across T, new openers 15 to 17 find the line full. Openers 18 and 19 each pass an old
-        // window, but its entry waits for the second single after them, so they are full too.
+        // window, but its entry waits for the sixth single after them, so they and opener 20
+        // are full too.
         foreach (check_opener[i]) begin
           full = model.delay_full_at[model.pos_single[check_opener[i]]];
-          check(full == (i >= 64 && i <= 68), $sformatf(
+          check(full == (i >= 64 && i <= 69), $sformatf(
                 "model: opener %0d of 70 around the commit DELAY_FULL %0d", i + 1, full));
         end
       end
