@@ -95,6 +95,18 @@ Failing tests and unmet targets
        because every run spends about 3.6 s of ECG time on its start and its
        eight learning beats. Only top_ecg_beats_1 runs in ``make ci``, and
        the others run in ``make long``.
+   * - Six-place credit rule in the coincidence unit
+     - The specification lets a delay-line entry given back by live single x
+       be taken again only by an opener at least RETURN_PLACES = 6 places
+       after x. The coincidence unit still lets it go two places after x,
+       so an opener three to five places after a closer opens a delayed
+       window that both models refuse. Wherever the delay line fills, the
+       delayed pairs and the DELAY_FULL count then differ from the models.
+       The tests that fail for this reason are listed in
+       ``dv/known_failures.mk``: the four coinc_credit_return tests,
+       coinc_dm02_delay_places, coinc_cr05_shared_credits, coinc_delay_full,
+       the three coinc_epoch_commit tests, coinc_sliding_window_250,
+       coinc_time_wrap_long and top_directed.
    * - merge_marker_flood
      - The merge keeps one pending stale and one pending recovery marker per
        sector, and a sector waits with its next stale declaration or rejoin

@@ -212,16 +212,19 @@ with cell delays have not been simulated.
 Delay-line credits
 ------------------
 
-The credit rule of the delay line (``doc/interface.rst``, Delayed pairs) is
-checked on both models by hand-worked streams in top_model_selftest, and on
-the coincidence unit by three directed tests of ``tb_pcp_coinc``
-(``+scenario=credit_return``). In each test, 64 openers 990 LSBs apart hold
-every entry with W = 1 ns and D = 256 ns, and a live single (the closer) then
-passes the first window. The testbench checks that the singles around the
-close arrive in the lanes and clocks given below. A later probe falls in the
-delayed window of each single of the group, so the delayed pairs show which of
-them opened. The list-mode and the DELAY_FULL count are compared with the unit
-model word for word.
+The credit rule of the delay line (``doc/interface.rst``, Delayed pairs) lets
+an entry given back by live single x be taken again only by an opener at
+least RETURN_PLACES = 6 places after x. It is checked on both models by
+hand-worked streams in top_model_selftest, and on the coincidence unit by four
+directed tests of ``tb_pcp_coinc`` (``+scenario=credit_return``). In each
+test, 64 openers 990 LSBs apart hold every entry with W = 1 ns and D = 256 ns,
+and a live single (the closer) then passes the first window. The single five
+places after the closer must be refused on the held entry and the single six
+places after it must take the entry, as the unit model marks them, and the
+closer and those two singles must arrive in the lanes and clocks given below.
+Two probes fall in the delayed windows around the sixth place, so the delayed
+pairs show which single opened. The output and the DELAY_FULL count are
+compared with the unit model item for item.
 
 .. list-table::
    :header-rows: 1
@@ -230,27 +233,69 @@ model word for word.
    * - Test
      - Singles around the close
    * - coinc_credit_return
-     - The closer and the next single in one clock (lanes 0 and 1), the next
-       two in the clock after. The closer and the single after it are
-       refused, and the second single after it takes the entry.
+     - The closer and the next single in one clock (lanes 0 and 1). Place 5
+       comes in lane 1 two clocks later and place 6 in lane 0 of the clock
+       after.
    * - coinc_credit_return_second_lane
-     - The closer in lane 1, after a refused single in lane 0, and the next
-       two singles in the clock after.
+     - The closer in lane 1, after a live single of the first window in lane
+       0, so places 5 and 6 share the third clock after it.
    * - coinc_credit_return_dropped
-     - Seven singles in the first window make the single beside the closer
-       (lane 1) WINDOW_FULL, and the next single, in the clock after, takes
-       the entry. A token ahead of the stream moves every single one lane on.
+     - Seven live singles in the first window make places 1 and 3 WINDOW_FULL,
+       so the six places hold two dropped singles. A token ahead of the
+       stream puts the closer in lane 0.
+   * - coinc_credit_return_dropped_second_lane
+     - The same without the token, with the closer in lane 1.
    * - top_model_selftest
-     - Both models on the same streams: the two singles after the closer,
-       with a time mark between them that takes no place, a dropped single
-       beside the closer, and a dropped single first past the stop, which
-       closes nothing.
+     - Both models on three streams. In the first, place 5 is refused and
+       place 6 opens, with a time mark among the places that takes no place.
+       In the second, place 1 is dropped and places 2 to 5 are refused. In the
+       third, a dropped single first past the stop closes nothing and the next
+       single closes the window. The counts of prompts, delayeds,
+       WINDOW_FULL and DELAY_FULL and the refused and opening singles are
+       worked out by hand in the testbench.
 
-The unit testbench prints ``cover c_credit_two_places hits N``, the number of
-openers that took an entry given back two places before them, as the unit
-model counts them. ``make coverage`` does not read this line. The three
-directed tests fail unless their second single after the closer is one of
-them.
+The unit testbench prints ``cover c_credit_six_places hits N``, the number of
+openers that took an entry given back six places before them, as the unit
+model counts them. ``make coverage`` does not read this line.
+
+Delayed match
+-------------
+
+Three groups of directed tests of ``tb_pcp_coinc`` drive the delayed match
+where its window slots, its credits and the horizon meet. Each compares the
+output, the counts and the loss words with the unit model item for item.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and checks
+   * - coinc_dm01_nine_openers, coinc_dm01_nine_openers_token
+     - One tag with W = 4 ns and D = 32 ns, nine openers at 0, 2, ..., 16 ns
+       and a single at 48 ns, which closes six delayed windows and lies in
+       the other three, two of them at an end. The input is offered every
+       clock. Every item must be taken within 200 clocks and the cycle
+       watchdog ends the run at 20,000. The second test puts a token ahead
+       of the stream, which moves every single one lane on.
+   * - coinc_dm02_delay_places
+     - Eight runs, each starting with all 64 entries taken. A closer passes
+       one window and the singles after it come 100 LSBs apart, so places 1
+       to 7 or 8 are tried. One closer passes two windows, one run has a
+       second closer at place 3, and two runs have a token after place 2 or
+       5. The testbench prints the model's outcome at each place of each run
+       and fails unless places 1 to 5 are refused on a held entry in some
+       run and open in none, place 6 opens in every run, and place 7 opens
+       in one run and finds the line full in another.
+   * - coinc_dm03_burst_close, coinc_dm03_burst_close_second_lane
+     - Three openers whose delayed windows the last single of a burst of 6
+       (or 7) falls in, at the end of the first window, inside the second and
+       at the start of the third. The far last single is held back and the
+       horizon passes the three windows in the clock after the burst's last
+       single is taken, while it is still in the unit. The output must then
+       equal the model's for the stream without the far single, the three
+       delayed pairs of that single included. The burst's length puts that
+       single in lane 0 or lane 1.
 
 Epoch hold
 ----------
@@ -308,7 +353,9 @@ writer, the configuration block, the ingress, the merge
 (merge_unused_leaves_4 and merge_rejoin_race, which share the 4-sector build
 of the merge testbench) and the coincidence unit (coinc_credit_return_dropped,
 coinc_hold_pass, coinc_hold_pass_slow, coinc_hold_pass_idle,
-coinc_epoch_commit and coinc_token_stall, on one build of tb_pcp_coinc). The
+coinc_epoch_commit, coinc_token_stall, coinc_dm01_nine_openers,
+coinc_dm02_delay_places and coinc_dm03_burst_close, on one build of
+tb_pcp_coinc). The
 top-level testbench does not drive the ECG pins, so the ECG and R-wave figures
 come from the unit testbenches alone. The top-level runs miss the branches of
 the coincidence unit's epoch hold, of its loss reports after a hold, of the
