@@ -253,12 +253,51 @@ test or run that covers it. A row whose test is not yet written says so.
        around a commit differ the same way.
      - high
      - 64 credits are shared by both tags. Each credit returns when its
-       delayed window closes (passed, closed past the eighth, or closed by a
-       full epoch hold), and the specification lets it be taken again from
-       the second single after the one that closed it, so the delayed match
-       chooses from registered pool, deferred and early counts.
+       delayed window closes (passed, full, closed past the eighth, or closed
+       by a full epoch hold), and the specification lets it be taken again
+       from the sixth single after the one that closed it. The admission
+       holds each returned credit back by place until it has reached that
+       single, so one pool and eight held counts replace the pool, deferred
+       and early counts.
      - coinc_cr05_shared_credits, coinc_credit_return,
        coinc_credit_return_second_lane, coinc_credit_return_dropped
+   * - DM-01
+     - The window list could lock the admission. One tag, D = 32 ns,
+       W = 4 ns, 8 slots per list: openers at 0, 2, ..., 16 ns, then a single
+       c at 48 ns with the input backlogged. The eight first windows fill the
+       slots, six of them ending before c, and the ninth, which covers c,
+       cannot be loaded, so c waits while only its own resolve would free
+       the six slots.
+     - high
+     - A live single that waits passes the compare and resolve stages as a
+       probe, which closes the windows it has passed once the lanes ahead of
+       it have resolved, and gives their credits back at its place. A window
+       still in its line that ends before the single in lane 0 is closed
+       there without a slot.
+     - coinc_dm01_nine_openers, coinc_dm01_nine_openers_token
+   * - DM-02
+     - With resolve two clocks after admission a credit cannot be given back
+       two places after its closer. With all 64 entries taken, the opener two
+       places after the closer finds the entry free in the model and taken
+       in the hardware.
+     - medium
+     - The specification sets RETURN_PLACES = 6, three clocks of two singles.
+       Every single, dropped or not, passes the admission as a lane and
+       counts as a place, and returned credits are held back by place.
+     - coinc_dm02_delay_places, coinc_credit_return,
+       coinc_credit_return_second_lane, coinc_credit_return_dropped,
+       coinc_credit_return_dropped_second_lane
+   * - DM-03
+     - A horizon close at the idle input could overtake a live single still
+       in compare or resolve. The opener at 0 has its window at [32, 36] ns,
+       the last single c at 36 ns is admitted at clock n, the horizon at
+       38 ns closes the window at n + 1 with a multiplicity of 0, and the
+       resolve of c at n + 2 finds it closed.
+     - medium
+     - The horizon travels through admission, compare and resolve as a lane
+       behind the last single and closes in the resolve stage. The credit of
+       a window it closes is given back by the next live single.
+     - coinc_dm03_burst_close, coinc_dm03_burst_close_second_lane
 
 Faults of the review cases
 --------------------------

@@ -243,11 +243,14 @@ free. The interface fixes DELAY_CREDITS and HOLD_DEPTH at their defaults.
                                       list
    Ring write       pcp_coinc_prompt  Writes the final state of the closed windows into the
                                       ring
-   Delayed match    pcp_coinc_delay   Matches up to two live singles against the open delayed
-                    _match            windows of both tags, closes the windows past the eighth
-                                      and those passed, opens the window of each single while
-                                      a credit is left, and updates the multiplicity and best
-                                      partner of every window that keeps a single
+   Delayed          pcp_coinc_delay   Moves up to two items on from registered state, opens
+   admission        _admit            the window of each live single while a credit is left,
+                                      and loads windows from the lines into free slots
+   Delayed compare  pcp_coinc_delay   Compares the lanes with every open delayed window of
+                    _compare          both tags
+   Delayed resolve  pcp_coinc_delay   Updates every window that keeps a single, closes the
+                    _resolve          windows passed, full or past the eighth, and gives
+                                      their credits back
    Delayed rank     pcp_coinc_delay   Puts the windows kept by each single in opener order
                     _rank             with their pass bits and energy sums, and gives each
                                       time mark the WINDOW_FULL and DELAY_FULL counts before it
@@ -331,93 +334,151 @@ Delayed match
 ~~~~~~~~~~~~~
 
 The delayed match has three stages, each a module with its own output
-registers: the match (``pcp_coinc_delay_match``, with its window compares in
-``pcp_coinc_delay_compare``), the rank (``pcp_coinc_delay_rank``) and the
-output (``pcp_coinc_delay_best``). The match also drives the delay lines
-(``pcp_coinc_delay_line``) and the delay-line slots
-(``pcp_coinc_delay_slots``). A stage register moves on only when the one after
-it is free or drains in the same clock, and the output waits for room in the
-partner buffer.
+registers: the admission (``pcp_coinc_delay_admit``), the compare
+(``pcp_coinc_delay_compare``) and the resolve stage
+(``pcp_coinc_delay_resolve``). The rank (``pcp_coinc_delay_rank``) and the
+output (``pcp_coinc_delay_best``) follow them. The three stages move together
+and wait only while the rank stage cannot take the result of the resolve
+stage. No compare result changes a list, a credit count or the number of
+lanes that move in the clock in which it is formed.
 
-Each tag has a line of its openers in start order, up to DELAY_CREDITS
-entries, and in front of it a list of LOOK = 10 windows. The two oldest
-entries of a line are held in registers and the rest in a two-lane queue
-(``pcp_coinc_fifo2``) behind them, which holds entries only while both head
-registers are full. The list is filled from the heads at up to two a clock
-before the match, so a window pushed in one clock is matched in the next. A
-live single waits while a window still in its line has started, so the lists
-hold every window that contains it. Because the singles of one tag inside one
-W have at most 8 earlier partners, at most 8 windows of a tag contain a live
-single, and a list of 10 never stops the match for good. Both lanes are
-matched against the same two lists. When more than 8 windows cover a single,
-the 8 that start earliest are kept, ranked by start and then by opener order.
+.. table:: Stages of the delayed match
+
+   ========== ============================================================
+   Stage      Work in one clock
+   ========== ============================================================
+   Admission  Decides from registered state how many of the two oldest
+              hand-over entries move, takes a credit and a delay-line slot
+              for each opener and writes it into its tag's line, closes the
+              line heads that the single in lane 0 or the horizon has passed
+              and chooses the heads that are loaded into free slots
+   Compare    Compares every lane with every window of both lists and
+              registers whether the lane lies in the window or has passed
+              it, its mask bit and the energy sum of the pair
+   Resolve    Leaves out full windows and, past OPEN_MAX, the windows that
+              start latest, updates the multiplicity, live count and best
+              partner of every window in place, closes the windows that were
+              passed or left out, sends their final state to the delay-line
+              slots and gives their credits back
+   ========== ============================================================
+
+Each tag has a line of its openers in start order (``pcp_coinc_delay_line``),
+up to DELAY_CREDITS entries, and a list of LOOK = 10 window slots. The two
+oldest entries of a line are held in registers and the rest in a two-lane
+queue (``pcp_coinc_fifo2``) behind them, whose oldest entry the admission also
+reads. A window is loaded from its line into a free slot and keeps that slot
+until it closes, so nothing in a list moves. Up to two windows of each tag are
+loaded a clock. The order of a window against the windows of its own list
+(they load in start order) and against those of the other tag (by start, then
+by opener) is recorded in two bit matrices as it is loaded. A slot closed in
+the resolve stage is free from the next clock, after its last update, and no
+window is loaded while the stages wait, because the compare results that wait
+with them may name a slot that the resolve stage has just closed.
 
 The lines are kept apart by tag because the openers of the two tags
 interleave in the merge stream around a commit and their delays differ, so
-their starts are not in one order. A single line in push order could hold a
-started window of one tag behind a later-starting window of the other, and
-the head test above would miss it. Either tag can hold every credit, so each
+their starts are not in one order. Either tag can hold every credit, so each
 line is as deep as DELAY_CREDITS.
 
-A line entry holds the low 20 bits of its window's start (START_W) with the
-opener's delay-line slot, sequence number, sector and energy, 51 bits in all.
-The base is the stamp of the last live single matched. Every start in a line
-or list lies within 2^17 LSBs of the base (NEAR_W = 17), because a window
-leaves its list once a single passes it and an opener's start is at most D
-after the opener. A single is near when bits 47 to 17 of its stamp equal
-those of the base or differ from them by one. A single that is not near has
-passed every window. The horizon can lag the base, so it is placed by a full
-subtraction and may also lie before every window. A near single or horizon is
-compared with a window through the 20-bit difference of the low bits, which
-also holds across the wrap of the 48-bit time.
+Admission
+^^^^^^^^^
+
+A live single waits while the oldest window of either tag that is still in
+its line, after the loads and closes of the clock, has started at or before
+it, so the lists hold every window that contains it when it is compared.
+Lane 1 also waits while both tags have windows open or in their lines, while
+lane 0 opens a window that lane 1 reaches, and for a second free delay-line
+slot. Both tags have windows for about D + W after a commit. Every single
+passes the admission as a lane, dropped or not, and so do the tokens.
+
+A window still in its line that the single in lane 0 has passed cannot
+contain a later single, so the admission closes it without a slot, at most
+two of each tag a clock, and its credit is given back by that single. The
+heads after them are loaded while slots are free. The horizon closes line
+heads the same way when no item waits in front of the stage and the last
+admitted single did not move in the clock before.
+
+A live single that waits is sent through the compare and resolve stages as a
+probe, which closes the windows that it has passed once the lanes ahead of it
+have resolved and gives their credits back at its own place. Without it a
+list full of windows that only the waiting single passes would stop the
+admission for good.
+
+The hand-over queue adds 58 bits to each entry as it writes it: the low 20
+bits of the window's start t + D and end t + D + W, the distance from the live
+single before it (17 bits, saturated) and whether the single lies at or after
+the start of that single's window. The last admitted live single is the base.
+Every window in a line starts after it and at most DELAY_MAX after it, so a
+single less than 2^17 LSBs after the base is placed against a line head by
+the low 20 bits, split at bit 18, and a single further away has passed every
+head.
 
 Credits
 ^^^^^^^
 
-Both tags share DELAY_CREDITS credits. Each credit is held by an open window
-(in a list or a line) or by exactly one of three counts: the pool, which the
-next single in the merge stream may take, the deferred credits, given back by
-the last single, which the single after the next may take, and the early
-credits, of windows closed by the horizon or by a waiting single, which count
-as given back by the next live single that moves. Each count is a base
-register plus the counts that the window compares gave in the last clock,
-which are registered apart and added in the next clock, so no adder follows
-the compares.
+Both tags share DELAY_CREDITS credits. Each credit is held by a window in a
+slot or a line, by the pool, by a count held back to the place from which it
+may be taken again, by the count of windows that the horizon closed, which
+the next live single gives back, or on its way from a full epoch hold to the
+pool.
 
-.. table:: Credit registers of pcp_coinc_delay_match
+.. table:: Credit registers of pcp_coinc_delay_admit
 
-   ================== ====== ============================================================
-   Register           Bits   Holds
-   ================== ====== ============================================================
-   pool_base_r        8      Pool, less the counts below
-   pool_passed_r      2 x 5  Windows of each tag passed by the first of two singles
-   pool_lost_r        5      Windows that the first of two singles left out
-   pool_ahead_r       2 x 5  Windows of a held tag that count as early, taken off the pool
-   deferred_base_r    8      Deferred credits, less the counts below
-   deferred_passed_r  2 x 5  Windows of each tag passed by the last single
-   deferred_lost_r    5      Windows that the last single left out
-   early_base_r       8      Early credits, less the count below
-   early_ahead_r      2 x 5  Windows of each tag closed by the horizon or a waiting single
-   ================== ====== ============================================================
+   ============ ====== ==========================================================
+   Register     Bits   Holds
+   ============ ====== ==========================================================
+   pool_r       8      Credits that any opener may take
+   held_r       8 x 8  Credits given back, by the place modulo 8 from which they
+                       may be taken
+   place_r      3      Place of lane 0, modulo 8
+   ============ ====== ==========================================================
 
-Every single counts as a place, live or dropped as WINDOW_FULL, and tokens do
-not. The first single of a clock opens its window while the pool is not zero.
-The second opens while the pool and the deferred credits together exceed what
-the first took. The choice reads registers only and none of the clock's
-window compares. A live single gives back the credits of the windows it
-passes (for lane 1, those that lane 0 did not pass) and of the windows it
-leaves out as DELAY_FULL, and the first live single of the clock also takes
-over the early credits. When one single moves, the deferred credits join the
-pool and the single's credits become the new deferred credits. When two move,
-the first single's credits join the pool as well and the second's become the
-deferred credits. A full epoch hold returns the credits of its windows to the
-pool at once (HOLD_CLOSED), except those of windows that the waiting single
-or the horizon passes in that clock, which become early credits. A dropped
-single gives back nothing, because it closes no window.
+Every single counts as a place, live or dropped, and tokens do not. A credit
+given back by the single at place p joins the held count of place
+p + RETURN_PLACES, and that count joins the pool once the admission has moved
+past that place. Lane 0 opens its window while the pool or the held count of
+its own place is not zero. Lane 1 opens while those and the held count of its
+own place add up to more than lane 0 took. The resolve stage gives back the
+credits of the windows that each lane closed in the clock in which it closes
+them, two clocks after the lane moved, so the single six places later moves
+at the earliest in the next clock. The sums for each number of places moved
+are formed from registers, and the lanes only select among them. A full epoch
+hold returns the credits of its windows to the pool a clock later.
 
-A window closed past the eighth stays in its list as dead until a single
-passes it, so a list only ever loses windows at its head and is shifted
-rather than packed.
+Compare and resolve
+^^^^^^^^^^^^^^^^^^^
+
+Each window is kept as its start and end, split at bit 20. Nothing in a list
+starts more than 2^20 LSBs after a lane, so a compare takes an equality of
+the high parts and a tree compare of the low ones, and no subtraction.
+
+Within one tag a live single lies in at most OPEN_MAX windows, because the
+prompt match lets no more than OPEN_MAX openers of one epoch into one span of
+W. The resolve stage therefore ranks only lane 0, which is the only lane that
+moves while both tags have windows. It first leaves out the windows that
+already hold OPEN_MAX live singles, and of the rest it keeps the OPEN_MAX
+that start earliest, by the recorded order. Lane 1 finds a window full when
+lane 0 has just made it so. Each window left out is closed and counted as
+DELAY_FULL by that single. Multiplicity (saturated at 3), live count and best
+partner are read and written only here, so no bypass is needed.
+
+The horizon travels through the three stages as a lane of its own behind the
+last single and closes the windows that it has passed in the resolve stage.
+Their credits are given back by the next live single. The horizon is compared
+a clock after it arrives, against the base of that clock.
+
+.. table:: Window registers of pcp_coinc_delay_resolve, per slot
+
+   ============= ==== ======================================================
+   Field         Bits Holds
+   ============= ==== ======================================================
+   open_r        1    The slot holds a window
+   count         4    Live singles paired with the window
+   mult          2    Delayed multiplicity, saturated at 3
+   best_valid    1    A passing live single was seen
+   best_sum      13   Energy sum of the best partner
+   best          8    Sequence number of the best partner
+   ============= ==== ======================================================
 
 Delay-line slots
 ^^^^^^^^^^^^^^^^
@@ -425,45 +486,30 @@ Delay-line slots
 An opener takes a delay-line slot, which holds its crystal, the low 13 bits
 of its start time, its delayed multiplicity and best live partner, and a
 final bit set when the window closes. The final state reaches the slot one
-clock after the close. The slots offer two free slot numbers to the match from
-registers. The next offer is searched in the registered busy mask with the
-two offered slots masked out, and the clock's allocations only pick which
-offers are kept (those not taken first, then the new ones), so no search
-waits on the match.
-
-Stall of lane 1
-^^^^^^^^^^^^^^^
-
-Lane 1 waits for the next clock when any of these holds. Each is taken from
-registers, or from a compare of registered times that does not pass through
-the window compares.
-
-- Lane 0 is a live single at or after the start of the earliest window of
-  each tag (the list head, or the line head when the list is empty). This
-  covers every case in which lane 0 lies in windows of both tags, the only
-  case in which it can lose windows.
-- Lane 0 opens a window (the pool is not zero) and lane 1 lies at or after
-  its start.
-- The second slot offer is missing.
+clock after the close. The slots offer two free slot numbers to the admission
+from registers. The next offer is searched in the registered busy mask with
+the offered slots and those taken in the clock before masked out, and the
+clock's allocations only pick which offers are kept, so no search waits on
+the admission. An allocation is written into its slot a clock after it is
+made.
 
 Closes and the later stages
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The match is the only clock with feedback. A full epoch hold takes a clock of
-its own, in which no lane moves. The horizon is registered, so it closes
-windows a clock after it passes them, and only while nothing waits before the
-stage. A waiting live single closes the windows that it has passed in its own
-clock. The match registers each lane that it takes, with the kept windows and
-the partner fields of the 20 windows it saw. The rank stage puts the kept
-windows in opener order, with their pass bits, energy sums and the delayed
+A full epoch hold takes a clock of its own, in which no lane moves and no
+window of the old tag is loaded. The resolve stage closes every open window
+of the old tag in that clock, after the updates of its own lanes, and the
+old tag's line is emptied. The rank stage puts the kept windows of each
+single in opener order, with their pass bits, energy sums and the delayed
 multiplicity of the single, and hands each time mark its loss counts.
 DELAY_FULL is counted in that stage. The output stage picks the best passing
 opener as the entry is written into the partner buffer. The delayed
 multiplicity and best opener of a live single are final once it leaves the
 output stage, so they travel in its partner buffer entry. ``o_next`` and
 ``o_last_time`` move on with the entries written into the partner buffer, so
-the proven time never runs ahead of it. The arrays of these stages are in
-the storage table of the unit below.
+the proven time never runs ahead of it. While a single or a probe is in the
+compare or resolve stage the unit does not count as idle for the proven
+horizon of the decision.
 
 Enumeration and decision
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -554,13 +600,19 @@ Besides their arrays, the later stages hold the registers below.
    ======================= ================= ================== ==================
    Input queue             pcp_coinc_prompt  8 x 121            968
    Open prompt windows     pcp_coinc_prompt  8 x 109            872
-   Hand-over queue         pcp_coinc         4 x 221            884
+   Hand-over queue         pcp_coinc         4 x 279            1,116
    Ring, single data       pcp_coinc_ring    32 x 29            928
    Ring, narrow state      pcp_coinc_ring    32 x 20            640
-   Delay-line heads        pcp_coinc_delay   2 x 2 x 51         204
-   Delay-line queues       pcp_coinc_delay   2 x 64 x 51        6,528
-   Open delayed windows    pcp_coinc_delay   2 x 10 x 75        1,500
+   Delay-line heads        pcp_coinc_delay   2 x 2 x 71         284
+   Delay-line queues       pcp_coinc_delay   2 x 64 x 71        9,088
+   Open delayed windows    pcp_coinc_delay   2 x 10 x 127       2,540
+                           _compare
+   Window order            pcp_coinc_delay   2 x 2 x 10 x 10    400
+                           _compare
+   Window state            pcp_coinc_delay   2 x 10 x 28        560
+                           _resolve
    Matched windows         pcp_coinc_delay   2 x 10 x 31        620
+                           _resolve
    Ranked energy sums      pcp_coinc_delay   2 x 8 x 13         208
    Delay-line slots        pcp_coinc_delay   80 x 50            4,000
    Partner buffer          pcp_coinc_enum    32 x 230           7,360
@@ -569,17 +621,19 @@ Besides their arrays, the later stages hold the registers below.
    Output queue            pcp_coinc_order   8 x 96             768
    ======================= ================= ================== ==================
 
-The arrays add up to 35,784 bits, against about 20,000 in the plan. The
+The arrays add up to 40,656 bits, against about 20,000 in the plan. The
 two-lane queues (``pcp_coinc_fifo2``) put even and odd entries in two banks
 and cut the entry into slices, so no array passes 4,096 bits and no queue
 read selects among more than 32 entries. The delay-line slots are kept as
 separate arrays of one field each, every one under 4,096 bits, and the
 enumeration and the decision read them in banks of 32. The input, hand-over
-and output queues, the delay-line heads, the matched windows and the ranked
-energy sums are not in the plan. The queues let each stage take its ready
-from a registered count, the heads keep the queue's read out of the match,
-and the matched windows and ranked sums hold each delayed stage's result for
-the next.
+and output queues, the delay-line heads, the window order, the matched
+windows and the ranked energy sums are not in the plan. The queues let each
+stage take its ready from a registered count, the heads keep the queue's read
+out of the admission, the window order lets the resolve stage rank without a
+compare of starts, and the matched windows and ranked sums hold each delayed
+stage's result for the next. An open delayed window keeps its start and end
+whole (48 bits each), so that the compare needs no subtraction.
 
 Beyond the plan, the bits go to the partner buffer and the candidate queue,
 which hold the complete arrival and the complete record that the plan

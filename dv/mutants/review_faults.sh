@@ -12,7 +12,7 @@ mkdir -p "$out"
 status=0
 printf '%-6s %-28s %s\n' id test result
 while IFS=$'\t' read -r id file line old new test fault; do
-  [[ $id =~ ^CR-[0-9]+$ ]] || continue
+  [[ $id =~ ^(CR|DM)-[0-9]+$ ]] || continue
   dir=$out/$id
   mkdir -p "$dir"
   cp -a rtl "$dir/rtl"

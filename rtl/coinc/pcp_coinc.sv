@@ -32,6 +32,7 @@ module pcp_coinc
   localparam int HAND_CW = $clog2(HAND_DEPTH + 1);
 
   pairing_t settings_r[2];
+  logic [DELAY_W:0] span_r[2];
   time_t horizon_r;
 
   // prompt match
@@ -121,6 +122,7 @@ module pcp_coinc
       settings_r[t].delay <= i_tm_settings[t].delay;
       settings_r[t].policy <= i_tm_settings[t].policy;
       settings_r[t].fov_mask <= i_tm_settings[t].fov_mask;
+      span_r[t] <= (DELAY_W + 1)'(settings_r[t].delay) + (DELAY_W + 1)'(settings_r[t].window);
     end
   end
 
@@ -182,16 +184,16 @@ module pcp_coinc
   // the delayed match reads them from the queue.
   // The distance is found from the low GAP_W bits and an equality of the high
   // bits, a step shorter than a full subtraction.
-  function automatic hand_extra_t extra_of(match_t lane, logic [DELAY_W-1:0] delay,
-                                           logic prev_valid, time_t prev_time,
-                                           logic [TIME_W-GAP_W-1:0] prev_up,
-                                           logic [DELAY_W-1:0] prev_delay);
+  function automatic hand_extra_t extra_of(
+      match_t lane, logic [DELAY_W-1:0] delay, logic [DELAY_W:0] span, logic prev_valid,
+      time_t prev_time, logic [TIME_W-GAP_W-1:0] prev_up, logic [DELAY_W-1:0] prev_delay);
     hand_extra_t extra;
     logic [GAP_W:0] low;
     logic [TIME_W-GAP_W-1:0] high;
     high = lane.entry.stamp[TIME_W-1:GAP_W];
     low = {1'b0, lane.entry.stamp[GAP_W-1:0]} - {1'b0, prev_time[GAP_W-1:0]};
     extra.start = START_W'(lane.entry.stamp) + START_W'(delay);
+    extra.finish = START_W'(lane.entry.stamp) + START_W'(span);
     if (prev_valid && ((high == prev_time[TIME_W-1:GAP_W] && !low[GAP_W]) ||
                        (high == prev_up && low[GAP_W])))
       extra.gap = low[GAP_W-1:0];
@@ -208,12 +210,24 @@ module pcp_coinc
     logic [TIME_W-GAP_W-1:0] first_up;
     first_up = match_lanes[0].entry.stamp[TIME_W-1:GAP_W] + 1'b1;
     for (int l = 0; l < LANES; l++) begin
-      after_last = extra_of(match_lanes[l], settings_r[match_lanes[l].entry.tag].delay,
-                            last_live_valid_r, last_live_time_r, last_live_up_r,
-                            last_live_delay_r);
-      after_first = extra_of(match_lanes[l], settings_r[match_lanes[l].entry.tag].delay, 1'b1,
-                             match_lanes[0].entry.stamp, first_up,
-                             settings_r[match_lanes[0].entry.tag].delay);
+      after_last = extra_of(
+        match_lanes[l],
+        settings_r[match_lanes[l].entry.tag].delay,
+        span_r[match_lanes[l].entry.tag],
+        last_live_valid_r,
+        last_live_time_r,
+        last_live_up_r,
+        last_live_delay_r
+      );
+      after_first = extra_of(
+        match_lanes[l],
+        settings_r[match_lanes[l].entry.tag].delay,
+        span_r[match_lanes[l].entry.tag],
+        1'b1,
+        match_lanes[0].entry.stamp,
+        first_up,
+        settings_r[match_lanes[0].entry.tag].delay
+      );
       hand_extra_in[l] = (l == 1 && match_lanes[0].single) ? after_first : after_last;
     end
   end
@@ -414,8 +428,9 @@ module pcp_coinc
   // its way into the ring
   for (genvar j = 0; j <= PROMPT_N; j++) begin : g_close_open
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        holding && !old_clear_r && close[j] && slot_tag[$clog2(SLOT_DEPTH)'(close_seq[j])] == cur_tag
-        |=> !old_clear_r);
+        holding && !old_clear_r && close[j] && slot_tag[$clog2(
+        SLOT_DEPTH
+    )'(close_seq[j])] == cur_tag |=> !old_clear_r);
   end
 
   // the local tag follows the configuration's outside the hand-over

@@ -43,14 +43,18 @@ module pcp_coinc_delay
   opener_t line_in[2][2];
   logic [1:0][1:0] line_pop;
   opener_t line_head[2][2];
+  opener_t line_third[2];
   logic [1:0][1:0] line_ready;
   logic [LINE_CW-1:0] line_count[2];
   logic [1:0] load_count[2];
+  logic [1:0] load_first;
+  logic [1:0] free_count[2];
   logic [1:0][1:0] sweep;
 
   // admission
   logic [GAP_W-1:0] head_offset[2][2];
   time_t base;
+  logic [HIGH_W-1:0] base_up;
   line_id_t free_id[2];
   logic [1:0] free_found;
   logic [1:0] alloc;
@@ -117,10 +121,11 @@ module pcp_coinc_delay
   assign advance = !resolved_valid || rank_ready;
 
   for (genvar t = 0; t < 2; t++) begin : g_line
-    logic [OPENER_W-1:0] data_in[2];
+    logic [OPENER_W-1:0] data_in [2];
     logic [OPENER_W-1:0] data_out[2];
-    assign data_in[0] = line_in[t][0];
-    assign data_in[1] = line_in[t][1];
+    logic [OPENER_W-1:0] third;
+    assign data_in[0]  = line_in[t][0];
+    assign data_in[1]  = line_in[t][1];
     assign line_pop[t] = load_count[t] + {1'b0, sweep[t][0]} + {1'b0, sweep[t][1]};
     pcp_coinc_delay_line #(
         .WIDTH(OPENER_W),
@@ -134,10 +139,12 @@ module pcp_coinc_delay
         .i_pop_count(line_pop[t]),
         .o_data     (data_out),
         .o_valid    (line_ready[t]),
+        .o_third    (third),
         .o_count    (line_count[t])
     );
     assign line_head[t][0] = opener_t'(data_out[0]);
     assign line_head[t][1] = opener_t'(data_out[1]);
+    assign line_third[t]   = opener_t'(third);
   end
 
   pcp_coinc_delay_admit #(
@@ -156,13 +163,17 @@ module pcp_coinc_delay
       .i_advance      (advance),
       .i_head         (line_head),
       .i_head_valid   (line_ready),
+      .i_third        (line_third),
       .i_line_count   (line_count),
-      .i_load_count   (load_count),
+      .i_free_count   (free_count),
+      .o_load_count   (load_count),
+      .o_load_first   (load_first),
       .o_sweep        (sweep),
       .o_push         (line_push),
       .o_push_data    (line_in),
       .o_head_offset  (head_offset),
       .o_base         (base),
+      .o_base_up      (base_up),
       .i_list_open    ({open[1] != '0, open[0] != '0}),
       .i_free_id      (free_id),
       .i_free_found   (free_found),
@@ -194,8 +205,11 @@ module pcp_coinc_delay
       .i_head_valid (line_ready),
       .i_head_offset(head_offset),
       .i_base       (base),
+      .i_base_up    (base_up),
       .i_open       (open),
-      .o_load_count (load_count),
+      .o_free_count (free_count),
+      .i_load_count (load_count),
+      .i_load_first (load_first),
       .o_load       (load),
       .o_window     (window),
       .o_older      (older),

@@ -2,38 +2,49 @@ module pcp_coinc_delay_compare
   import pcp_pkg::*;
   import pcp_coinc_pkg::*;
 (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    input  pairing_t                                     i_settings  [    2],
-    input  logic                                         i_advance,
-    input  logic         [          1:0]                 i_close_all,
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  pairing_t                                      i_settings   [    2],
+    input  logic                                          i_advance,
+    input  logic         [       1:0]                     i_close_all,
     // from the admission
-    input  delay_lane_t                                  i_lanes     [LANES],
-    input  delay_group_t                                 i_group,
-    input  opener_t                                      i_head      [    2] [2],
-    input  logic         [          1:0][           1:0] i_head_valid,
-    input  logic         [    GAP_W-1:0]                 i_head_offset[    2] [2],
-    input  time_t                                        i_base,
+    input  delay_lane_t                                   i_lanes      [LANES],
+    input  delay_group_t                                  i_group,
+    input  opener_t                                       i_head       [    2][   2],
+    input  logic         [       1:0][     1:0]           i_head_valid,
+    input  logic         [ GAP_W-1:0]                     i_head_offset[    2][   2],
+    input  time_t                                         i_base,
+    input  logic         [HIGH_W-1:0]                     i_base_up,
     // windows open in the slots, from the resolve stage
-    input  logic         [          1:0][      LOOK-1:0] i_open,
-    output logic         [          1:0]                 o_load_count[    2],
-    output logic         [          1:0][      LOOK-1:0] o_load,
+    input  logic         [       1:0][LOOK-1:0]           i_open,
+    output logic         [       1:0]                     o_free_count [    2],
+    input  logic         [       1:0]                     i_load_count [    2],
+    input  logic         [       1:0]                     i_load_first,
+    output logic         [       1:0][LOOK-1:0]           o_load,
     // the windows in their slots, with their start order
-    output partner_t                                     o_window    [    2] [LOOK],
-    output logic         [          1:0][LOOK-1:0][LOOK-1:0] o_older,
-    output logic         [          1:0][LOOK-1:0][LOOK-1:0] o_cross,
+    output partner_t                                      o_window     [    2][LOOK],
+    output logic         [       1:0][LOOK-1:0][LOOK-1:0] o_older,
+    output logic         [       1:0][LOOK-1:0][LOOK-1:0] o_cross,
     // to the resolve stage
-    output delay_lane_t                                  o_lanes     [LANES],
-    output delay_group_t                                 o_group,
-    output logic         [    LANES-1:0][1:0][LOOK-1:0]  o_covered,
-    output logic         [    LANES-1:0][1:0][LOOK-1:0]  o_passed,
-    output logic         [    LANES-1:0][1:0][LOOK-1:0]  o_pass,
-    output sum_t                                         o_sum       [LANES] [2][LOOK]
+    output delay_lane_t                                   o_lanes      [LANES],
+    output delay_group_t                                  o_group,
+    output logic         [ LANES-1:0][     1:0][LOOK-1:0] o_covered,
+    output logic         [ LANES-1:0][     1:0][LOOK-1:0] o_passed,
+    output logic         [ LANES-1:0][     1:0][LOOK-1:0] o_pass,
+    output sum_t                                          o_sum        [LANES][   2][LOOK]
 );
 
   localparam int SLOT_W = $clog2(LOOK);
 
-  time_t start_r[2][LOOK];
+  // each window's start and end split at START_W, for compares without a
+  // subtraction
+  typedef struct packed {
+    logic [HIGH_W-1:0] high;
+    start_t            low;
+  } point_t;
+
+  point_t start_r[2][LOOK];
+  point_t finish_r[2][LOOK];
   partner_t window_r[2][LOOK];
   logic [1:0][LOOK-1:0][LOOK-1:0] older_r;
   logic [1:0][LOOK-1:0][LOOK-1:0] cross_r;
@@ -45,16 +56,28 @@ module pcp_coinc_delay_compare
     return (!diff[START_W-1] && diff != '0) || (diff == '0 && seq_before(seq_a, seq_b));
   endfunction
 
-  // Loads from the line heads into the first two free slots. A slot closed in
-  // the resolve stage is free from the next clock, after its last update.
+  // Loads from the line heads into the first two free slots, as the admission
+  // chooses them. A slot closed in the resolve stage is free from the next
+  // clock, after its last update.
   logic [SLOT_W-1:0] free_slot[2][2];
-  time_t head_start[2][2];
+  opener_t loaded[2][2];
+  point_t head_start[2][2];
+  point_t head_finish[2][2];
+
+  // A head lies less than 2^(START_W - 2) after the base, so its high part is
+  // the base's or one more.
+  function automatic point_t place_point(start_t low, time_t base, logic [HIGH_W-1:0] base_up);
+    point_t point;
+    logic   carry;
+    carry = base[START_W-1:START_W-2] == 2'b11 && low[START_W-1:START_W-2] == 2'b00;
+    point.low = low;
+    point.high = carry ? base_up : base[TIME_W-1:START_W];
+    return point;
+  endfunction
 
   always_comb begin
     for (int t = 0; t < 2; t++) begin
       logic [1:0] found;
-      logic [1:0] free_count;
-      logic [1:0] head_count;
       found = '0;
       free_slot[t] = '{default: '0};
       for (int i = LOOK - 1; i >= 0; i--) begin
@@ -64,15 +87,15 @@ module pcp_coinc_delay_compare
           found = {found[0], 1'b1};
         end
       end
-      free_count = {1'b0, found[0]} + {1'b0, found[1]};
-      head_count = {1'b0, i_head_valid[t][0]} + {1'b0, i_head_valid[t][1]};
-      if (i_close_all[t]) o_load_count[t] = '0;
-      else if (free_count < head_count) o_load_count[t] = free_count;
-      else o_load_count[t] = head_count;
+      o_free_count[t] = {1'b0, found[0]} + {1'b0, found[1]};
       o_load[t] = '0;
       for (int h = 0; h < 2; h++) begin
-        if (2'(h) < o_load_count[t]) o_load[t][free_slot[t][h]] = 1'b1;
-        head_start[t][h] = time_add(i_base, TIME_W'(i_head_offset[t][h]));
+        if (2'(h) < i_load_count[t]) o_load[t][free_slot[t][h]] = 1'b1;
+      end
+      for (int h = 0; h < 2; h++) begin
+        loaded[t][h] = i_head[t][i_load_first[t]?1 : h];
+        head_start[t][h] = place_point(loaded[t][h].start, i_base, i_base_up);
+        head_finish[t][h] = place_point(loaded[t][h].finish, i_base, i_base_up);
       end
     end
   end
@@ -85,9 +108,8 @@ module pcp_coinc_delay_compare
     for (int t = 0; t < 2; t++) begin
       for (int h = 0; h < 2; h++) begin
         for (int j = 0; j < LOOK; j++) begin
-          other_before[t][h][j] = ranks_before(
-              start_r[1-t][j][START_W-1:0], window_r[1-t][j].seq,
-              i_head[t][h].start, i_head[t][h].partner.seq);
+          other_before[t][h][j] = ranks_before(start_r[1-t][j].low, window_r[1-t][j].seq,
+                                               loaded[t][h].start, loaded[t][h].partner.seq);
         end
       end
     end
@@ -95,8 +117,11 @@ module pcp_coinc_delay_compare
     for (int h0 = 0; h0 < 2; h0++) begin
       for (int h1 = 0; h1 < 2; h1++) begin
         head_before[h0][h1] = ranks_before(
-            i_head[1][h1].start, i_head[1][h1].partner.seq,
-            i_head[0][h0].start, i_head[0][h0].partner.seq);
+          loaded[1][h1].start,
+          loaded[1][h1].partner.seq,
+          loaded[0][h0].start,
+          loaded[0][h0].partner.seq
+        );
       end
     end
   end
@@ -104,9 +129,10 @@ module pcp_coinc_delay_compare
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < 2; t++) begin
       for (int h = 0; h < 2; h++) begin
-        if (2'(h) < o_load_count[t]) begin
+        if (2'(h) < i_load_count[t]) begin
           start_r[t][free_slot[t][h]]  <= head_start[t][h];
-          window_r[t][free_slot[t][h]] <= i_head[t][h].partner;
+          finish_r[t][free_slot[t][h]] <= head_finish[t][h];
+          window_r[t][free_slot[t][h]] <= loaded[t][h].partner;
         end
       end
     end
@@ -121,12 +147,12 @@ module pcp_coinc_delay_compare
     end else begin
       for (int t = 0; t < 2; t++) begin
         for (int h = 0; h < 2; h++) begin
-          if (2'(h) < o_load_count[t]) begin
+          if (2'(h) < i_load_count[t]) begin
             for (int j = 0; j < LOOK; j++) older_r[t][j][free_slot[t][h]] <= 1'b0;
           end
         end
         for (int h = 0; h < 2; h++) begin
-          if (2'(h) < o_load_count[t]) begin
+          if (2'(h) < i_load_count[t]) begin
             for (int j = 0; j < LOOK; j++) begin
               older_r[t][free_slot[t][h]][j] <= i_open[t][j] ||
                   (h == 1 && SLOT_W'(j) == free_slot[t][0]);
@@ -138,7 +164,7 @@ module pcp_coinc_delay_compare
       end
       for (int h0 = 0; h0 < 2; h0++) begin
         for (int h1 = 0; h1 < 2; h1++) begin
-          if (2'(h0) < o_load_count[0] && 2'(h1) < o_load_count[1]) begin
+          if (2'(h0) < i_load_count[0] && 2'(h1) < i_load_count[1]) begin
             cross_r[0][free_slot[0][h0]][free_slot[1][h1]] <= head_before[h0][h1];
             cross_r[1][free_slot[1][h1]][free_slot[0][h0]] <= !head_before[h0][h1];
           end
@@ -159,19 +185,38 @@ module pcp_coinc_delay_compare
 
   logic [LANES-1:0] lane_valid;
 
+  // A lane at or after a point: the high parts equal and the low ones in order,
+  // or the lane's high part one more. Nothing in a list starts more than
+  // 2^START_W after a lane, so any other high part lies far before it.
+  function automatic logic at_or_after(time_t stamp, logic [HIGH_W-1:0] stamp_up, point_t point);
+    logic [HIGH_W-1:0] high;
+    high = stamp[TIME_W-1:START_W];
+    if (high == point.high) return at_least(63'(stamp[START_W-1:0]), 63'(point.low));
+    if (stamp_up == point.high) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic logic after(time_t stamp, logic [HIGH_W-1:0] stamp_up, point_t point);
+    logic [HIGH_W-1:0] high;
+    high = stamp[TIME_W-1:START_W];
+    if (high == point.high) return !at_least(63'(point.low), 63'(stamp[START_W-1:0]));
+    if (stamp_up == point.high) return 1'b0;
+    return 1'b1;
+  endfunction
+
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       lane_valid[l] = i_lanes[l].kind != LANE_NONE;
       for (int t = 0; t < 2; t++) begin
         for (int i = 0; i < LOOK; i++) begin
-          time_t diff;
-          logic  beyond;
-          diff = time_sub(i_lanes[l].entry.stamp, start_r[t][i]);
-          beyond = (diff[TIME_W-2:WINDOW_W] != '0) ||
-              above(16'(diff[WINDOW_W-1:0]), 16'(i_settings[t].window));
-          covered[l][t][i] = lane_valid[l] && i_open[t][i] && !diff[TIME_W-1] && !beyond;
-          passed[l][t][i] = lane_valid[l] && i_open[t][i] && !diff[TIME_W-1] && beyond;
-          pass[l][t][i] = pass_bit(i_settings[t].fov_mask, window_r[t][i].sector, i_lanes[l].sector);
+          logic begun;
+          logic beyond;
+          begun = at_or_after(i_lanes[l].entry.stamp, i_lanes[l].up, start_r[t][i]);
+          beyond = after(i_lanes[l].entry.stamp, i_lanes[l].up, finish_r[t][i]);
+          covered[l][t][i] = lane_valid[l] && i_open[t][i] && begun && !beyond;
+          passed[l][t][i] = lane_valid[l] && i_open[t][i] && beyond;
+          pass[l][t][i] =
+              pass_bit(i_settings[t].fov_mask, window_r[t][i].sector, i_lanes[l].sector);
           sum[l][t][i] = energy_sum(window_r[t][i].energy, i_lanes[l].energy);
         end
       end
@@ -208,9 +253,13 @@ module pcp_coinc_delay_compare
   // single, so the oldest window still in a line starts after it.
   for (genvar l = 0; l < LANES; l++) begin : g_loaded_check
     for (genvar t = 0; t < 2; t++) begin : g_tag
+      point_t oldest;
+      assign oldest = place_point(i_head[t][0].start, i_base, i_base_up);
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           i_lanes[l].kind == LANE_LIVE && i_head_valid[t][0] |->
-          stamp_before(i_lanes[l].entry.stamp, head_start[t][0]));
+          stamp_before(
+          i_lanes[l].entry.stamp, {oldest.high, oldest.low}
+      ));
     end
   end
 `endif

@@ -13,6 +13,7 @@ module pcp_coinc_delay_line
     input  logic [      1:0] i_pop_count,
     output logic [WIDTH-1:0] o_data     [2],
     output logic [      1:0] o_valid,
+    output logic [WIDTH-1:0] o_third,
     output logic [   CW-1:0] o_count
 );
 
@@ -74,13 +75,13 @@ module pcp_coinc_delay_line
       end
     end
 
-    tail_pop = {1'b0, taken[2]} + {1'b0, taken[3]};
+    tail_pop  = {1'b0, taken[2]} + {1'b0, taken[3]};
     tail_push = '0;
-    tail_in = i_data;
+    tail_in   = i_data;
     if (present[4] && !taken[4]) begin
       tail_push = i_push;
     end else if (present[5] && !taken[5]) begin
-      tail_push = 2'b01;
+      tail_push  = 2'b01;
       tail_in[0] = i_data[1];
     end
   end
@@ -100,6 +101,7 @@ module pcp_coinc_delay_line
   end
 
   assign o_data  = head_r;
+  assign o_third = tail_out[0];
   assign o_valid = head_valid_r;
   assign o_count = count_r;
 

@@ -2,35 +2,35 @@ module pcp_coinc_delay_rank
   import pcp_pkg::*;
   import pcp_coinc_pkg::*;
 (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  pairing_t                             i_settings   [    2],
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  pairing_t                       i_settings   [    2],
     // from the match
-    input  logic                                 i_valid,
-    output logic                                 o_ready,
-    input  entry_t                               i_entries    [LANES],
-    input  logic     [     LANES-1:0]            i_single,
-    input  logic     [     LANES-1:0]            i_token,
-    input  logic     [     LANES-1:0]            i_dropped,
-    input  logic     [     LANES-1:0][     3:0]  i_delay_full,
-    input  logic     [           1:0][LOOK-1:0]  i_kept       [LANES],
-    input  sector_t                              i_sector     [LANES],
-    input  energy_t                              i_energy     [LANES],
-    input  partner_t                             i_windows    [    2][LOOK],
-    input  seq_t                                 i_next,
-    input  logic                                 i_last,
-    input  time_t                                i_time,
+    input  logic                           i_valid,
+    output logic                           o_ready,
+    input  entry_t                         i_entries    [LANES],
+    input  logic     [LANES-1:0]           i_single,
+    input  logic     [LANES-1:0]           i_token,
+    input  logic     [LANES-1:0]           i_dropped,
+    input  logic     [LANES-1:0][     3:0] i_delay_full,
+    input  logic     [      1:0][LOOK-1:0] i_kept       [LANES],
+    input  sector_t                        i_sector     [LANES],
+    input  energy_t                        i_energy     [LANES],
+    input  partner_t                       i_windows    [    2][    LOOK],
+    input  seq_t                           i_next,
+    input  logic                           i_last,
+    input  time_t                          i_time,
     // to the output stage
-    input  logic                                 i_drain,
-    output logic                                 o_valid,
-    output entry_t                               o_entries    [LANES],
-    output sum_t                                 o_sums       [LANES][OPEN_MAX],
-    output logic     [     LANES-1:0]            o_entry_valid,
-    output logic     [     LANES-1:0]            o_single,
-    output seq_t                                 o_next,
-    output logic                                 o_last,
-    output time_t                                o_time,
-    output logic     [           3:0]            o_delay_full
+    input  logic                           i_drain,
+    output logic                           o_valid,
+    output entry_t                         o_entries    [LANES],
+    output sum_t                           o_sums       [LANES][OPEN_MAX],
+    output logic     [LANES-1:0]           o_entry_valid,
+    output logic     [LANES-1:0]           o_single,
+    output seq_t                           o_next,
+    output logic                           o_last,
+    output time_t                          o_time,
+    output logic     [      3:0]           o_delay_full
 );
 
   logic move;
@@ -166,9 +166,11 @@ module pcp_coinc_delay_rank
 
   // a live single keeps at most OPEN_MAX windows, and tokens keep none
   for (genvar l = 0; l < LANES; l++) begin : g_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_valid |-> ones(16'(i_kept[l][0])) + ones(16'(i_kept[l][1])) <= 5'(OPEN_MAX) &&
-        (i_single[l] || i_kept[l] == '0));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ones(
+        16'(i_kept[l][0])
+    ) + ones(
+        16'(i_kept[l][1])
+    ) <= 5'(OPEN_MAX) && (i_single[l] || i_kept[l] == '0));
   end
 `endif
 

@@ -4,49 +4,49 @@ module pcp_coinc_delay_resolve
 #(
     parameter int unsigned LINE_CW = 7
 ) (
-    input  logic                                             i_clk,
-    input  logic                                             i_rst_n,
-    input  logic                                             i_advance,
-    input  logic         [            1:0]                   i_close_all,
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
+    input  logic                                            i_advance,
+    input  logic         [         1:0]                     i_close_all,
     // from the compare stage
-    input  delay_lane_t                                      i_lanes       [LANES],
-    input  delay_group_t                                     i_group,
-    input  logic         [      LANES-1:0][1:0][LOOK-1:0]    i_covered,
-    input  logic         [      LANES-1:0][1:0][LOOK-1:0]    i_passed,
-    input  logic         [      LANES-1:0][1:0][LOOK-1:0]    i_pass,
-    input  sum_t                                             i_sum         [LANES][2][LOOK],
-    input  partner_t                                         i_window      [    2][LOOK],
-    input  logic         [            1:0][LOOK-1:0][LOOK-1:0] i_older,
-    input  logic         [            1:0][LOOK-1:0][LOOK-1:0] i_cross,
-    input  logic         [            1:0][      LOOK-1:0]   i_load,
-    input  logic         [    LINE_CW-1:0]                   i_line_count  [    2],
-    input  seq_t                                             i_release,
-    output logic         [            1:0][      LOOK-1:0]   o_open,
+    input  delay_lane_t                                     i_lanes       [LANES],
+    input  delay_group_t                                    i_group,
+    input  logic         [   LANES-1:0][     1:0][LOOK-1:0] i_covered,
+    input  logic         [   LANES-1:0][     1:0][LOOK-1:0] i_passed,
+    input  logic         [   LANES-1:0][     1:0][LOOK-1:0] i_pass,
+    input  sum_t                                            i_sum         [LANES][   2][LOOK],
+    input  partner_t                                        i_window      [    2][LOOK],
+    input  logic         [         1:0][LOOK-1:0][LOOK-1:0] i_older,
+    input  logic         [         1:0][LOOK-1:0][LOOK-1:0] i_cross,
+    input  logic         [         1:0][LOOK-1:0]           i_load,
+    input  logic         [ LINE_CW-1:0]                     i_line_count  [    2],
+    input  seq_t                                            i_release,
+    output logic         [         1:0][LOOK-1:0]           o_open,
     // credits
-    output logic         [   CREDIT_W-1:0]                   o_return      [    2],
-    output logic         [    PLACE_W-1:0]                   o_return_place[    2],
-    output logic         [   CREDIT_W-1:0]                   o_hold_return,
-    output logic         [   CREDIT_W-1:0]                   o_orphan,
+    output logic         [CREDIT_W-1:0]                     o_return      [    2],
+    output logic         [ PLACE_W-1:0]                     o_return_place[    2],
+    output logic         [CREDIT_W-1:0]                     o_hold_return,
+    output logic         [CREDIT_W-1:0]                     o_orphan,
     // final state to the delay-line slots
-    output logic         [            1:0][      LOOK-1:0]   o_close,
-    output line_close_t                                      o_close_state [    2][LOOK],
-    output logic         [            1:0]                   o_close_all,
-    output seq_t                                             o_release,
-    output logic         [   CREDIT_W-1:0]                   o_closed_count,
+    output logic         [         1:0][LOOK-1:0]           o_close,
+    output line_close_t                                     o_close_state [    2][LOOK],
+    output logic         [         1:0]                     o_close_all,
+    output seq_t                                            o_release,
+    output logic         [CREDIT_W-1:0]                     o_closed_count,
     // to the rank stage
-    output logic                                             o_valid,
-    output entry_t                                           o_entries     [LANES],
-    output logic         [      LANES-1:0]                   o_single,
-    output logic         [      LANES-1:0]                   o_token,
-    output logic         [      LANES-1:0]                   o_dropped,
-    output logic         [      LANES-1:0][           3:0]   o_delay_full,
-    output logic         [            1:0][      LOOK-1:0]   o_kept        [LANES],
-    output sector_t                                          o_sector      [LANES],
-    output energy_t                                          o_energy      [LANES],
-    output partner_t                                         o_windows     [    2][LOOK],
-    output seq_t                                             o_next,
-    output logic                                             o_last,
-    output time_t                                            o_time
+    output logic                                            o_valid,
+    output entry_t                                          o_entries     [LANES],
+    output logic         [   LANES-1:0]                     o_single,
+    output logic         [   LANES-1:0]                     o_token,
+    output logic         [   LANES-1:0]                     o_dropped,
+    output logic         [   LANES-1:0][     3:0]           o_delay_full,
+    output logic         [         1:0][LOOK-1:0]           o_kept        [LANES],
+    output sector_t                                         o_sector      [LANES],
+    output energy_t                                         o_energy      [LANES],
+    output partner_t                                        o_windows     [    2][LOOK],
+    output seq_t                                            o_next,
+    output logic                                            o_last,
+    output time_t                                           o_time
 );
 
   logic [1:0][LOOK-1:0] open_r;
@@ -56,15 +56,16 @@ module pcp_coinc_delay_resolve
   // what each lane does here
   logic [LANES-1:0] live;
   logic [LANES-1:0] closer;
-  logic horizon;
+  logic [LANES-1:0] horizon;
   logic [LANES-1:0] takes_orphan;
 
   always_comb begin
+    // the stall gates the results at the end, off the window paths
     for (int l = 0; l < LANES; l++) begin
-      live[l] = i_advance && i_lanes[l].kind == LANE_LIVE;
-      closer[l] = i_advance && (i_lanes[l].kind == LANE_LIVE || i_lanes[l].kind == LANE_PROBE);
+      live[l] = i_lanes[l].kind == LANE_LIVE;
+      closer[l] = i_lanes[l].kind == LANE_LIVE || i_lanes[l].kind == LANE_PROBE;
+      horizon[l] = i_lanes[l].kind == LANE_HORIZON;
     end
-    horizon = i_advance && i_lanes[0].kind == LANE_HORIZON;
     takes_orphan[0] = closer[0];
     takes_orphan[1] = closer[1] && !closer[0];
   end
@@ -85,10 +86,22 @@ module pcp_coinc_delay_resolve
   logic [1:0][LOOK-1:0] closed_hold;
   logic [1:0][LOOK-1:0] closing;
 
+  // The horizon closes the windows it has passed before any lane of its
+  // clock is applied. It never shares a clock with a lane, because it follows
+  // the last one.
   always_comb begin
     for (int t = 0; t < 2; t++) begin
       for (int i = 0; i < LOOK; i++) begin
-        covered0[t][i] = open_r[t][i] && live[0] && i_covered[0][t][i];
+        closed_horizon[t][i] = open_r[t][i] &&
+            ((horizon[0] && i_passed[0][t][i]) || (horizon[1] && i_passed[1][t][i]));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < 2; t++) begin
+      for (int i = 0; i < LOOK; i++) begin
+        covered0[t][i]  = open_r[t][i] && live[0] && i_covered[0][t][i] && !closed_horizon[t][i];
         eligible0[t][i] = covered0[t][i] && state_r[t][i].count != 4'(OPEN_MAX);
       end
     end
@@ -99,17 +112,18 @@ module pcp_coinc_delay_resolve
         ahead = ones(16'(eligible0[t] & i_older[t][i])) + ones(16'(eligible0[1-t] & i_cross[t][i]));
         keep0[t][i] = eligible0[t][i] && ahead < 5'(OPEN_MAX);
         lost0[t][i] = covered0[t][i] && !keep0[t][i];
-        covered1[t][i] = open_r[t][i] && live[1] && i_covered[1][t][i] && !lost0[t][i];
+        covered1[t][i] = open_r[t][i] && live[1] && i_covered[1][t][i] && !lost0[t][i] &&
+            !closed_horizon[t][i];
         full1 = state_r[t][i].count + 4'(keep0[t][i]) == 4'(OPEN_MAX);
         keep1[t][i] = covered1[t][i] && !full1;
         lost1[t][i] = covered1[t][i] && full1;
-        closed0[t][i] = lost0[t][i] || (open_r[t][i] && closer[0] && i_passed[0][t][i]);
-        closed1[t][i] = !closed0[t][i] &&
-            (lost1[t][i] || (open_r[t][i] && closer[1] && i_passed[1][t][i]));
-        closed_horizon[t][i] = open_r[t][i] && horizon && i_passed[0][t][i];
-        closed_hold[t][i] = i_close_all[t] && open_r[t][i] && !closed0[t][i] &&
-            !closed1[t][i] && !closed_horizon[t][i];
-        closing[t][i] = closed0[t][i] || closed1[t][i] || closed_horizon[t][i] ||
+        closed0[t][i] = lost0[t][i] ||
+            (open_r[t][i] && closer[0] && i_passed[0][t][i] && !closed_horizon[t][i]);
+        closed1[t][i] = !closed0[t][i] && (lost1[t][i] ||
+            (open_r[t][i] && closer[1] && i_passed[1][t][i] && !closed_horizon[t][i]));
+        closed_hold[t][i] = i_close_all[t] && open_r[t][i] &&
+            (!i_advance || (!closed0[t][i] && !closed1[t][i] && !closed_horizon[t][i]));
+        closing[t][i] = (i_advance && (closed0[t][i] || closed1[t][i] || closed_horizon[t][i])) ||
             closed_hold[t][i];
       end
     end
@@ -146,6 +160,7 @@ module pcp_coinc_delay_resolve
           state.score.best_sum = i_sum[0][t][i];
           state.score.best = i_lanes[0].entry.seq;
         end
+        if (!i_advance) state = state_r[t][i];
         if (i_load[t][i]) state = '0;
         state_nxt[t][i] = state;
       end
@@ -166,15 +181,16 @@ module pcp_coinc_delay_resolve
     closed_count[1] = CREDIT_W'(ones(16'(closed1[0]))) + CREDIT_W'(ones(16'(closed1[1])));
     for (int l = 0; l < LANES; l++) begin
       returned[l] = '0;
-      if (closer[l]) returned[l] = closed_count[l] + CREDIT_W'(i_lanes[l].swept) +
+      if (closer[l])
+        returned[l] = closed_count[l] + CREDIT_W'(i_lanes[l].swept) +
           (takes_orphan[l] ? orphan_r : '0);
+      if (!i_advance) returned[l] = '0;
     end
-    orphan_nxt = orphan_r;
-    if (takes_orphan != '0) orphan_nxt = '0;
-    if (horizon) begin
-      orphan_nxt = orphan_r + CREDIT_W'(ones(16'(closed_horizon[0]))) +
-          CREDIT_W'(ones(16'(closed_horizon[1]))) + CREDIT_W'(i_lanes[0].swept);
-    end
+    orphan_nxt = (takes_orphan != '0) ? '0 : orphan_r;
+    orphan_nxt = orphan_nxt + CREDIT_W'(ones(16'(closed_horizon[0]))) +
+        CREDIT_W'(ones(16'(closed_horizon[1])));
+    if (horizon[0]) orphan_nxt = orphan_nxt + CREDIT_W'(i_lanes[0].swept);
+    if (!i_advance) orphan_nxt = orphan_r;
     hold_count = CREDIT_W'(ones(16'(closed_hold[0]))) + CREDIT_W'(ones(16'(closed_hold[1])));
     for (int t = 0; t < 2; t++) begin
       if (i_close_all[t]) hold_count = hold_count + CREDIT_W'(i_line_count[t]);
@@ -207,7 +223,7 @@ module pcp_coinc_delay_resolve
 
   // a closed window's final state reaches its delay-line slot a clock later
   always_ff @(posedge i_clk) begin
-    state_r <= state_nxt;
+    state_r   <= state_nxt;
     o_release <= i_release;
     for (int t = 0; t < 2; t++) begin
       for (int i = 0; i < LOOK; i++) begin
@@ -240,18 +256,24 @@ module pcp_coinc_delay_resolve
     if (i_advance) begin
       for (int l = 0; l < LANES; l++) begin
         o_entries[l] <= i_lanes[l].entry;
-        o_single[l] <= i_lanes[l].kind == LANE_LIVE;
-        o_token[l] <= i_lanes[l].kind == LANE_TOKEN;
+        o_single[l]  <= i_lanes[l].kind == LANE_LIVE;
+        o_token[l]   <= i_lanes[l].kind == LANE_TOKEN;
         o_dropped[l] <= i_lanes[l].kind == LANE_DROPPED;
-        o_sector[l] <= i_lanes[l].sector;
-        o_energy[l] <= i_lanes[l].energy;
+        o_sector[l]  <= i_lanes[l].sector;
+        o_energy[l]  <= i_lanes[l].energy;
       end
       o_kept[0] <= keep0;
       o_kept[1] <= keep1;
-      o_delay_full[0] <= 4'(i_lanes[0].kind == LANE_LIVE && i_lanes[0].refused) +
-          4'(ones(16'(lost0[0])) + ones(16'(lost0[1])));
-      o_delay_full[1] <= 4'(i_lanes[1].kind == LANE_LIVE && i_lanes[1].refused) +
-          4'(ones(16'(lost1[0])) + ones(16'(lost1[1])));
+      o_delay_full[0] <= 4'(i_lanes[0].kind == LANE_LIVE && i_lanes[0].refused) + 4'(ones(
+          16'(lost0[0])
+      ) + ones(
+          16'(lost0[1])
+      ));
+      o_delay_full[1] <= 4'(i_lanes[1].kind == LANE_LIVE && i_lanes[1].refused) + 4'(ones(
+          16'(lost1[0])
+      ) + ones(
+          16'(lost1[1])
+      ));
       o_windows <= i_window;
       o_next <= i_group.next;
       o_last <= i_group.last;
@@ -265,14 +287,22 @@ module pcp_coinc_delay_resolve
     for (genvar t = 0; t < 2; t++) begin : g_tag
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           i_advance && i_lanes[l].kind == LANE_LIVE |->
-          ones(16'(open_r[t] & i_covered[l][t])) <= 5'(OPEN_MAX));
+          ones(
+          16'(open_r[t] & i_covered[l][t])
+      ) <= 5'(OPEN_MAX));
     end
   end
 
   // a lane keeps at most OPEN_MAX windows, and lane 1 never needs the rank
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ones(16'(keep0[0])) + ones(16'(keep0[1])) <= 5'(OPEN_MAX) &&
-      ones(16'(covered1[0] & ~lost1[0])) + ones(16'(covered1[1] & ~lost1[1])) <= 5'(OPEN_MAX));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ones(
+      16'(keep0[0])
+  ) + ones(
+      16'(keep0[1])
+  ) <= 5'(OPEN_MAX) && ones(
+      16'(covered1[0] & ~lost1[0])
+  ) + ones(
+      16'(covered1[1] & ~lost1[1])
+  ) <= 5'(OPEN_MAX));
 
   // no slot is loaded while this stage can still update it
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_load & open_r) == '0);
@@ -291,8 +321,11 @@ module pcp_coinc_delay_resolve
 
   // a lane's losses fit its count
   for (genvar l = 0; l < LANES; l++) begin : g_lost
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        ones(16'(l == 0 ? lost0[0] : lost1[0])) + ones(16'(l == 0 ? lost0[1] : lost1[1])) <= 5'd14);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ones(
+        16'(l == 0 ? lost0[0] : lost1[0])
+    ) + ones(
+        16'(l == 0 ? lost0[1] : lost1[1])
+    ) <= 5'd14);
   end
 `endif
 

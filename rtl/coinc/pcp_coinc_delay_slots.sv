@@ -63,7 +63,7 @@ module pcp_coinc_delay_slots
       if (offer_r[k]) rest[offer_id_r[k]] = 1'b0;
       if (alloc_r[k]) rest[alloc_id_r[k]] = 1'b0;
     end
-    low_valid = rest;
+    low_valid  = rest;
     high_valid = rest;
     for (int s = 0; s < SEARCH_W; s++) begin
       low_id[s]  = '0;

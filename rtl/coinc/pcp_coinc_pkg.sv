@@ -20,7 +20,7 @@ package pcp_coinc_pkg;
   localparam int CREDIT_W = 8;
   // open prompt windows and the other lane
   localparam int PROMPT_N = OPEN_MAX + 1;
-  // window slots of one tag's list of open delayed windows
+  // window slots of each tag's list of open delayed windows
   localparam int LOOK = OPEN_MAX + 2;
   // Low bits of a delayed window's start. A window in a line starts after the
   // last admitted live single and at most DELAY_MAX after it.
@@ -30,6 +30,7 @@ package pcp_coinc_pkg;
   // a returned credit can be taken this many places after the single that closed its window
   localparam int RETURN_PLACES = 6;
   localparam int PLACE_W = 3;
+  localparam int HIGH_W = TIME_W - START_W;
   localparam int BODY_W = 2 * CRYSTAL_W + TOF_W;
   // the widest select of one stage; the delay-line slots are read in banks of this size
   localparam int BANK_SLOTS = 32;
@@ -130,9 +131,10 @@ package pcp_coinc_pkg;
     energy_t  energy;
   } partner_t;
 
-  // an opener in its tag's line
+  // an opener in its tag's line, with the low bits of its window's start and end
   typedef struct packed {
     start_t   start;
+    start_t   finish;
     partner_t partner;
   } opener_t;
 
@@ -184,6 +186,7 @@ package pcp_coinc_pkg;
   // what the hand-over queue adds to an entry as it is written
   typedef struct packed {
     start_t           start;
+    start_t           finish;
     logic [GAP_W-1:0] gap;
     logic             reach;
   } hand_extra_t;
@@ -202,6 +205,7 @@ package pcp_coinc_pkg;
   typedef struct packed {
     lane_kind_e         kind;
     entry_t             entry;
+    logic [HIGH_W-1:0]  up;
     sector_t            sector;
     energy_t            energy;
     logic [PLACE_W-1:0] place;
@@ -379,6 +383,14 @@ package pcp_coinc_pkg;
 
 
 
+
+  // a at or after b, for two low parts of times that lie less than 2^(START_W - 2)
+  // after a base whose top two low bits plus one are up
+  function automatic logic near_at_least(start_t a, start_t b, logic [1:0] up);
+    if (a[START_W-1:START_W-2] == b[START_W-1:START_W-2])
+      return at_least(63'(a[START_W-3:0]), 63'(b[START_W-3:0]));
+    return a[START_W-1:START_W-2] == up;
+  endfunction
 
   function automatic start_t start_sub(start_t a, start_t b);
     return START_W'(time_sub(TIME_W'(a), TIME_W'(b)));
