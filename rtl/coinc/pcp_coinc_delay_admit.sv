@@ -355,13 +355,23 @@ module pcp_coinc_delay_admit
   // lanes only select among them.
   always_comb begin
     logic [CREDIT_W-1:0] sum[3];
+    logic [CREDIT_W-1:0] less_one[3];
+    logic [CREDIT_W-1:0] less_two[3];
     logic [1:0] taken;
     logic [PLACE_W-1:0] second;
     sum[0] = pool_r + i_hold_return;
     sum[1] = sum[0] + held_first;
     sum[2] = sum[1] + held_second;
-    taken = {1'b0, opens[0]} + {1'b0, opens[1]};
-    pool_nxt = go ? sum[places] - CREDIT_W'(taken) : sum[0];
+    taken  = {1'b0, opens[0]} + {1'b0, opens[1]};
+    // every choice is formed ahead, and the lanes select one
+    for (int k = 0; k < 3; k++) begin
+      less_one[k] = sum[k] - 1'b1;
+      less_two[k] = sum[k] - 2'd2;
+    end
+    if (!go) pool_nxt = sum[0];
+    else if (taken == 2'd2) pool_nxt = less_two[places];
+    else if (taken == 2'd1) pool_nxt = less_one[places];
+    else pool_nxt = sum[places];
     second = place_r + 1'b1;
     for (int p = 0; p < (1 << PLACE_W); p++) begin
       if (go && ((places != '0 && PLACE_W'(p) == place_r) ||

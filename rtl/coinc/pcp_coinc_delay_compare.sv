@@ -100,32 +100,6 @@ module pcp_coinc_delay_compare
     end
   end
 
-  // start order of each loaded window against the windows of the other tag
-  logic [1:0][1:0][LOOK-1:0] other_before;
-  logic [1:0][1:0] head_before;
-
-  always_comb begin
-    for (int t = 0; t < 2; t++) begin
-      for (int h = 0; h < 2; h++) begin
-        for (int j = 0; j < LOOK; j++) begin
-          other_before[t][h][j] = ranks_before(start_r[1-t][j].low, window_r[1-t][j].seq,
-                                               loaded[t][h].start, loaded[t][h].partner.seq);
-        end
-      end
-    end
-    // [h0][h1]: head h1 of tag 1 ranks before head h0 of tag 0
-    for (int h0 = 0; h0 < 2; h0++) begin
-      for (int h1 = 0; h1 < 2; h1++) begin
-        head_before[h0][h1] = ranks_before(
-          loaded[1][h1].start,
-          loaded[1][h1].partner.seq,
-          loaded[0][h0].start,
-          loaded[0][h0].partner.seq
-        );
-      end
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < 2; t++) begin
       for (int h = 0; h < 2; h++) begin
@@ -138,8 +112,55 @@ module pcp_coinc_delay_compare
     end
   end
 
-  // Start order, recorded as each window is loaded. Within a tag the windows
-  // load in start order, so every open window is older than a new one.
+  // Start order of each head against the windows of the other tag and against
+  // the other tag's heads, registered with the loads of the clock and written
+  // into the order matrices in the next one, before the resolve stage reads
+  // them.
+  logic [1:0][1:0][LOOK-1:0] head_after_r;
+  logic [1:0][1:0] heads_after_r;
+  logic [1:0][1:0] loaded_r;
+  logic [SLOT_W-1:0] loaded_slot_r[2][2];
+  logic [1:0] loaded_first_r;
+  logic [1:0][LOOK-1:0] open_before_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < 2; t++) begin
+      for (int g = 0; g < 2; g++) begin
+        for (int j = 0; j < LOOK; j++) begin
+          head_after_r[t][g][j] <= ranks_before(
+              start_r[1-t][j].low,
+              window_r[1-t][j].seq,
+              i_head[t][g].start,
+              i_head[t][g].partner.seq
+          );
+        end
+      end
+    end
+    // [g0][g1]: head g1 of tag 1 ranks before head g0 of tag 0
+    for (int g0 = 0; g0 < 2; g0++) begin
+      for (int g1 = 0; g1 < 2; g1++) begin
+        heads_after_r[g0][g1] <= ranks_before(
+            i_head[1][g1].start,
+            i_head[1][g1].partner.seq,
+            i_head[0][g0].start,
+            i_head[0][g0].partner.seq
+        );
+      end
+    end
+    loaded_slot_r  <= free_slot;
+    loaded_first_r <= i_load_first;
+    open_before_r  <= i_open;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) loaded_r <= '0;
+    else begin
+      for (int t = 0; t < 2; t++) loaded_r[t] <= {i_load_count[t] == 2'd2, i_load_count[t] != '0};
+    end
+  end
+
+  // Within a tag the windows load in start order, so every window that was
+  // open is older than a new one.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       older_r <= '0;
@@ -147,26 +168,32 @@ module pcp_coinc_delay_compare
     end else begin
       for (int t = 0; t < 2; t++) begin
         for (int h = 0; h < 2; h++) begin
-          if (2'(h) < i_load_count[t]) begin
-            for (int j = 0; j < LOOK; j++) older_r[t][j][free_slot[t][h]] <= 1'b0;
+          if (loaded_r[t][h]) begin
+            for (int j = 0; j < LOOK; j++) older_r[t][j][loaded_slot_r[t][h]] <= 1'b0;
           end
         end
         for (int h = 0; h < 2; h++) begin
-          if (2'(h) < i_load_count[t]) begin
+          if (loaded_r[t][h]) begin
+            logic g;
+            g = loaded_first_r[t] || h == 1;
             for (int j = 0; j < LOOK; j++) begin
-              older_r[t][free_slot[t][h]][j] <= i_open[t][j] ||
-                  (h == 1 && SLOT_W'(j) == free_slot[t][0]);
-              cross_r[t][free_slot[t][h]][j] <= other_before[t][h][j];
-              cross_r[1-t][j][free_slot[t][h]] <= !other_before[t][h][j];
+              older_r[t][loaded_slot_r[t][h]][j] <= open_before_r[t][j] ||
+                  (h == 1 && SLOT_W'(j) == loaded_slot_r[t][0]);
+              cross_r[t][loaded_slot_r[t][h]][j] <= head_after_r[t][g][j];
+              cross_r[1-t][j][loaded_slot_r[t][h]] <= !head_after_r[t][g][j];
             end
           end
         end
       end
       for (int h0 = 0; h0 < 2; h0++) begin
         for (int h1 = 0; h1 < 2; h1++) begin
-          if (2'(h0) < i_load_count[0] && 2'(h1) < i_load_count[1]) begin
-            cross_r[0][free_slot[0][h0]][free_slot[1][h1]] <= head_before[h0][h1];
-            cross_r[1][free_slot[1][h1]][free_slot[0][h0]] <= !head_before[h0][h1];
+          if (loaded_r[0][h0] && loaded_r[1][h1]) begin
+            logic g0;
+            logic g1;
+            g0 = loaded_first_r[0] || h0 == 1;
+            g1 = loaded_first_r[1] || h1 == 1;
+            cross_r[0][loaded_slot_r[0][h0]][loaded_slot_r[1][h1]] <= heads_after_r[g0][g1];
+            cross_r[1][loaded_slot_r[1][h1]][loaded_slot_r[0][h0]] <= !heads_after_r[g0][g1];
           end
         end
       end
