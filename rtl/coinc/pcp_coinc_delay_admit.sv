@@ -185,7 +185,11 @@ module pcp_coinc_delay_admit
   logic [CREDIT_W-1:0] held_first;
   logic [CREDIT_W-1:0] held_second;
   logic avail_first;
-  logic [CREDIT_W:0] avail_second;
+  logic avail_one;
+  logic avail_two;
+  logic [CREDIT_W-1:0] terms[5];
+  logic [4:0] some;
+  logic [4:0] more;
 
   always_comb begin
     logic first_returned;
@@ -200,7 +204,24 @@ module pcp_coinc_delay_admit
     first_returned = (returned_place_r[0] == place_r && returned_r[0] != '0) ||
         (returned_place_r[1] == place_r && returned_r[1] != '0);
     avail_first = pool_r != '0 || held_r[place_r] != '0 || first_returned;
-    avail_second = {1'b0, pool_r} + {1'b0, held_first} + (single[0] ? {1'b0, held_second} : '0);
+    // lane 1 sees its own place too; whether one or two credits are left is
+    // found from flags of the terms, without adding them
+    for (int k = 0; k < 2; k++) begin
+      logic at_first;
+      logic at_second;
+      at_first   = returned_place_r[k] == place_r;
+      at_second  = single[0] && returned_place_r[k] == place_r + 1'b1;
+      terms[2+k] = (at_first || at_second) ? returned_r[k] : '0;
+    end
+    terms[0] = pool_r;
+    terms[1] = held_r[place_r];
+    terms[4] = single[0] ? held_r[place_r+1'b1] : '0;
+    for (int k = 0; k < 5; k++) begin
+      some[k] = terms[k] != '0;
+      more[k] = terms[k] > CREDIT_W'(1);
+    end
+    avail_one = some != '0;
+    avail_two = more != '0 || two_set(32'(some));
   end
 
   // lanes in order
@@ -221,8 +242,7 @@ module pcp_coinc_delay_admit
     wait1 = both_tags || (live[1] &&
         (block1 != '0 || !i_free_found[1] || (opens[0] && i_extra[1].reach)));
     move[1] = move[0] && present[1] && !wait1;
-    opens[1] = move[1] && live[1] &&
-        (opens[0] ? avail_second > (CREDIT_W + 1)'(1) : avail_second != '0);
+    opens[1] = move[1] && live[1] && (opens[0] ? avail_two : avail_one);
 
     places = {1'b0, move[0] && single[0]} + {1'b0, move[1] && single[1]};
   end
