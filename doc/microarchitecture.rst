@@ -363,10 +363,10 @@ lanes that move in the clock in which it is formed.
    ========== ============================================================
 
 Each tag has a line of its openers in start order (``pcp_coinc_delay_line``),
-up to DELAY_CREDITS entries, and a list of LOOK = 10 window slots. The two
+up to DELAY_CREDITS entries, and a list of LOOK = 10 window slots. The three
 oldest entries of a line are held in registers and the rest in a two-lane
-queue (``pcp_coinc_fifo2``) behind them, whose oldest entry the admission also
-reads. A window is loaded from its line into a free slot and keeps that slot
+queue (``pcp_coinc_fifo2``) behind them, so the admission reads them without
+the queue's read multiplexer. A window is loaded from its line into a free slot and keeps that slot
 until it closes, so nothing in a list moves. Up to two windows of each tag are
 loaded a clock. The order of a window against the windows of its own list
 (they load in start order) and against those of the other tag (by start, then
@@ -603,7 +603,7 @@ Besides their arrays, the later stages hold the registers below.
    Hand-over queue         pcp_coinc         4 x 279            1,116
    Ring, single data       pcp_coinc_ring    32 x 29            928
    Ring, narrow state      pcp_coinc_ring    32 x 20            640
-   Delay-line heads        pcp_coinc_delay   2 x 2 x 71         284
+   Delay-line heads        pcp_coinc_delay   2 x 3 x 71         426
    Delay-line queues       pcp_coinc_delay   2 x 64 x 71        9,088
    Open delayed windows    pcp_coinc_delay   2 x 10 x 127       2,540
                            _compare
@@ -621,7 +621,7 @@ Besides their arrays, the later stages hold the registers below.
    Output queue            pcp_coinc_order   8 x 96             768
    ======================= ================= ================== ==================
 
-The arrays add up to 40,656 bits, against about 20,000 in the plan. The
+The arrays add up to 40,798 bits, against about 20,000 in the plan. The
 two-lane queues (``pcp_coinc_fifo2``) put even and odd entries in two banks
 and cut the entry into slices, so no array passes 4,096 bits and no queue
 read selects among more than 32 entries. The delay-line slots are kept as

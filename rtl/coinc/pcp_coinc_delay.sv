@@ -121,9 +121,9 @@ module pcp_coinc_delay
   assign advance = !resolved_valid || rank_ready;
 
   for (genvar t = 0; t < 2; t++) begin : g_line
-    logic [OPENER_W-1:0] data_in [2];
-    logic [OPENER_W-1:0] data_out[2];
-    logic [OPENER_W-1:0] third;
+    logic [OPENER_W-1:0] data_in[2];
+    logic [OPENER_W-1:0] data_out[3];
+    logic [2:0] ready;
     assign data_in[0]  = line_in[t][0];
     assign data_in[1]  = line_in[t][1];
     assign line_pop[t] = load_count[t] + {1'b0, sweep[t][0]} + {1'b0, sweep[t][1]};
@@ -138,13 +138,13 @@ module pcp_coinc_delay
         .i_data     (data_in),
         .i_pop_count(line_pop[t]),
         .o_data     (data_out),
-        .o_valid    (line_ready[t]),
-        .o_third    (third),
+        .o_valid    (ready),
         .o_count    (line_count[t])
     );
     assign line_head[t][0] = opener_t'(data_out[0]);
     assign line_head[t][1] = opener_t'(data_out[1]);
-    assign line_third[t]   = opener_t'(third);
+    assign line_third[t]   = opener_t'(data_out[2]);
+    assign line_ready[t]   = ready[1:0];
   end
 
   pcp_coinc_delay_admit #(

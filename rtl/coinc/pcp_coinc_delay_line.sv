@@ -11,17 +11,16 @@ module pcp_coinc_delay_line
     input  logic [      1:0] i_push,
     input  logic [WIDTH-1:0] i_data     [2],
     input  logic [      1:0] i_pop_count,
-    output logic [WIDTH-1:0] o_data     [2],
-    output logic [      1:0] o_valid,
-    output logic [WIDTH-1:0] o_third,
+    output logic [WIDTH-1:0] o_data     [3],
+    output logic [      2:0] o_valid,
     output logic [   CW-1:0] o_count
 );
 
-  // The two oldest entries sit in registers and the rest in the FIFO behind
-  // them, so the match reads the head without the FIFO's read multiplexer.
-  // The FIFO holds entries only while both head registers are full.
-  logic [WIDTH-1:0] head_r[2];
-  logic [1:0] head_valid_r;
+  // The three oldest entries sit in registers and the rest in the FIFO behind
+  // them, so the admission reads them without the FIFO's read multiplexer.
+  // The FIFO holds entries only while every head register is full.
+  logic [WIDTH-1:0] head_r[3];
+  logic [2:0] head_valid_r;
   logic [CW-1:0] count_r;
 
   logic [1:0] tail_push;
@@ -30,8 +29,8 @@ module pcp_coinc_delay_line
   logic [WIDTH-1:0] tail_out[2];
   logic [CW-1:0] tail_count;
 
-  logic [WIDTH-1:0] head_nxt[2];
-  logic [1:0] head_valid_nxt;
+  logic [WIDTH-1:0] head_nxt[3];
+  logic [2:0] head_valid_nxt;
 
   pcp_coinc_fifo2 #(
       .WIDTH(WIDTH),
@@ -49,38 +48,39 @@ module pcp_coinc_delay_line
 
   // heads left after the pops, then the tail, then this clock's pushes
   always_comb begin
-    logic [WIDTH-1:0] source[6];
-    logic [5:0] present;
-    logic [5:2] taken;
+    logic [WIDTH-1:0] source[7];
+    logic [6:0] present;
+    logic [6:3] taken;
     logic [1:0] filled;
 
-    source = '{head_r[0], head_r[1], tail_out[0], tail_out[1], i_data[0], i_data[1]};
+    source = '{head_r[0], head_r[1], head_r[2], tail_out[0], tail_out[1], i_data[0], i_data[1]};
     present[0] = head_valid_r[0] && i_pop_count == 2'd0;
     present[1] = head_valid_r[1] && i_pop_count != 2'd2;
-    present[2] = tail_count != '0;
-    present[3] = tail_count > CW'(1);
-    present[4] = i_push[0];
-    present[5] = i_push[1];
+    present[2] = head_valid_r[2];
+    present[3] = tail_count != '0;
+    present[4] = tail_count > CW'(1);
+    present[5] = i_push[0];
+    present[6] = i_push[1];
 
     head_nxt = head_r;
     head_valid_nxt = '0;
     taken = '0;
     filled = '0;
-    for (int i = 0; i < 6; i++) begin
-      if (present[i] && filled != 2'd2) begin
-        head_nxt[filled[0]] = source[i];
-        head_valid_nxt[filled[0]] = 1'b1;
-        if (i >= 2) taken[i] = 1'b1;
+    for (int i = 0; i < 7; i++) begin
+      if (present[i] && filled != 2'd3) begin
+        head_nxt[filled] = source[i];
+        head_valid_nxt[filled] = 1'b1;
+        if (i >= 3) taken[i] = 1'b1;
         filled = filled + 1'b1;
       end
     end
 
-    tail_pop  = {1'b0, taken[2]} + {1'b0, taken[3]};
+    tail_pop  = {1'b0, taken[3]} + {1'b0, taken[4]};
     tail_push = '0;
     tail_in   = i_data;
-    if (present[4] && !taken[4]) begin
+    if (present[5] && !taken[5]) begin
       tail_push = i_push;
-    end else if (present[5] && !taken[5]) begin
+    end else if (present[6] && !taken[6]) begin
       tail_push  = 2'b01;
       tail_in[0] = i_data[1];
     end
@@ -101,16 +101,16 @@ module pcp_coinc_delay_line
   end
 
   assign o_data  = head_r;
-  assign o_third = tail_out[0];
   assign o_valid = head_valid_r;
   assign o_count = count_r;
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_valid_r == {count_r > CW'(1), count_r != '0});
+      head_valid_r == {count_r > CW'(2), count_r > CW'(1), count_r != '0});
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      count_r == tail_count + CW'(head_valid_r[0]) + CW'(head_valid_r[1]));
+      count_r == tail_count + CW'(head_valid_r[0]) + CW'(head_valid_r[1]) +
+      CW'(head_valid_r[2]));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) CW'(i_pop_count) <= count_r);
 
