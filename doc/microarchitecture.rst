@@ -234,13 +234,14 @@ free. The interface fixes DELAY_CREDITS and HOLD_DEPTH at their defaults.
    Input            pcp_coinc_prompt  Takes up to two items into the input queue
    Prompt compare   pcp_coinc_prompt  Compares the two oldest items with the list of up to 8
                                       open prompt windows as the next update leaves it and
-                                      with each other, drops a single with 8 or more earlier
-                                      partners, and finds the best earlier partner of each
-                                      lane and the update of every window
-   Prompt match     pcp_coinc_prompt  Updates the multiplicity and best partner of every
-                                      open window, appends the kept singles, closes the
-                                      windows that the later single has passed and packs the
-                                      list
+                                      with each other, leaves full windows out, drops a
+                                      single with 8 or more earlier partners, and finds the
+                                      best earlier partner of each lane and the update of
+                                      every window
+   Prompt match     pcp_coinc_prompt  Updates the multiplicity, best partner and taken count
+                                      of every open window, appends the kept singles, closes
+                                      the windows that the later single has passed or found
+                                      full and packs the list
    Ring write       pcp_coinc_prompt  Writes the final state of the closed windows into the
                                       ring
    Delayed          pcp_coinc_delay   Moves up to two items on from registered state, opens
@@ -263,9 +264,9 @@ free. The interface fixes DELAY_CREDITS and HOLD_DEPTH at their defaults.
                                       and from each bank of delay-line slots in the next
                                       clock, and picks the bank in the clock after
    Decision         pcp_coinc_decide  Takes up to two records from the head of the candidate
-                                      queue once the proven time passes their key plus the
-                                      widest W, and in the next clock reads the narrow state
-                                      of their singles and gives the verdicts
+                                      queue once the slots that their verdicts read are
+                                      final, and in the next clock reads the narrow state of
+                                      their singles and gives the verdicts
    Epoch order      pcp_coinc_order   Routes items of the new epoch into the hold around a
                                       flagged time mark and counts the items that leave
    ================ ================= =========================================================
@@ -274,8 +275,9 @@ Prompt match
 ~~~~~~~~~~~~
 
 The open list keeps its entries in merge order, each with the running
-multiplicity (saturated at 3) and the best passing partner of its single, with
-the energy sum. The input queue, the compare stage and the list update move
+multiplicity (saturated at 3), the best passing partner of its single, with
+the energy sum, and the number of later singles that have taken the window
+(0 to 8). The input queue, the compare stage and the list update move
 together whenever the ring has room and the hand-over queue holds at most two
 items. Both tests read registers only, so nothing that the match decides feeds
 back into the read of the input queue.
@@ -283,8 +285,9 @@ back into the read of the input queue.
 The compare stage tests its two lanes against the list as the update of the
 same clock will leave it. That list holds the open windows and the kept
 singles of the lanes in the update stage. Lane 1 is tested against lane 0 as
-well. A window that the update removes in that clock cannot contain a later
-single, so it is never counted as a partner. Each result is registered at the
+well. A window that the update removes in that clock has been passed, so it
+cannot contain a later single, or found full, so it takes none. Each result
+is registered at the
 list position that its window takes after the update, so the update reads
 flops only. For each position these are the partner and pass bits of both
 lanes, whether the later single has passed the window, and the window's
@@ -300,13 +303,28 @@ the stage. The test holds only for a later single at or after the window
 start, and a window counts as passed when the later single is not in it. Both
 rest on the merge stream being in time order.
 
+A window is full once 8 later singles have taken it. Whether a list window is
+full, or has one place left, is read from its taken count and the update of
+the list stage, which are both registers, so it is known before the window
+compares end. A lane inside a full window does not take it, and it is not
+counted among the lane's earlier partners for the WINDOW_FULL drop. The first
+single inside a full window, kept or dropped, counts it once as WINDOW_FULL
+and closes it in the next list update, so its final state reaches the ring
+with that single. Lane 0 can take the last place of a window that lane 1 also
+lies in, so the counts of lane 1 are formed both for a kept and for a dropped
+lane 0 and picked by the keep of lane 0, as its partner count already was. A
+window that the update closes in the same clock is not counted again. Each
+lane carries its WINDOW_FULL count, its own drop and the full windows it
+closed, to the delayed rank stage, where the time marks take it.
+
 The best earlier partner of a lane is chosen among up to 11 candidates in a
 single step. The energy of the lane is part of every sum, so the order of the
 sums is the order of the candidate energies. Those are compared pairwise once
 for both lanes. On a tie the earlier candidate wins.
 
-The list update adds each window's update to its score, appends the kept lanes
-and removes the windows that the later single has passed. A window may leave
+The list update adds each window's update to its score and taken count,
+appends the kept lanes and removes the windows that the later single has
+passed or found full. A window may leave
 from any position, and the list is packed again. When no single is in the
 input queue or either stage, windows that the merge horizon has passed leave
 instead. The horizon is compared in two clocks, so it closes windows only
@@ -325,7 +343,7 @@ below.
    Registers                        Bits
    ================================ =====
    Compare stage                    406
-   List update stage                575
+   List update stage                591
    Horizon compare                  194
    Ring write and sequence count    348
    ================================ =====
@@ -344,37 +362,7 @@ lanes that move in the clock in which it is formed.
 
 .. table:: Stages of the delayed match
 
-   ========== ============================================================
-   Stage      Work in one clock
-   ========== ============================================================
-   Admission  Decides from registered state how many of the two oldest
-              hand-over entries move, takes a credit and a delay-line slot
-              for each opener and writes it into its tag's line, closes the
-              line heads that the single in lane 0 or the horizon has passed
-              and chooses the heads that are loaded into free slots
-   Compare    Compares every lane with every window of both lists and
-              registers whether the lane lies in the window or has passed
-              it, its mask bit and the energy sum of the pair
-   Resolve    Leaves out full windows and, past OPEN_MAX, the windows that
-              start latest, updates the multiplicity, live count and best
-              partner of every window in place, closes the windows that were
-              passed or left out, sends their final state to the delay-line
-              slots and gives their credits back
-   ========== ============================================================
-
-Each tag has a line of its openers in start order (``pcp_coinc_delay_line``),
-up to DELAY_CREDITS entries, and a list of LOOK = 10 window slots. The three
-oldest entries of a line are held in registers and the rest in a two-lane
-queue (``pcp_coinc_fifo2``) behind them, so the admission reads them without
-the queue's read multiplexer. A window is loaded from its line into a free slot and keeps that slot
-until it closes, so nothing in a list moves. Up to two windows of each tag are
-loaded a clock. The order of a window against the windows of its own list
-(they load in start order) and against those of the other tag (by start, then
-by opener) is recorded in two bit matrices as it is loaded. A slot closed in
-the resolve stage is free from the next clock, after its last update, and no
-window is loaded while the stages wait, because the compare results that wait
-with them may name a slot that the resolve stage has just closed.
-
+   ========== =====================================================
 The lines are kept apart by tag because the openers of the two tags
 interleave in the merge stream around a commit and their delays differ, so
 their starts are not in one order. Either tag can hold every credit, so each
@@ -507,9 +495,9 @@ opener as the entry is written into the partner buffer. The delayed
 multiplicity and best opener of a live single are final once it leaves the
 output stage, so they travel in its partner buffer entry. ``o_next`` and
 ``o_last_time`` move on with the entries written into the partner buffer, so
-the proven time never runs ahead of it. While a single or a probe is in the
-compare or resolve stage the unit does not count as idle for the proven
-horizon of the decision.
+the time that the epoch order reads never runs ahead of it. While a single or
+a probe is in the compare or resolve stage, the unit does not count as idle
+for the horizon test of the epoch order.
 
 Enumeration and decision
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -537,18 +525,27 @@ singles. The candidate queue keeps room for the four records in these two
 stages, so the enumeration picks only while at most QUEUE_DEPTH - 6 records
 are queued.
 
-The proven time is the time of the last single that has left the delayed
-match. A single dropped as WINDOW_FULL does not move it, because it closes no
-window. The decision takes it two clocks late, because the bound that a key is
-compared with (the proven time less the wider W of the two tags and one) is
-formed from registers in a clock of its own. The horizon also counts, taken
-six clocks late and only if the input and hand-over queues stayed empty over
-those six clocks, because the match stages close their windows by the horizon
-a few clocks after they see it and the prompt match writes the state into the
-ring a clock later still. A record at the head of the candidate queue is
-decided once its key lies at or before one of the two bounds. A record that
-fails the mask, a record under ALL and a token are decided at once. Up to two
-records are decided a clock, in order.
+A record at the head of the candidate queue is decided once the slots that
+its verdict reads are final. For a prompt pair these are the ring slots of the
+opener and of the anchor. For a delayed pair it is the delay-line slot of the
+opener, because the delayed state of the live single is final when the single
+leaves the delayed match and travels in its record. The final bits are read
+from the slot registers at the queue head, one bit out of 32 for a ring slot
+and one bit out of each bank of 32 delay-line slots, which is shallower than
+the time compare that it replaces. A record that fails the mask, a record under
+ALL and a token are decided at once. Up to two records are decided a clock, in
+order.
+
+A record is never decided later than a test of its key against the time of
+the last single would allow, because the first single past the key plus the
+widest W has passed the windows of both of its singles. The full rules also
+bound the wait in singles. A dropped single takes no window, and every other
+single inside a window takes it until it is full, so a prompt window is
+closed at the latest by the ninth later single that is not dropped. A delayed
+window is closed at the latest by the ninth live single inside it. A record
+therefore waits for at most 9 singles after its anchor to pass the prompt
+match (8 within one epoch, where the first single past the window closes it),
+and a delayed record for at most 9 live singles to pass the delayed match.
 
 The decision registers the two records that it takes, with the ring slots of
 their singles and the delay-line slot of a delayed opener, and reads the
@@ -571,6 +568,21 @@ slot is freed the same way, from the single that follows its close at the
 delayed match. No slot is reused while a record in the queue or in the
 decision stages names it.
 
+These rules bound the ring. Let x be the anchor of the record at the head of
+the queue. Every slot that is not yet freed belongs to a single s whose window
+was still open when x or a later single was matched. The singles in between
+took the window of s, so s lies at most 9 slots before x, and the record of x
+waits for at most 9 singles after x. Dropped singles take no slot. The ring
+therefore holds about 20 slots that the head record waits on in the densest
+legal stream (an old single with W = 8 ns followed by new singles every
+0.17 ns with W = 1 ns), against 30 that the input may fill, so the match never
+stops for good. The partner buffer holds the arrivals between the delayed
+match and the enumeration, where a single without partners and a dropped
+single take no entry. The record at the head waits for at most 9 live singles
+beyond its anchor, so the 30 entries that the match may fill hold them with
+about 20 tokens among them, and the candidate queue takes the tokens and
+records that the enumeration has already expanded.
+
 The old epoch is complete when a single after the flagged mark plus the
 offset range has passed the delayed match (or the horizon has passed it while
 the unit is empty), no window of the old tag is open, and every single taken
@@ -587,7 +599,6 @@ Besides their arrays, the later stages hold the registers below.
    Enumeration, entry state and loss report count   82
    Enumeration, picked items                        472
    Enumeration, ring and bank read                  466
-   Decision, proven-time bounds and horizon history 477
    Decision, decided records                        262
    Decision, verdicts                               212
    Epoch order, state, flagged mark and counters    248
@@ -599,8 +610,8 @@ Besides their arrays, the later stages hold the registers below.
    Array                   Module            Entries x bits     Bits
    ======================= ================= ================== ==================
    Input queue             pcp_coinc_prompt  8 x 121            968
-   Open prompt windows     pcp_coinc_prompt  8 x 109            872
-   Hand-over queue         pcp_coinc         4 x 279            1,116
+   Open prompt windows     pcp_coinc_prompt  8 x 113            904
+   Hand-over queue         pcp_coinc         4 x 283            1,132
    Ring, single data       pcp_coinc_ring    32 x 29            928
    Ring, narrow state      pcp_coinc_ring    32 x 20            640
    Delay-line heads        pcp_coinc_delay   2 x 3 x 71         426
@@ -621,7 +632,7 @@ Besides their arrays, the later stages hold the registers below.
    Output queue            pcp_coinc_order   8 x 96             768
    ======================= ================= ================== ==================
 
-The arrays add up to 40,798 bits, against about 20,000 in the plan. The
+The arrays add up to 40,846 bits, against about 20,000 in the plan. The
 two-lane queues (``pcp_coinc_fifo2``) put even and odd entries in two banks
 and cut the entry into slices, so no array passes 4,096 bits and no queue
 read selects among more than 32 entries. The delay-line slots are kept as

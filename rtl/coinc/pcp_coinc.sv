@@ -49,7 +49,7 @@ module pcp_coinc
   score_t [PROMPT_N:0] close_score;
   seq_t release_seq;
   logic [1:0] open_tags;
-  logic [1:0] window_full;
+  logic [1:0][FULL_W-1:0] window_full;
   logic slot_room;
 
   // hand-over
@@ -110,7 +110,7 @@ module pcp_coinc
   seq_t old_seq_r;
   logic old_done_r;
 
-  logic [1:0] window_full_add_r;
+  logic [1:0][FULL_W-1:0] window_full_add_r;
   logic [3:0] delay_full_add_r;
   logic [31:0] window_full_r;
   logic [31:0] delay_full_r;
@@ -185,15 +185,15 @@ module pcp_coinc
   // The distance is found from the low GAP_W bits and an equality of the high
   // bits, a step shorter than a full subtraction.
   function automatic hand_extra_t extra_of(
-      match_t lane, logic [DELAY_W-1:0] delay, logic [DELAY_W:0] span, logic prev_valid,
+      time_t stamp, logic [DELAY_W-1:0] delay, logic [DELAY_W:0] span, logic prev_valid,
       time_t prev_time, logic [TIME_W-GAP_W-1:0] prev_up, logic [DELAY_W-1:0] prev_delay);
     hand_extra_t extra;
     logic [GAP_W:0] low;
     logic [TIME_W-GAP_W-1:0] high;
-    high = lane.entry.stamp[TIME_W-1:GAP_W];
-    low = {1'b0, lane.entry.stamp[GAP_W-1:0]} - {1'b0, prev_time[GAP_W-1:0]};
-    extra.start = START_W'(lane.entry.stamp) + START_W'(delay);
-    extra.finish = START_W'(lane.entry.stamp) + START_W'(span);
+    high = stamp[TIME_W-1:GAP_W];
+    low = {1'b0, stamp[GAP_W-1:0]} - {1'b0, prev_time[GAP_W-1:0]};
+    extra.start = START_W'(stamp) + START_W'(delay);
+    extra.finish = START_W'(stamp) + START_W'(span);
     if (prev_valid && ((high == prev_time[TIME_W-1:GAP_W] && !low[GAP_W]) ||
                        (high == prev_up && low[GAP_W])))
       extra.gap = low[GAP_W-1:0];
@@ -211,7 +211,7 @@ module pcp_coinc
     first_up = match_lanes[0].entry.stamp[TIME_W-1:GAP_W] + 1'b1;
     for (int l = 0; l < LANES; l++) begin
       after_last = extra_of(
-        match_lanes[l],
+        match_lanes[l].entry.stamp,
         settings_r[match_lanes[l].entry.tag].delay,
         span_r[match_lanes[l].entry.tag],
         last_live_valid_r,
@@ -220,7 +220,7 @@ module pcp_coinc
         last_live_delay_r
       );
       after_first = extra_of(
-        match_lanes[l],
+        match_lanes[l].entry.stamp,
         settings_r[match_lanes[l].entry.tag].delay,
         span_r[match_lanes[l].entry.tag],
         1'b1,
@@ -337,10 +337,6 @@ module pcp_coinc
       .o_room        (queue_room),
       .o_busy        (queue_busy),
       .o_head        (queue_head),
-      .i_last_valid  (last_valid),
-      .i_last_time   (last_time),
-      .i_idle        (in_empty && hand_count == '0 && !delay_busy),
-      .i_horizon     (horizon_r),
       .i_slot_state  (slot_state),
       .i_line_state  (line_state),
       .o_items       (decided),
@@ -401,9 +397,7 @@ module pcp_coinc
     end else begin
       window_full_add_r <= window_full;
       delay_full_add_r <= delay_full;
-      window_full_r <= count_add(
-          window_full_r, 4'({1'b0, window_full_add_r[0]} + {1'b0, window_full_add_r[1]})
-      );
+      window_full_r <= count_add(window_full_r, window_full_add_r[0] + window_full_add_r[1]);
       delay_full_r <= count_add(delay_full_r, delay_full_add_r);
     end
   end

@@ -44,6 +44,7 @@ module pcp_coinc_delay
   logic [1:0][1:0] line_pop;
   opener_t line_head[2][2];
   opener_t line_third[2];
+  logic [1:0] third_valid;
   logic [1:0][1:0] line_ready;
   logic [LINE_CW-1:0] line_count[2];
   logic [1:0] load_count[2];
@@ -52,9 +53,8 @@ module pcp_coinc_delay
   logic [1:0][1:0] sweep;
 
   // admission
-  logic [GAP_W-1:0] head_offset[2][2];
-  time_t base;
-  logic [HIGH_W-1:0] base_up;
+  logic [TIME_W-1:START_W-2] base;
+  logic [HIGH_PART_W-1:0] base_up;
   line_id_t free_id[2];
   logic [1:0] free_found;
   logic [1:0] alloc;
@@ -96,7 +96,7 @@ module pcp_coinc_delay
   entry_t resolved_entries[LANES];
   logic [LANES-1:0] resolved_single;
   logic [LANES-1:0] resolved_token;
-  logic [LANES-1:0] resolved_dropped;
+  logic [LANES-1:0][FULL_W-1:0] resolved_window_full;
   logic [LANES-1:0][3:0] resolved_delay_full;
   logic [1:0][LOOK-1:0] resolved_kept[LANES];
   sector_t resolved_sector[LANES];
@@ -145,6 +145,7 @@ module pcp_coinc_delay
     assign line_head[t][1] = opener_t'(data_out[1]);
     assign line_third[t]   = opener_t'(data_out[2]);
     assign line_ready[t]   = ready[1:0];
+    assign third_valid[t]  = ready[2];
   end
 
   pcp_coinc_delay_admit #(
@@ -152,7 +153,6 @@ module pcp_coinc_delay
   ) u_admit (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_settings     (i_settings),
       .i_lanes        (i_lanes),
       .i_extra        (i_extra),
       .i_lane_count   (i_lane_count),
@@ -164,6 +164,7 @@ module pcp_coinc_delay
       .i_head         (line_head),
       .i_head_valid   (line_ready),
       .i_third        (line_third),
+      .i_third_valid  (third_valid),
       .i_line_count   (line_count),
       .i_free_count   (free_count),
       .o_load_count   (load_count),
@@ -171,7 +172,6 @@ module pcp_coinc_delay
       .o_sweep        (sweep),
       .o_push         (line_push),
       .o_push_data    (line_in),
-      .o_head_offset  (head_offset),
       .o_base         (base),
       .o_base_up      (base_up),
       .i_list_open    ({open[1] != '0, open[0] != '0}),
@@ -194,32 +194,30 @@ module pcp_coinc_delay
   );
 
   pcp_coinc_delay_compare u_compare (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_settings   (i_settings),
-      .i_advance    (advance),
-      .i_close_all  (i_close_all),
-      .i_lanes      (admitted),
-      .i_group      (admitted_group),
-      .i_head       (line_head),
-      .i_head_valid (line_ready),
-      .i_head_offset(head_offset),
-      .i_base       (base),
-      .i_base_up    (base_up),
-      .i_open       (open),
-      .o_free_count (free_count),
-      .i_load_count (load_count),
-      .i_load_first (load_first),
-      .o_load       (load),
-      .o_window     (window),
-      .o_older      (older),
-      .o_cross      (cross_order),
-      .o_lanes      (compared),
-      .o_group      (compared_group),
-      .o_covered    (covered),
-      .o_passed     (passed),
-      .o_pass       (pass),
-      .o_sum        (sum)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_settings  (i_settings),
+      .i_advance   (advance),
+      .i_lanes     (admitted),
+      .i_group     (admitted_group),
+      .i_head      (line_head),
+      .i_head_valid(line_ready),
+      .i_base      (base),
+      .i_base_up   (base_up),
+      .i_open      (open),
+      .o_free_count(free_count),
+      .i_load_count(load_count),
+      .i_load_first(load_first),
+      .o_load      (load),
+      .o_window    (window),
+      .o_older     (older),
+      .o_cross     (cross_order),
+      .o_lanes     (compared),
+      .o_group     (compared_group),
+      .o_covered   (covered),
+      .o_passed    (passed),
+      .o_pass      (pass),
+      .o_sum       (sum)
   );
 
   pcp_coinc_delay_resolve #(
@@ -255,7 +253,7 @@ module pcp_coinc_delay
       .o_entries     (resolved_entries),
       .o_single      (resolved_single),
       .o_token       (resolved_token),
-      .o_dropped     (resolved_dropped),
+      .o_window_full (resolved_window_full),
       .o_delay_full  (resolved_delay_full),
       .o_kept        (resolved_kept),
       .o_sector      (resolved_sector),
@@ -299,7 +297,7 @@ module pcp_coinc_delay
       .i_entries    (resolved_entries),
       .i_single     (resolved_single),
       .i_token      (resolved_token),
-      .i_dropped    (resolved_dropped),
+      .i_window_full(resolved_window_full),
       .i_delay_full (resolved_delay_full),
       .i_kept       (resolved_kept),
       .i_sector     (resolved_sector),

@@ -5,51 +5,50 @@ module pcp_coinc_delay_admit
     parameter int unsigned DELAY_CREDITS = 64,
     localparam int unsigned LINE_CW = $clog2((1 << $clog2(DELAY_CREDITS)) + 1)
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  pairing_t                         i_settings     [    2],
-    input  match_t                           i_lanes        [LANES],
-    input  hand_extra_t                      i_extra        [LANES],
-    input  logic         [         2:0]      i_lane_count,
-    output logic         [         1:0]      o_pop,
-    input  logic                             i_idle,
-    input  time_t                            i_horizon,
-    input  logic         [         1:0]      i_close_all,
-    input  logic                             i_advance,
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  match_t                                 i_lanes        [LANES],
+    input  hand_extra_t                            i_extra        [LANES],
+    input  logic         [               2:0]      i_lane_count,
+    output logic         [               1:0]      o_pop,
+    input  logic                                   i_idle,
+    input  time_t                                  i_horizon,
+    input  logic         [               1:0]      i_close_all,
+    input  logic                                   i_advance,
     // lines
-    input  opener_t                          i_head         [    2][2],
-    input  logic         [         1:0][1:0] i_head_valid,
-    input  opener_t                          i_third        [    2],
-    input  logic         [ LINE_CW-1:0]      i_line_count   [    2],
-    input  logic         [         1:0]      i_free_count   [    2],
-    output logic         [         1:0]      o_load_count   [    2],
-    output logic         [         1:0]      o_load_first,
-    output logic         [         1:0][1:0] o_sweep,
-    output logic         [         1:0][1:0] o_push,
-    output opener_t                          o_push_data    [    2][2],
-    output logic         [   GAP_W-1:0]      o_head_offset  [    2][2],
-    output time_t                            o_base,
-    output logic         [  HIGH_W-1:0]      o_base_up,
-    input  logic         [         1:0]      i_list_open,
+    input  opener_t                                i_head         [    2][2],
+    input  logic         [               1:0][1:0] i_head_valid,
+    input  opener_t                                i_third        [    2],
+    input  logic         [               1:0]      i_third_valid,
+    input  logic         [       LINE_CW-1:0]      i_line_count   [    2],
+    input  logic         [               1:0]      i_free_count   [    2],
+    output logic         [               1:0]      o_load_count   [    2],
+    output logic         [               1:0]      o_load_first,
+    output logic         [               1:0][1:0] o_sweep,
+    output logic         [               1:0][1:0] o_push,
+    output opener_t                                o_push_data    [    2][2],
+    output logic         [TIME_W-1:START_W-2]      o_base,
+    output logic         [   HIGH_PART_W-1:0]      o_base_up,
+    input  logic         [               1:0]      i_list_open,
     // delay-line slots
-    input  line_id_t                         i_free_id      [    2],
-    input  logic         [         1:0]      i_free_found,
-    output logic         [         1:0]      o_alloc,
-    output logic         [         1:0]      o_alloc_tag,
-    output crystal_t                         o_alloc_crystal[    2],
-    output logic         [   TOF_W-1:0]      o_alloc_start  [    2],
-    output logic         [         1:0][1:0] o_line_close,
-    output line_id_t                         o_line_close_id[    2][2],
+    input  line_id_t                               i_free_id      [    2],
+    input  logic         [               1:0]      i_free_found,
+    output logic         [               1:0]      o_alloc,
+    output logic         [               1:0]      o_alloc_tag,
+    output crystal_t                               o_alloc_crystal[    2],
+    output logic         [         TOF_W-1:0]      o_alloc_start  [    2],
+    output logic         [               1:0][1:0] o_line_close,
+    output line_id_t                               o_line_close_id[    2][2],
     // credits
-    input  logic         [CREDIT_W-1:0]      i_return       [    2],
-    input  logic         [ PLACE_W-1:0]      i_return_place [    2],
-    input  logic         [CREDIT_W-1:0]      i_hold_return,
-    output logic         [CREDIT_W-1:0]      o_pool,
-    output logic         [CREDIT_W-1:0]      o_held,
+    input  logic         [      CREDIT_W-1:0]      i_return       [    2],
+    input  logic         [       PLACE_W-1:0]      i_return_place [    2],
+    input  logic         [      CREDIT_W-1:0]      i_hold_return,
+    output logic         [      CREDIT_W-1:0]      o_pool,
+    output logic         [      CREDIT_W-1:0]      o_held,
     // to the compare stage
-    output delay_lane_t                      o_lanes        [LANES],
-    output delay_group_t                     o_group,
-    output seq_t                             o_next
+    output delay_lane_t                            o_lanes        [LANES],
+    output delay_group_t                           o_group,
+    output seq_t                                   o_next
 );
 
   logic [CREDIT_W-1:0] pool_r, pool_nxt;
@@ -58,32 +57,17 @@ module pcp_coinc_delay_admit
   logic [PLACE_W-1:0] place_r, place_nxt;
   seq_t next_r, next_nxt;
   time_t base_r, base_nxt;
-  logic [HIGH_W-1:0] base_up_r, base_up_nxt;
-  delay_lane_t lanes_nxt[LANES];
+  logic [HIGH_PART_W-1:0] base_up_r, base_up_nxt;
+  delay_lane_t  lanes_nxt [LANES];
   delay_group_t group_nxt;
 
-  // Head starts against the last admitted live single, which every one of
-  // them follows by at most DELAY_MAX, for the loader.
-  logic [GAP_W-1:0] head_offset[2][2];
-
-  always_comb begin
-    for (int t = 0; t < 2; t++) begin
-      for (int h = 0; h < 2; h++) begin
-        start_t offset;
-        offset = start_sub(i_head[t][h].start, base_r[START_W-1:0]);
-        head_offset[t][h] = offset[GAP_W-1:0];
-      end
-    end
-  end
-
-  assign o_head_offset = head_offset;
-  assign o_base = base_r;
+  assign o_base = base_r[TIME_W-1:START_W-2];
   assign o_base_up = base_up_r;
 
   // The horizon against the base, a clock late, so that no subtraction
   // follows the base. It is used only while the base has not moved since.
   time_t horizon_r;
-  logic [HIGH_W-1:0] horizon_up_r;
+  logic [HIGH_PART_W-1:0] horizon_up_r;
   logic horizon_before_r;
   logic horizon_far_r;
   logic base_moved_r;
@@ -105,7 +89,7 @@ module pcp_coinc_delay_admit
   logic [LANES-1:0] single;
   logic [LANES-1:0] far;
   logic [LANES-1:0][1:0][2:0] started;
-  logic [LANES-1:0][1:0][1:0] passed;
+  logic [1:0][1:0] passed;
   logic [1:0][1:0] horizon_passed;
   logic [1:0][1:0] lane_sweep;
   logic sweeping;
@@ -134,14 +118,15 @@ module pcp_coinc_delay_admit
           point = i_lanes[l].entry.stamp[START_W-1:0];
           started[l][t][h] = i_head_valid[t][h] &&
               (far[l] || near_at_least(point, i_head[t][h].start, base_top_up));
-          passed[l][t][h] = far[l] || !near_at_least(i_head[t][h].finish, point, base_top_up);
+          if (l == 0)
+            passed[t][h] = far[l] || !near_at_least(i_head[t][h].finish, point, base_top_up);
         end
         horizon_passed[t][h] = i_head_valid[t][h] &&
             (horizon_far_r ||
              !near_at_least(i_head[t][h].finish, horizon_r[START_W-1:0], base_top_up));
       end
       for (int l = 0; l < LANES; l++) begin
-        started[l][t][2] = i_line_count[t] > LINE_CW'(2) &&
+        started[l][t][2] = i_third_valid[t] &&
             (far[l] ||
              near_at_least(i_lanes[l].entry.stamp[START_W-1:0], i_third[t].start, base_top_up));
       end
@@ -157,8 +142,7 @@ module pcp_coinc_delay_admit
       logic [1:0] room;
       logic [1:0] first;
       logic [1:0] loads;
-      if (sweeping)
-        gone = {started[0][t][1] && passed[0][t][1], started[0][t][0] && passed[0][t][0]};
+      if (sweeping) gone = {started[0][t][1] && passed[t][1], started[0][t][0] && passed[t][0]};
       else if (horizon_lane) gone = horizon_passed[t];
       else gone = '0;
       first = gone[0] ? (gone[1] ? 2'd2 : 2'd1) : 2'd0;
@@ -255,8 +239,12 @@ module pcp_coinc_delay_admit
   always_comb begin
     logic [1:0] pushed;
     logic taken;
+    logic tag;
+    opener_t opener;
     pushed = '0;
     taken = 1'b0;
+    tag = 1'b0;
+    opener = '0;
     o_push = '0;
     o_push_data = '{default: '0};
     o_alloc = '0;
@@ -265,8 +253,6 @@ module pcp_coinc_delay_admit
     o_alloc_start = '{default: '0};
     for (int l = 0; l < LANES; l++) begin
       if (opens[l]) begin
-        logic tag;
-        opener_t opener;
         tag = i_lanes[l].entry.tag;
         opener.start = i_extra[l].start;
         opener.finish = i_extra[l].finish;
@@ -291,7 +277,7 @@ module pcp_coinc_delay_admit
   end
 
   // the high part of each lane plus one, for the compare stage and the loader
-  logic [HIGH_W-1:0] stamp_up[LANES];
+  logic [HIGH_PART_W-1:0] stamp_up[LANES];
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -329,7 +315,8 @@ module pcp_coinc_delay_admit
       lanes_nxt[l].place = place;
       if (l == 0) lanes_nxt[l].swept = swept;
       if (move[l]) begin
-        if (live[l]) begin
+        lanes_nxt[l].full = lane.full;
+        if (lane.single) begin
           lanes_nxt[l].kind = LANE_LIVE;
           lanes_nxt[l].refused = !opens[l];
           arrival.crystal = lane.entry.crystal;
@@ -385,8 +372,8 @@ module pcp_coinc_delay_admit
     taken  = {1'b0, opens[0]} + {1'b0, opens[1]};
     // every choice is formed ahead, and the lanes select one
     for (int k = 0; k < 3; k++) begin
-      less_one[k] = sum[k] - 1'b1;
-      less_two[k] = sum[k] - 2'd2;
+      less_one[k] = sum[k] - CREDIT_W'(1);
+      less_two[k] = sum[k] - CREDIT_W'(2);
     end
     if (!go) pool_nxt = sum[0];
     else if (taken == 2'd2) pool_nxt = less_two[places];
@@ -411,7 +398,7 @@ module pcp_coinc_delay_admit
       place_r <= '0;
       next_r <= '0;
       base_r <= '0;
-      base_up_r <= HIGH_W'(1);
+      base_up_r <= HIGH_PART_W'(1);
       base_moved_r <= 1'b0;
       o_line_close <= '0;
       for (int l = 0; l < LANES; l++) o_lanes[l] <= '0;

@@ -2,23 +2,23 @@ module pcp_coinc_delay_best
   import pcp_pkg::*;
   import pcp_coinc_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_valid,
-    output logic                   o_drain,
-    input  entry_t                 i_entries     [LANES],
-    input  sum_t                   i_sums        [LANES][OPEN_MAX],
-    input  logic   [LANES-1:0]     i_entry_valid,
-    input  logic   [LANES-1:0]     i_single,
-    input  seq_t                   i_next,
-    input  logic                   i_last,
-    input  time_t                  i_time,
-    input  logic                   i_room,
-    output entry_t                 o_entries     [LANES],
-    output logic   [LANES-1:0]     o_entry_valid,
-    output seq_t                   o_next,
-    output logic                   o_last_valid,
-    output time_t                  o_last_time
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_valid,
+    output logic               o_drain,
+    input  entry_t             i_entries    [LANES],
+    input  sum_t               i_sums       [LANES][OPEN_MAX],
+    input  logic   [LANES-1:0] i_entry_valid,
+    input  logic   [LANES-1:0] i_single,
+    input  seq_t               i_next,
+    input  logic               i_last,
+    input  time_t              i_time,
+    input  logic               i_room,
+    output entry_t             o_entries    [LANES],
+    output logic   [LANES-1:0] o_entry_valid,
+    output seq_t               o_next,
+    output logic               o_last_valid,
+    output time_t              o_last_time
 );
 
   // best passing opener of each live single, the earlier one on a tie, as a tree of pairs
@@ -80,7 +80,9 @@ module pcp_coinc_delay_best
 
   // the proven time never moves back
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_drain && i_last && o_last_valid |-> stamp_at_or_before(o_last_time, i_time));
+      o_drain && i_last && o_last_valid |-> stamp_at_or_before(
+      o_last_time, i_time
+  ));
 `endif
 
 endmodule

@@ -2,36 +2,34 @@ module pcp_coinc_delay_compare
   import pcp_pkg::*;
   import pcp_coinc_pkg::*;
 (
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
-    input  pairing_t                                      i_settings   [    2],
-    input  logic                                          i_advance,
-    input  logic         [       1:0]                     i_close_all,
+    input  logic                                                  i_clk,
+    input  logic                                                  i_rst_n,
+    input  pairing_t                                              i_settings  [    2],
+    input  logic                                                  i_advance,
     // from the admission
-    input  delay_lane_t                                   i_lanes      [LANES],
-    input  delay_group_t                                  i_group,
-    input  opener_t                                       i_head       [    2][   2],
-    input  logic         [       1:0][     1:0]           i_head_valid,
-    input  logic         [ GAP_W-1:0]                     i_head_offset[    2][   2],
-    input  time_t                                         i_base,
-    input  logic         [HIGH_W-1:0]                     i_base_up,
+    input  delay_lane_t                                           i_lanes     [LANES],
+    input  delay_group_t                                          i_group,
+    input  opener_t                                               i_head      [    2][   2],
+    input  logic         [               1:0][     1:0]           i_head_valid,
+    input  logic         [TIME_W-1:START_W-2]                     i_base,
+    input  logic         [   HIGH_PART_W-1:0]                     i_base_up,
     // windows open in the slots, from the resolve stage
-    input  logic         [       1:0][LOOK-1:0]           i_open,
-    output logic         [       1:0]                     o_free_count [    2],
-    input  logic         [       1:0]                     i_load_count [    2],
-    input  logic         [       1:0]                     i_load_first,
-    output logic         [       1:0][LOOK-1:0]           o_load,
+    input  logic         [               1:0][LOOK-1:0]           i_open,
+    output logic         [               1:0]                     o_free_count[    2],
+    input  logic         [               1:0]                     i_load_count[    2],
+    input  logic         [               1:0]                     i_load_first,
+    output logic         [               1:0][LOOK-1:0]           o_load,
     // the windows in their slots, with their start order
-    output partner_t                                      o_window     [    2][LOOK],
-    output logic         [       1:0][LOOK-1:0][LOOK-1:0] o_older,
-    output logic         [       1:0][LOOK-1:0][LOOK-1:0] o_cross,
+    output partner_t                                              o_window    [    2][LOOK],
+    output logic         [               1:0][LOOK-1:0][LOOK-1:0] o_older,
+    output logic         [               1:0][LOOK-1:0][LOOK-1:0] o_cross,
     // to the resolve stage
-    output delay_lane_t                                   o_lanes      [LANES],
-    output delay_group_t                                  o_group,
-    output logic         [ LANES-1:0][     1:0][LOOK-1:0] o_covered,
-    output logic         [ LANES-1:0][     1:0][LOOK-1:0] o_passed,
-    output logic         [ LANES-1:0][     1:0][LOOK-1:0] o_pass,
-    output sum_t                                          o_sum        [LANES][   2][LOOK]
+    output delay_lane_t                                           o_lanes     [LANES],
+    output delay_group_t                                          o_group,
+    output logic         [         LANES-1:0][     1:0][LOOK-1:0] o_covered,
+    output logic         [         LANES-1:0][     1:0][LOOK-1:0] o_passed,
+    output logic         [         LANES-1:0][     1:0][LOOK-1:0] o_pass,
+    output sum_t                                                  o_sum       [LANES][   2][LOOK]
 );
 
   localparam int SLOT_W = $clog2(LOOK);
@@ -39,8 +37,8 @@ module pcp_coinc_delay_compare
   // each window's start and end split at START_W, for compares without a
   // subtraction
   typedef struct packed {
-    logic [HIGH_W-1:0] high;
-    start_t            low;
+    logic [HIGH_PART_W-1:0] high;
+    start_t                 low;
   } point_t;
 
   point_t start_r[2][LOOK];
@@ -66,7 +64,8 @@ module pcp_coinc_delay_compare
 
   // A head lies less than 2^(START_W - 2) after the base, so its high part is
   // the base's or one more.
-  function automatic point_t place_point(start_t low, time_t base, logic [HIGH_W-1:0] base_up);
+  function automatic point_t place_point(start_t low, logic [TIME_W-1:START_W-2] base,
+                                         logic [HIGH_PART_W-1:0] base_up);
     point_t point;
     logic   carry;
     carry = base[START_W-1:START_W-2] == 2'b11 && low[START_W-1:START_W-2] == 2'b00;
@@ -215,16 +214,17 @@ module pcp_coinc_delay_compare
   // A lane at or after a point: the high parts equal and the low ones in order,
   // or the lane's high part one more. Nothing in a list starts more than
   // 2^START_W after a lane, so any other high part lies far before it.
-  function automatic logic at_or_after(time_t stamp, logic [HIGH_W-1:0] stamp_up, point_t point);
-    logic [HIGH_W-1:0] high;
+  function automatic logic at_or_after(time_t stamp, logic [HIGH_PART_W-1:0] stamp_up,
+                                       point_t point);
+    logic [HIGH_PART_W-1:0] high;
     high = stamp[TIME_W-1:START_W];
     if (high == point.high) return at_least(63'(stamp[START_W-1:0]), 63'(point.low));
     if (stamp_up == point.high) return 1'b0;
     return 1'b1;
   endfunction
 
-  function automatic logic after(time_t stamp, logic [HIGH_W-1:0] stamp_up, point_t point);
-    logic [HIGH_W-1:0] high;
+  function automatic logic after(time_t stamp, logic [HIGH_PART_W-1:0] stamp_up, point_t point);
+    logic [HIGH_PART_W-1:0] high;
     high = stamp[TIME_W-1:START_W];
     if (high == point.high) return !at_least(63'(point.low), 63'(stamp[START_W-1:0]));
     if (stamp_up == point.high) return 1'b0;

@@ -4,49 +4,49 @@ module pcp_coinc_delay_resolve
 #(
     parameter int unsigned LINE_CW = 7
 ) (
-    input  logic                                            i_clk,
-    input  logic                                            i_rst_n,
-    input  logic                                            i_advance,
-    input  logic         [         1:0]                     i_close_all,
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
+    input  logic                                              i_advance,
+    input  logic         [         1:0]                       i_close_all,
     // from the compare stage
-    input  delay_lane_t                                     i_lanes       [LANES],
-    input  delay_group_t                                    i_group,
-    input  logic         [   LANES-1:0][     1:0][LOOK-1:0] i_covered,
-    input  logic         [   LANES-1:0][     1:0][LOOK-1:0] i_passed,
-    input  logic         [   LANES-1:0][     1:0][LOOK-1:0] i_pass,
-    input  sum_t                                            i_sum         [LANES][   2][LOOK],
-    input  partner_t                                        i_window      [    2][LOOK],
-    input  logic         [         1:0][LOOK-1:0][LOOK-1:0] i_older,
-    input  logic         [         1:0][LOOK-1:0][LOOK-1:0] i_cross,
-    input  logic         [         1:0][LOOK-1:0]           i_load,
-    input  logic         [ LINE_CW-1:0]                     i_line_count  [    2],
-    input  seq_t                                            i_release,
-    output logic         [         1:0][LOOK-1:0]           o_open,
+    input  delay_lane_t                                       i_lanes       [LANES],
+    input  delay_group_t                                      i_group,
+    input  logic         [   LANES-1:0][       1:0][LOOK-1:0] i_covered,
+    input  logic         [   LANES-1:0][       1:0][LOOK-1:0] i_passed,
+    input  logic         [   LANES-1:0][       1:0][LOOK-1:0] i_pass,
+    input  sum_t                                              i_sum         [LANES][   2][LOOK],
+    input  partner_t                                          i_window      [    2][LOOK],
+    input  logic         [         1:0][  LOOK-1:0][LOOK-1:0] i_older,
+    input  logic         [         1:0][  LOOK-1:0][LOOK-1:0] i_cross,
+    input  logic         [         1:0][  LOOK-1:0]           i_load,
+    input  logic         [ LINE_CW-1:0]                       i_line_count  [    2],
+    input  seq_t                                              i_release,
+    output logic         [         1:0][  LOOK-1:0]           o_open,
     // credits
-    output logic         [CREDIT_W-1:0]                     o_return      [    2],
-    output logic         [ PLACE_W-1:0]                     o_return_place[    2],
-    output logic         [CREDIT_W-1:0]                     o_hold_return,
-    output logic         [CREDIT_W-1:0]                     o_orphan,
+    output logic         [CREDIT_W-1:0]                       o_return      [    2],
+    output logic         [ PLACE_W-1:0]                       o_return_place[    2],
+    output logic         [CREDIT_W-1:0]                       o_hold_return,
+    output logic         [CREDIT_W-1:0]                       o_orphan,
     // final state to the delay-line slots
-    output logic         [         1:0][LOOK-1:0]           o_close,
-    output line_close_t                                     o_close_state [    2][LOOK],
-    output logic         [         1:0]                     o_close_all,
-    output seq_t                                            o_release,
-    output logic         [CREDIT_W-1:0]                     o_closed_count,
+    output logic         [         1:0][  LOOK-1:0]           o_close,
+    output line_close_t                                       o_close_state [    2][LOOK],
+    output logic         [         1:0]                       o_close_all,
+    output seq_t                                              o_release,
+    output logic         [CREDIT_W-1:0]                       o_closed_count,
     // to the rank stage
-    output logic                                            o_valid,
-    output entry_t                                          o_entries     [LANES],
-    output logic         [   LANES-1:0]                     o_single,
-    output logic         [   LANES-1:0]                     o_token,
-    output logic         [   LANES-1:0]                     o_dropped,
-    output logic         [   LANES-1:0][     3:0]           o_delay_full,
-    output logic         [         1:0][LOOK-1:0]           o_kept        [LANES],
-    output sector_t                                         o_sector      [LANES],
-    output energy_t                                         o_energy      [LANES],
-    output partner_t                                        o_windows     [    2][LOOK],
-    output seq_t                                            o_next,
-    output logic                                            o_last,
-    output time_t                                           o_time
+    output logic                                              o_valid,
+    output entry_t                                            o_entries     [LANES],
+    output logic         [   LANES-1:0]                       o_single,
+    output logic         [   LANES-1:0]                       o_token,
+    output logic         [   LANES-1:0][FULL_W-1:0]           o_window_full,
+    output logic         [   LANES-1:0][       3:0]           o_delay_full,
+    output logic         [         1:0][  LOOK-1:0]           o_kept        [LANES],
+    output sector_t                                           o_sector      [LANES],
+    output energy_t                                           o_energy      [LANES],
+    output partner_t                                          o_windows     [    2][LOOK],
+    output seq_t                                              o_next,
+    output logic                                              o_last,
+    output time_t                                             o_time
 );
 
   logic [1:0][LOOK-1:0] open_r;
@@ -256,11 +256,11 @@ module pcp_coinc_delay_resolve
     if (i_advance) begin
       for (int l = 0; l < LANES; l++) begin
         o_entries[l] <= i_lanes[l].entry;
-        o_single[l]  <= i_lanes[l].kind == LANE_LIVE;
-        o_token[l]   <= i_lanes[l].kind == LANE_TOKEN;
-        o_dropped[l] <= i_lanes[l].kind == LANE_DROPPED;
-        o_sector[l]  <= i_lanes[l].sector;
-        o_energy[l]  <= i_lanes[l].energy;
+        o_single[l] <= i_lanes[l].kind == LANE_LIVE;
+        o_token[l] <= i_lanes[l].kind == LANE_TOKEN;
+        o_window_full[l] <= i_lanes[l].full;
+        o_sector[l] <= i_lanes[l].sector;
+        o_energy[l] <= i_lanes[l].energy;
       end
       o_kept[0] <= keep0;
       o_kept[1] <= keep1;
@@ -294,14 +294,17 @@ module pcp_coinc_delay_resolve
   end
 
   // a lane keeps at most OPEN_MAX windows, and lane 1 never needs the rank
+  logic [1:0][LOOK-1:0] second_open;
+  assign second_open = covered1 & ~lost1;
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ones(
       16'(keep0[0])
   ) + ones(
       16'(keep0[1])
   ) <= 5'(OPEN_MAX) && ones(
-      16'(covered1[0] & ~lost1[0])
+      16'(second_open[0])
   ) + ones(
-      16'(covered1[1] & ~lost1[1])
+      16'(second_open[1])
   ) <= 5'(OPEN_MAX));
 
   // no slot is loaded while this stage can still update it
@@ -320,13 +323,15 @@ module pcp_coinc_delay_resolve
       (closed0 == '0 || closer[0]) && (closed1 == '0 || closer[1]));
 
   // a lane's losses fit its count
-  for (genvar l = 0; l < LANES; l++) begin : g_lost
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) ones(
-        16'(l == 0 ? lost0[0] : lost1[0])
-    ) + ones(
-        16'(l == 0 ? lost0[1] : lost1[1])
-    ) <= 5'd14);
-  end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ones(
+      16'(lost0[0])
+  ) + ones(
+      16'(lost0[1])
+  ) <= 5'd14 && ones(
+      16'(lost1[0])
+  ) + ones(
+      16'(lost1[1])
+  ) <= 5'd14);
 `endif
 
 endmodule

@@ -13,6 +13,10 @@ package pcp_coinc_pkg;
   // field widths
   localparam int SEQ_W = 8;
   localparam int MULT_W = 2;
+  // later singles that one window has taken, up to OPEN_MAX
+  localparam int TAKEN_W = $clog2(OPEN_MAX + 1);
+  // WINDOW_FULL counts of one lane, its own drop and the full windows it finds
+  localparam int FULL_W = 4;
   localparam int SUM_W = ENERGY_W + 1;
   localparam int LINE_ID_W = 7;
   // distance back from an arrival to a prompt partner, up to the largest ring
@@ -30,7 +34,7 @@ package pcp_coinc_pkg;
   // a returned credit can be taken this many places after the single that closed its window
   localparam int RETURN_PLACES = 6;
   localparam int PLACE_W = 3;
-  localparam int HIGH_W = TIME_W - START_W;
+  localparam int HIGH_PART_W = TIME_W - START_W;
   localparam int BODY_W = 2 * CRYSTAL_W + TOF_W;
   // the widest select of one stage; the delay-line slots are read in banks of this size
   localparam int BANK_SLOTS = 32;
@@ -82,15 +86,16 @@ package pcp_coinc_pkg;
   } narrow_t;
 
   // an open prompt window; end_low is the low part of stamp + W with the carry
-  // into the high part
+  // into the high part, and later counts the later singles that took it
   typedef struct packed {
-    time_t             stamp;
-    logic [WINDOW_W:0] end_low;
-    logic              tag;
-    sector_t           sector;
-    energy_t           energy;
-    seq_t              seq;
-    score_t            score;
+    time_t              stamp;
+    logic [WINDOW_W:0]  end_low;
+    logic               tag;
+    sector_t            sector;
+    energy_t            energy;
+    seq_t               seq;
+    logic [TAKEN_W-1:0] later;
+    score_t             score;
   } open_t;
 
   // a lane between the compares and the list update; single marks any single
@@ -102,19 +107,23 @@ package pcp_coinc_pkg;
     logic                single;
     logic                kept;
     logic                dropped;
+    logic [FULL_W-1:0]   full;
     logic [WINDOW_W:0]   end_low;
     seq_t                seq;
+    logic [TAKEN_W-1:0]  later;
     score_t              score;
     logic [PROMPT_N-1:0] partners;
     logic [PROMPT_N-1:0] pass;
   } prompt_lane_t;
 
   // one lane after the prompt match; seq is the single's own number, or the
-  // number of the next single for a token or a dropped single
+  // number of the next single for a token or a dropped single, and full counts
+  // its WINDOW_FULL losses, its own drop and the full windows that it closed
   typedef struct packed {
     stream_t             entry;
     logic                single;
     logic                dropped;
+    logic [FULL_W-1:0]   full;
     seq_t                seq;
     logic [PROMPT_N-1:0] partners;
     logic [PROMPT_N-1:0] pass;
@@ -203,14 +212,15 @@ package pcp_coinc_pkg;
   } lane_kind_e;
 
   typedef struct packed {
-    lane_kind_e         kind;
-    entry_t             entry;
-    logic [HIGH_W-1:0]  up;
-    sector_t            sector;
-    energy_t            energy;
-    logic [PLACE_W-1:0] place;
-    logic               refused;
-    logic [2:0]         swept;
+    lane_kind_e             kind;
+    entry_t                 entry;
+    logic [HIGH_PART_W-1:0] up;
+    sector_t                sector;
+    energy_t                energy;
+    logic [PLACE_W-1:0]     place;
+    logic [FULL_W-1:0]      full;
+    logic                   refused;
+    logic [2:0]             swept;
   } delay_lane_t;
 
   // what passes with the lanes of one clock

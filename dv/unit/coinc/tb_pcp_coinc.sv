@@ -88,6 +88,7 @@ module tb_pcp_coinc;
   longint last_take_cycle;
 
   bit coarse_energy;
+  bit narrow_delayed;
   int n_tokens;
   bit end_mark;
   int old_windows;
@@ -384,6 +385,74 @@ module tb_pcp_coinc;
     end
   endfunction
 
+  // An old-tag single at the flagged mark with W = 8 ns, then new-tag singles 42 LSBs apart
+  // with W = 1 ns across its span, about 47 of them, so the old window fills after 8. The
+  // old singles ahead keep their prompt and delayed windows clear of the new singles.
+  // With +narrow_delayed the new singles lie 240 LSBs apart in the old delayed window
+  // instead, one prompt pair each, so the hold cannot fill while that window is open.
+  function automatic void build_narrow_w();
+    commit = 1;
+    commit_time = 48'd250_000_000 * 4;
+    start_at(commit_time - 48'd24000);
+    random_singles(8, 1500, 2500, 0);
+    add_single(commit_time, 1, 100, pick_energy(), 0);
+    if (narrow_delayed) begin
+      for (int k = 0; 240 * k <= window; k++)
+        add_single(commit_time + time_t'(delay + 240 * k), urand(0, 15), urand(0, 2047),
+                   pick_energy(), 1);
+    end else begin
+      for (int k = 1; 42 * k <= window; k++)
+        add_single(commit_time + time_t'(42 * k), urand(0, 15), urand(0, 2047), pick_energy(), 1);
+    end
+  endfunction
+
+  typedef struct {
+    time_t stamp;
+    bit    tag;
+  } planned_t;
+
+  function automatic void plan_burst(ref planned_t plan[$], input time_t from, input int count,
+                                     input int gap);
+    time_t at;
+    at = from;
+    for (int k = 0; k < count; k++) begin
+      at = at + time_t'(urand(0, gap));
+      plan.push_back('{at, 1'b1});
+    end
+  endfunction
+
+  // Four old-tag singles within 3.2 ns of the flagged mark, W = 8 ns, among sparse new-tag
+  // singles and bursts of 8 to 12 inside 1 ns, the first right after the mark, which fills
+  // the old prompt windows. Each burst has an echo D later. With a short old D a burst lies
+  // in the old delayed windows as well, which fills them, and in the delayed windows of the
+  // first burst. With a long one the old delayed windows start past the last new single,
+  // so a full hold closes none that holds a pair.
+  function automatic void build_narrow_random();
+    planned_t plan[$];
+    time_t now;
+    commit = 1;
+    commit_time = 48'd250_000_000 * 4;
+    start_at(commit_time - 48'd3000);
+    for (int k = 0; k < 4; k++)
+      plan.push_back('{commit_time - 48'd800 + time_t'(urand(0, 1600)), 1'b0});
+    plan_burst(plan, commit_time + 48'd200, 10, 20);
+    if (settings[0].delay < 30000)
+      plan_burst(plan, commit_time + time_t'(settings[0].delay) + 48'd900, 10, 20);
+    now = commit_time + 48'd400;
+    while (at_or_after(commit_time + 48'd40000, now)) begin
+      now = now + time_t'(urand(0, 900));
+      plan.push_back('{now, 1'b1});
+      if (urand(0, 99) < 3) begin
+        plan_burst(plan, now, urand(8, 12), 25);
+        plan_burst(plan, now + time_t'(settings[1].delay) + time_t'(urand(0, 100)), urand(9, 12),
+                   20);
+      end
+    end
+    plan.sort() with (item.stamp);
+    foreach (plan[k])
+      add_single(plan[k].stamp, urand(0, 15), urand(0, 2047), pick_energy(), plan[k].tag);
+  endfunction
+
   function automatic void build();
     stream.delete();
     commit = 0;
@@ -452,6 +521,8 @@ module tb_pcp_coinc;
         end
       end
       "hold_pass": build_hold_pass();
+      "narrow_w": build_narrow_w();
+      "narrow_random": build_narrow_random();
       "token_stall": begin
         // Tokens take entries of the enumeration's buffer but no slots of the ring,
         // so with the output rarely ready the buffer fills before the ring does.
@@ -636,9 +707,10 @@ module tb_pcp_coinc;
       // a unit that stops taking its input fails here rather than at the time limit
       if (sent < stream.size() && drive_cycles - last_take_cycle > 20000) begin
         check(0, $sformatf(
-              "input stopped: nothing taken in 20000 clocks, %0d of %0d items sent",
+              "input stopped: nothing taken in 20000 clocks, %0d of %0d items sent, next at %0d",
               sent,
-              stream.size()
+              stream.size(),
+              stream[sent].stamp
               ));
         break;
       end
@@ -690,6 +762,62 @@ module tb_pcp_coinc;
       shown++;
     end
     last_released = 1'b1;
+  endtask
+
+  // The new-epoch pairs can fill the hold before the old delayed windows close, which the
+  // specification leaves to clock timing. Those windows hold no live single in the model, so
+  // closing them loses no pair. Their loss words are taken out here and the rest compared.
+  task automatic strip_hold_closed();
+    item_t kept_items[$];
+    int words;
+    int old_windows;
+    words = 0;
+    foreach (got[i]) begin
+      if (got[i].kind == ITEM_LOSS && got[i].code == LOSS_HOLD_CLOSED)
+        words += int'(got[i].value);
+      else kept_items.push_back(got[i]);
+    end
+    got = kept_items;
+    old_windows = 0;
+    foreach (model.opened[a])
+      if (model.opened[a] && model.stream[model.single_pos[a]].tag == 0) old_windows++;
+    $display("HOLD_CLOSED %0d, %0d old delayed windows opened",
+             counts[pcp_reg_pkg::COINC_COUNT_HOLD_CLOSED], old_windows);
+    check(words == int'(counts[pcp_reg_pkg::COINC_COUNT_HOLD_CLOSED]), $sformatf(
+          "HOLD_CLOSED loss words carry %0d, the count is %0d", words,
+          counts[pcp_reg_pkg::COINC_COUNT_HOLD_CLOSED]));
+    check(int'(counts[pcp_reg_pkg::COINC_COUNT_HOLD_CLOSED]) <= old_windows,
+          "HOLD_CLOSED at most the old delayed windows");
+  endtask
+
+  // the stream meets its purpose in the model
+  task automatic check_narrow();
+    if (scenario == "narrow_random") begin
+      int refused;
+      refused = 0;
+      foreach (model.kept[c]) if (model.kept[c] && !model.opened[c]) refused++;
+      $display("openers refused by the delay line: %0d", refused);
+      begin
+        int largest[2];
+        largest = '{0, 0};
+        foreach (model.open_mult[a]) begin
+          bit tag;
+          tag = model.stream[model.single_pos[a]].tag;
+          if (model.open_mult[a] > largest[tag]) largest[tag] = model.open_mult[a];
+        end
+        $display("most live singles in one delayed window: %0d old, %0d new", largest[0],
+                 largest[1]);
+      end
+      // the credit rule of the delay line is left to the other tests
+      check(refused == 0, "the delay line never full");
+      check(model.window_full_total > 0, "the model saw full prompt windows");
+      if (settings[0].delay < 30000)
+        check(model.delay_full_total > 0, "the model saw full delayed windows");
+    end
+    if (scenario == "narrow_w") begin
+      if (narrow_delayed) check(model.delay_full_total > 0, "the old delayed window filled");
+      else check(model.window_full_total > 0, "the old prompt window filled");
+    end
   endtask
 
   task automatic compare_exact();
@@ -942,6 +1070,7 @@ module tb_pcp_coinc;
     if (!$value$plusargs("burst=%d", burst)) burst = 6;
     dm_token = $test$plusargs("dm_token");
     end_mark = $test$plusargs("end_mark");
+    narrow_delayed = $test$plusargs("narrow_delayed");
     no_tokens = 0;
 
     mid_rst_n = 1'b1;
@@ -969,6 +1098,12 @@ module tb_pcp_coinc;
       settings[0].fov_mask[4][10] = 1'b1;
     end
     if (scenario == "hold") settings[1] = make_settings(2000, 8000, 1, 0);
+    if (scenario inside {"narrow_w", "narrow_random"}) begin
+      int new_window, new_delay;
+      if (!$value$plusargs("new_window=%d", new_window)) new_window = WINDOW_MIN;
+      if (!$value$plusargs("new_delay=%d", new_delay)) new_delay = delay;
+      settings[1] = make_settings(new_window, new_delay, policy, 0);
+    end
     if (scenario == "hold_pass") begin
       int new_window, new_delay;
       if (!$value$plusargs("new_window=%d", new_window)) new_window = 2000;
@@ -1013,6 +1148,10 @@ module tb_pcp_coinc;
     delayeds_seen = 0;
     run_stream();
 
+    if (scenario inside {"narrow_w", "narrow_random"}) begin
+      strip_hold_closed();
+      check_narrow();
+    end
     if (scenario inside {"hold", "hold_pass"}) compare_hold();
     else compare_exact();
     if (scenario == "hold_pass") check_hold_pass();
