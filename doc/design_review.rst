@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it
 and who read only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second review of the
 plan later added the cases R2-1 to R2-6, and a review of the pipelined
-coincidence unit the cases CR-01 to CR-05. The case DM-04 comes from a
-commit that narrows W. Each row gives the failing case, its
+coincidence unit the cases CR-01 to CR-05. A review of the delayed match in
+three stages added DM-01 to DM-03, and the case DM-04 comes from a commit
+that narrows W. Each row gives the failing case, its
 severity, the fix now in the specification or the reason for none, and the
 test or run that covers it. A row whose test is not yet written says so.
 
@@ -357,11 +358,33 @@ catch.
      - The delayed match takes one single a clock, as one access a clock to
        the delay line would allow.
      - coinc_cr04_delay_rate
-     - Fails on the input rate.
+     - Fails on the input rate, 0.99 singles a clock against 1.4975.
    * - CR-05
-     - Each tag counts its own 64 credits.
+     - Each tag counts its own 64 credits: an opener takes one while its own
+       line holds fewer than 64 windows.
      - coinc_cr05_shared_credits
-     - Fails: DELAY_FULL is 5 against 10, and the delayeds differ.
+     - Fails: DELAY_FULL is 2 against 18, and the delayeds differ. The
+       admission's assertion that an opener takes a credit from the pool or
+       from those held back to its place fails as well.
+   * - DM-01
+     - A live single that waits is not sent on as a probe, so the windows
+       that it has passed are never compared with it nor closed.
+     - coinc_dm01_nine_openers
+     - Passes: the test misses the fault. A list has 10 slots, so the nine
+       windows of the case all hold a slot and the single at 48 ns never
+       waits for one. The case fills a list of 10 only with at least eleven
+       openers.
+   * - DM-02
+     - A credit given back may be taken again two places after the single
+       that closed its window.
+     - coinc_dm02_delay_places
+     - Fails: DELAY_FULL is 61 against 65, and 17 delayeds are missing.
+   * - DM-03
+     - The horizon enters beside the last single, in the lane after it, and
+       the resolve stage closes the windows that it passed before the last
+       single is applied.
+     - coinc_dm03_burst_close
+     - Fails: three delayed pairs of the last single never leave the unit.
    * - DM-04
      - A prompt window never counts the later singles that take it, so it
        never becomes full.

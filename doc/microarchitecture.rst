@@ -468,6 +468,25 @@ a clock after it arrives, against the base of that clock.
    best          8    Sequence number of the best partner
    ============= ==== ======================================================
 
+Besides the lines, the window slots and the delay-line slots, the delayed
+match holds the registers below.
+
+.. table:: Stage registers of the delayed match
+
+   ============================================== ===== ==========================
+   Registers                                      Bits  Module
+   ============================================== ===== ==========================
+   Admission to compare, two lanes and the group  669   pcp_coinc_delay_admit
+   Credits, place, sequence number, base,         292   pcp_coinc_delay_admit
+   horizon and closes in the lines
+   Compare to resolve, lanes, compare results     1,309 pcp_coinc_delay_compare
+   and energy sums
+   Start order of the loads of the last clock     86    pcp_coinc_delay_compare
+   Resolve to rank                                1,265 pcp_coinc_delay_resolve
+   Closes, final state and hold counts            414   pcp_coinc_delay_resolve
+   Allocations on their way into the slots        74    pcp_coinc_delay_slots
+   ============================================== ===== ==========================
+
 Delay-line slots
 ^^^^^^^^^^^^^^^^
 
@@ -662,17 +681,22 @@ builds contain the same coincidence unit.
    ============================== ============================================ ==========================================
    Figure                         Value                                        Measured by
    ============================== ============================================ ==========================================
-   Cells, registers, area         370,210 cells, 41,899 registers,             ``make synth-units`` (pcp_coinc, small)
-                                  5,063,135 um2
-   Worst setup slack, slow corner -0.26 ns, 78 of 42,337 endpoints, 66         as above
-                                  cells deep, all in the list update of the
-                                  open delayed windows, from the read pointer
-                                  of the queue in front of the delayed match
-   Output rate, W = 8 ns, every   1.988 items a clock over the busy clocks,    ``make test-one T=coinc_rate``
-   pair passing                   1.373 singles a clock in over the whole run
-   Output rate, uniform randoms   1.998 items a clock over the busy clocks     ``make test-one T=coinc_cr_rate_8ns``
+   Cells, registers, area         349,693 cells, 48,387 registers,             ``make synth-units`` (pcp_coinc, small)
+                                  5,202,706 um2
+   Worst setup slack, slow corner -1.18 ns, 170 of 48,825 endpoints, 59        as above
+                                  cells deep, all in the update registers of
+                                  the prompt match; the least margin of the
+                                  delayed stages is +1.40 ns
+   Output rate, W = 8 ns, every   1.968 items a clock over the busy clocks,    ``make test-one T=coinc_rate``
+   pair passing                   1.360 singles a clock in over the whole run
+   Output rate, uniform randoms   1.988 items a clock over the busy clocks     ``make test-one T=coinc_cr_rate_8ns``
    at 96 Mcps, W = 8 ns
-   Input rate, W = 1 ns           1.632 singles a clock                        ``make test-one T=coinc_rate_input``
+   Input rate, W = 1 ns           1.584 singles a clock                        ``make test-one T=coinc_rate_input``
+   Input rate, 96 Mcps offered    1.500 singles a clock                        ``make test-one T=coinc_cr04_delay_rate``
+   as 2, 1, 2, 1 a clock,
+   D = 256 ns
+   Same at D = 32 ns              1.500 singles a clock                        ``make test-one
+                                                                               T=coinc_cr04_delay_rate_32ns``
    ============================== ============================================ ==========================================
 
 The unit does not meet the clock (see the known issues).
