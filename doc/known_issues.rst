@@ -29,38 +29,20 @@ Failing tests and unmet targets
    * - Test or target
      - Reason
    * - Coincidence unit at 64 MHz in synthesis
-     - The unit misses the clock in synthesis after five attempts: the cut of
-       its match stages, the redesign of its delayed match (credits from
-       registered counts, free slots offered a clock ahead, the lane 1 stall
-       from registered terms) together with the restaged enumeration and
-       decision, a hand-over queue in front of the delayed match with its
-       two oldest items in flops, and that queue together with each delayed
-       window's score update applied a clock later from registered take and
-       win bits. The figure kept is that of the present RTL, with the
-       redesigned delayed match: alone (``make synth-units
-       SYNTH_UNITS=pcp_coinc BUILDS=small``) 370,210 cells,
-       5.06 mm\ :sup:`2` and a worst slack of -0.26 ns on 78 of 42,337
-       endpoints, 66 cells deep, every one a bit of the list of open delayed
-       windows, reached from the read pointer of the queue in front of the
-       delayed match through the window compares and the list shift. That
-       run was made before the opener reads of the enumeration and the
-       decision were given 0 for a line past the last bank, and has not been
-       repeated since. Inside pcp_top (``make synth``) it misses by 0.85 ns
-       on 300 endpoints in the small build and by 1.19 ns on 603 in the
-       full-size default build, all in the same list update, so the default
-       build does not meet 64 MHz. The fourth attempt gave -0.43 ns alone
-       and -1.20 ns and -1.47 ns inside the small and default builds. The
-       fifth met the clock alone by only +0.0021 ns (372,589 cells, no
-       failing endpoint of 42,533), far inside the spread of slack between
-       runs, and missed by 1.35 ns on 57 endpoints inside the small build,
-       from the list's valid bits through the refill, the window compares,
-       the OPEN_MAX limit and the list shift into the list's dead bits. Six
-       further cuts on top of it missed alone by 0.48 to 2.10 ns. Neither
-       of the last two was kept, so the refill, the window compares and the
-       OPEN_MAX rank of the delayed match remain the limit. Every other unit
-       meets the clock in both builds. The router's own timing of the routed
-       unit (``make pnr``, below) has no negative setup slack at the slow
-       corner.
+     - The delayed match now has three stages (admission, compare and
+       resolve), and no path of it misses the clock. Before the full prompt
+       windows were added to the prompt match, the unit met the clock alone
+       (``make synth-units SYNTH_UNITS=pcp_coinc BUILDS=small``, +0.44 ns,
+       375,866 cells, the worst path in the prompt match) and inside the
+       small build (``make synth BUILDS=small``, u_coinc +0.36 ns, the whole
+       design +0.06 ns with no failing endpoint). With the full prompt
+       windows the unit misses alone by 1.18 ns on 170 of 48,825 endpoints,
+       and inside the small build by 1.94 ns on 187 endpoints, every one of
+       them an update register of the prompt match (``u_prompt.update_r``)
+       on a path from its compare registers. The delayed stages keep at
+       least +1.40 ns alone and +0.48 ns inside the small build (the write of
+       the hand-over queue). DEFAULT_BUILD_FIGURE The router's own timing of
+       the routed unit (``make pnr``) has not been repeated on this RTL.
    * - Layout of the coincidence unit
      - The unit is synthesized for layout with every register kept, and the
        equivalence check of its routed netlist pairs the registers by name.
@@ -117,11 +99,12 @@ Weaknesses
    * - Area
      - Weakness
    * - Storage of the coincidence unit
-     - The arrays of the unit add up to 35,912 bits against the 20,000 or so
+     - The arrays of the unit add up to 40,846 bits against the 20,000 or so
        of its first plan, because the partner buffer, the candidate queue, the
        epoch hold and the output queue keep complete arrivals, records and
-       items, the delay-line slots are 80 of 50 bits, and the redesigned
-       delayed match keeps registered line heads (204 bits) and ranked energy
+       items, the delay-line slots are 80 of 50 bits, and the delayed match
+       keeps registered line heads (426 bits), whole window times (2,540
+       bits), the start order of its windows (400 bits) and ranked energy
        sums (208 bits). doc/microarchitecture.rst gives every array.
    * - State read of the decision
      - The decision registers the two records it takes and reads the narrow
