@@ -456,7 +456,7 @@ The figures below come from the coverage step of ``make ci`` on a clean clone
 points add the logs of 32 top-level tests of ``make test``. The coincidence
 unit's figures come from the top-level runs only. The runs of
 ``make coverage`` for the three top-level tests and the six coincidence tests
-now in ``COVER_TESTS``, merged by ``dv/coverage/report.py``, give the unit
+then in ``COVER_TESTS``, merged by ``dv/coverage/report.py``, give the unit
 1,477 of 1,477 lines (100 %) and 341 of 344 branches (99.1 %), against 96.7 %
 and 87.2 % from the top-level runs alone. In the last ``make ci`` on a clean
 clone, after the opener reads were given 0 for a fourth bank, the unit had
