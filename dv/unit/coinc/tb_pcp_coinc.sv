@@ -351,9 +351,9 @@ module tb_pcp_coinc;
     end
   endfunction
 
-  // An opener whose delayed window the last single of a burst falls in, at its end for a1,
-  // inside for a2 and at its start for a3. The far last single is held back, so the horizon
-  // passes the three windows right behind the burst.
+  // Three openers whose delayed windows the last single of a burst falls in, at the end of
+  // the first, inside the second and at the start of the third. The far last single is held
+  // back, so the horizon passes the three windows right behind the burst.
   function automatic void build_burst_close();
     time_t t0;
     no_tokens = 1;
