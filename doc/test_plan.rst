@@ -281,7 +281,7 @@ output, the counts and the loss words with the unit model item for item.
    * - coinc_dm02_delay_places
      - Eight runs, each starting with all 64 entries taken. A closer passes
        one window and the singles after it come 100 LSBs apart, so places 1
-       to 7 or 8 are tried. One closer passes two windows, one run has a
+       to 7, 8 or 9 are tried. One closer passes two windows, one run has a
        second closer at place 3, and two runs have a token after place 2 or
        5. The testbench prints the model's outcome at each place of each run
        and fails unless places 1 to 5 are refused on a held entry in some
@@ -355,10 +355,9 @@ of the merge testbench) and the coincidence unit (coinc_credit_return_dropped,
 coinc_hold_pass, coinc_hold_pass_slow, coinc_hold_pass_idle,
 coinc_epoch_commit, coinc_token_stall, coinc_dm01_nine_openers,
 coinc_dm02_delay_places and coinc_dm03_burst_close, on one build of
-tb_pcp_coinc). The
-top-level testbench does not drive the ECG pins, so the ECG and R-wave figures
-come from the unit testbenches alone. The top-level runs miss the branches of
-the coincidence unit's epoch hold, of its loss reports after a hold, of the
+tb_pcp_coinc). The top-level testbench does not drive the ECG pins, so the ECG
+and R-wave figures come from the unit testbenches alone. The top-level runs
+miss the branches of the coincidence unit's epoch hold, of its loss reports after a hold, of the
 delayed match's stall behind a full enumeration buffer and of the state reads
 that fall past the 80 delay-line slots, which the coincidence tests reach.
 coinc_token_stall puts three tokens after each of 40
