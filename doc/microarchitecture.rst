@@ -426,10 +426,12 @@ given back by the single at place p joins the held count of place
 p + RETURN_PLACES, and that count joins the pool once the admission has moved
 past that place. Lane 0 opens its window while the pool or the held count of
 its own place is not zero. Lane 1 opens while those and the held count of its
-own place add up to more than lane 0 took. The resolve stage gives back the
-credits of the windows that each lane closed in the clock in which it closes
-them, two clocks after the lane moved, so the single six places later moves
-at the earliest in the next clock. The sums for each number of places moved
+own place add up to more than lane 0 took, which is found from flags of the
+terms without adding them. The resolve stage gives back the credits of the
+windows that each lane closed two clocks after the lane moved, and they wait
+a clock in registers (2 x 11 bits) where they already count for the place
+they are held to, so the single six places later, which moves in the next
+clock at the earliest, finds them. The sums for each number of places moved
 are formed from registers, and the lanes only select among them. A full epoch
 hold returns the credits of its windows to the pool a clock later.
 
