@@ -235,41 +235,36 @@ module pcp_coinc_delay_admit
 
   assign o_sweep = lane_sweep;
 
-  // openers take their slot and credit and enter their tag's line
+  // Openers take their slot and credit and enter their tag's line. The data
+  // of each write is chosen by whether lane 0 opens, so only the write enables
+  // wait for lane 1.
+  opener_t opener[LANES];
+
   always_comb begin
-    logic [1:0] pushed;
-    logic taken;
-    logic tag;
-    opener_t opener;
-    pushed = '0;
-    taken = 1'b0;
-    tag = 1'b0;
-    opener = '0;
-    o_push = '0;
-    o_push_data = '{default: '0};
-    o_alloc = '0;
-    o_alloc_tag = '0;
-    o_alloc_crystal = '{default: '0};
-    o_alloc_start = '{default: '0};
+    logic [1:0] first_tag;
     for (int l = 0; l < LANES; l++) begin
-      if (opens[l]) begin
-        tag = i_lanes[l].entry.tag;
-        opener.start = i_extra[l].start;
-        opener.finish = i_extra[l].finish;
-        opener.partner.id = i_free_id[taken];
-        opener.partner.seq = i_lanes[l].seq;
-        opener.partner.sector = i_lanes[l].entry.sector;
-        opener.partner.energy = i_lanes[l].entry.energy;
-        o_alloc[taken] = 1'b1;
-        o_alloc_tag[taken] = tag;
-        o_alloc_crystal[taken] = i_lanes[l].entry.crystal;
-        o_alloc_start[taken] = i_extra[l].start[TOF_W-1:0];
-        o_push[tag][pushed[tag]] = 1'b1;
-        o_push_data[tag][pushed[tag]] = opener;
-        pushed[tag] = 1'b1;
-        taken = 1'b1;
-      end
+      opener[l].start = i_extra[l].start;
+      opener[l].finish = i_extra[l].finish;
+      opener[l].partner.id = i_free_id[l==1&&opens[0]];
+      opener[l].partner.seq = i_lanes[l].seq;
+      opener[l].partner.sector = i_lanes[l].entry.sector;
+      opener[l].partner.energy = i_lanes[l].entry.energy;
     end
+    first_tag = opens[0] ? (i_lanes[0].entry.tag ? 2'b10 : 2'b01) : 2'b00;
+    o_push = '0;
+    for (int t = 0; t < 2; t++) begin
+      o_push_data[t][0] = first_tag[t] ? opener[0] : opener[1];
+      o_push_data[t][1] = opener[1];
+      if (first_tag[t]) o_push[t][0] = 1'b1;
+      if (opens[1] && i_lanes[1].entry.tag == t[0]) o_push[t][first_tag[t]] = 1'b1;
+    end
+    o_alloc = {opens[0] && opens[1], opens[0] || opens[1]};
+    o_alloc_tag[0] = opens[0] ? i_lanes[0].entry.tag : i_lanes[1].entry.tag;
+    o_alloc_tag[1] = i_lanes[1].entry.tag;
+    o_alloc_crystal[0] = opens[0] ? i_lanes[0].entry.crystal : i_lanes[1].entry.crystal;
+    o_alloc_crystal[1] = i_lanes[1].entry.crystal;
+    o_alloc_start[0] = opens[0] ? i_extra[0].start[TOF_W-1:0] : i_extra[1].start[TOF_W-1:0];
+    o_alloc_start[1] = i_extra[1].start[TOF_W-1:0];
     if (!go) begin
       o_push  = '0;
       o_alloc = '0;
