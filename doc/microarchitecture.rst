@@ -428,12 +428,14 @@ past that place. Lane 0 opens its window while the pool or the held count of
 its own place is not zero. Lane 1 opens while those and the held count of its
 own place add up to more than lane 0 took, which is found from flags of the
 terms without adding them. The resolve stage gives back the credits of the
-windows that each lane closed two clocks after the lane moved, and they wait
-a clock in registers (2 x 11 bits) where they already count for the place
-they are held to, so the single six places later, which moves in the next
+windows that each lane closed two clocks after the lane moved, in two parts
+(the windows it closed, and those closed in the lines or by the horizon that
+it gives back), and they wait a clock in registers (2 x 19 bits) where they
+already count for the place they are held to, so the single six places later, which moves in the next
 clock at the earliest, finds them. The sums for each number of places moved
 are formed from registers, and the lanes only select among them. A full epoch
-hold returns the credits of its windows to the pool a clock later.
+hold counts the windows that it closed over two clocks and then returns their
+credits to the pool and reports them as HOLD_CLOSED.
 
 Compare and resolve
 ^^^^^^^^^^^^^^^^^^^
@@ -479,13 +481,13 @@ match holds the registers below.
    Registers                                      Bits  Module
    ============================================== ===== ==========================
    Admission to compare, two lanes and the group  669   pcp_coinc_delay_admit
-   Credits, place, sequence number, base,         292   pcp_coinc_delay_admit
+   Credits, place, sequence number, base,         308   pcp_coinc_delay_admit
    horizon and closes in the lines
    Compare to resolve, lanes, compare results     1,309 pcp_coinc_delay_compare
    and energy sums
    Start order of the loads of the last clock     86    pcp_coinc_delay_compare
    Resolve to rank                                1,265 pcp_coinc_delay_resolve
-   Closes, final state and hold counts            414   pcp_coinc_delay_resolve
+   Closes, final state and hold counts            442   pcp_coinc_delay_resolve
    Allocations on their way into the slots        74    pcp_coinc_delay_slots
    ============================================== ===== ==========================
 

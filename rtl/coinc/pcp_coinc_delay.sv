@@ -83,7 +83,9 @@ module pcp_coinc_delay
 
   // resolve
   logic [1:0][LOOK-1:0] open;
-  logic [CREDIT_W-1:0] returned[2];
+  logic [CREDIT_W-1:0] returned_closed[2];
+  logic [CREDIT_W-1:0] returned_extra[2];
+  logic [CREDIT_W-1:0] hold_pending;
   logic [PLACE_W-1:0] return_place[2];
   logic [CREDIT_W-1:0] hold_return;
   logic [CREDIT_W-1:0] orphan;
@@ -183,7 +185,8 @@ module pcp_coinc_delay
       .o_alloc_start  (alloc_start),
       .o_line_close   (line_close),
       .o_line_close_id(line_close_id),
-      .i_return       (returned),
+      .i_return_closed(returned_closed),
+      .i_return_extra (returned_extra),
       .i_return_place (return_place),
       .i_hold_return  (hold_return),
       .o_pool         (pool),
@@ -223,45 +226,47 @@ module pcp_coinc_delay
   pcp_coinc_delay_resolve #(
       .LINE_CW(LINE_CW)
   ) u_resolve (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_advance     (advance),
-      .i_close_all   (i_close_all),
-      .i_lanes       (compared),
-      .i_group       (compared_group),
-      .i_covered     (covered),
-      .i_passed      (passed),
-      .i_pass        (pass),
-      .i_sum         (sum),
-      .i_window      (window),
-      .i_older       (older),
-      .i_cross       (cross_order),
-      .i_load        (load),
-      .i_line_count  (line_count),
-      .i_release     (admit_next),
-      .o_open        (open),
-      .o_return      (returned),
-      .o_return_place(return_place),
-      .o_hold_return (hold_return),
-      .o_orphan      (orphan),
-      .o_close       (close),
-      .o_close_state (close_state),
-      .o_close_all   (close_all),
-      .o_release     (release_seq),
-      .o_closed_count(o_closed_count),
-      .o_valid       (resolved_valid),
-      .o_entries     (resolved_entries),
-      .o_single      (resolved_single),
-      .o_token       (resolved_token),
-      .o_window_full (resolved_window_full),
-      .o_delay_full  (resolved_delay_full),
-      .o_kept        (resolved_kept),
-      .o_sector      (resolved_sector),
-      .o_energy      (resolved_energy),
-      .o_windows     (resolved_windows),
-      .o_next        (resolved_next),
-      .o_last        (resolved_last),
-      .o_time        (resolved_time)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_advance      (advance),
+      .i_close_all    (i_close_all),
+      .i_lanes        (compared),
+      .i_group        (compared_group),
+      .i_covered      (covered),
+      .i_passed       (passed),
+      .i_pass         (pass),
+      .i_sum          (sum),
+      .i_window       (window),
+      .i_older        (older),
+      .i_cross        (cross_order),
+      .i_load         (load),
+      .i_line_count   (line_count),
+      .i_release      (admit_next),
+      .o_open         (open),
+      .o_return_closed(returned_closed),
+      .o_return_extra (returned_extra),
+      .o_return_place (return_place),
+      .o_hold_return  (hold_return),
+      .o_hold_pending (hold_pending),
+      .o_orphan       (orphan),
+      .o_close        (close),
+      .o_close_state  (close_state),
+      .o_close_all    (close_all),
+      .o_release      (release_seq),
+      .o_closed_count (o_closed_count),
+      .o_valid        (resolved_valid),
+      .o_entries      (resolved_entries),
+      .o_single       (resolved_single),
+      .o_token        (resolved_token),
+      .o_window_full  (resolved_window_full),
+      .o_delay_full   (resolved_delay_full),
+      .o_kept         (resolved_kept),
+      .o_sector       (resolved_sector),
+      .o_energy       (resolved_energy),
+      .o_windows      (resolved_windows),
+      .o_next         (resolved_next),
+      .o_last         (resolved_last),
+      .o_time         (resolved_time)
   );
 
   pcp_coinc_delay_slots #(
@@ -375,7 +380,8 @@ module pcp_coinc_delay
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      open_count + in_flight + pool + held + orphan + hold_return == CREDIT_W'(DELAY_CREDITS));
+      open_count + in_flight + pool + held + orphan + hold_return + hold_pending ==
+      CREDIT_W'(DELAY_CREDITS));
 
   // the stages move only while the rank stage takes their result
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop != '0 |-> advance);

@@ -40,7 +40,8 @@ module pcp_coinc_delay_admit
     output logic         [               1:0][1:0] o_line_close,
     output line_id_t                               o_line_close_id[    2][2],
     // credits
-    input  logic         [      CREDIT_W-1:0]      i_return       [    2],
+    input  logic         [      CREDIT_W-1:0]      i_return_closed[    2],
+    input  logic         [      CREDIT_W-1:0]      i_return_extra [    2],
     input  logic         [       PLACE_W-1:0]      i_return_place [    2],
     input  logic         [      CREDIT_W-1:0]      i_hold_return,
     output logic         [      CREDIT_W-1:0]      o_pool,
@@ -164,43 +165,49 @@ module pcp_coinc_delay_admit
   // The credits that the resolve stage gave back in the clock before wait in
   // registers and count with the held ones, so no adder follows that stage.
   logic [CREDIT_W-1:0] returned_r[2];
+  logic [CREDIT_W-1:0] returned_extra_r[2];
   logic [PLACE_W-1:0] returned_place_r[2];
   logic [CREDIT_W-1:0] held[1<<PLACE_W];
-  logic [CREDIT_W-1:0] held_first;
-  logic [CREDIT_W-1:0] held_second;
   logic avail_first;
   logic avail_one;
   logic avail_two;
-  logic [CREDIT_W-1:0] terms[5];
-  logic [4:0] some;
-  logic [4:0] more;
+  logic [CREDIT_W-1:0] held_first;
+  logic [CREDIT_W-1:0] held_second;
+  logic [CREDIT_W-1:0] terms[7];
+  logic [6:0] some;
+  logic [6:0] more;
 
   always_comb begin
     logic first_returned;
     for (int p = 0; p < (1 << PLACE_W); p++) begin
       held[p] = held_r[p];
       for (int k = 0; k < 2; k++) begin
-        if (returned_place_r[k] == PLACE_W'(p)) held[p] = held[p] + returned_r[k];
+        if (returned_place_r[k] == PLACE_W'(p))
+          held[p] = held[p] + returned_r[k] + returned_extra_r[k];
       end
     end
     held_first = held[place_r];
     held_second = held[place_r+1'b1];
-    first_returned = (returned_place_r[0] == place_r && returned_r[0] != '0) ||
-        (returned_place_r[1] == place_r && returned_r[1] != '0);
+    first_returned = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      if (returned_place_r[k] == place_r && (returned_r[k] != '0 || returned_extra_r[k] != '0))
+        first_returned = 1'b1;
+    end
     avail_first = pool_r != '0 || held_r[place_r] != '0 || first_returned;
     // lane 1 sees its own place too; whether one or two credits are left is
     // found from flags of the terms, without adding them
     for (int k = 0; k < 2; k++) begin
       logic at_first;
       logic at_second;
-      at_first   = returned_place_r[k] == place_r;
-      at_second  = single[0] && returned_place_r[k] == place_r + 1'b1;
-      terms[2+k] = (at_first || at_second) ? returned_r[k] : '0;
+      at_first = returned_place_r[k] == place_r;
+      at_second = single[0] && returned_place_r[k] == place_r + 1'b1;
+      terms[3+2*k] = (at_first || at_second) ? returned_r[k] : '0;
+      terms[4+2*k] = (at_first || at_second) ? returned_extra_r[k] : '0;
     end
     terms[0] = pool_r;
     terms[1] = held_r[place_r];
-    terms[4] = single[0] ? held_r[place_r+1'b1] : '0;
-    for (int k = 0; k < 5; k++) begin
+    terms[2] = single[0] ? held_r[place_r+1'b1] : '0;
+    for (int k = 0; k < 7; k++) begin
       some[k] = terms[k] != '0;
       more[k] = terms[k] > CREDIT_W'(1);
     end
@@ -389,6 +396,7 @@ module pcp_coinc_delay_admit
       pool_r <= CREDIT_W'(DELAY_CREDITS);
       held_r <= '{default: '0};
       returned_r <= '{default: '0};
+      returned_extra_r <= '{default: '0};
       returned_place_r <= '{default: '0};
       place_r <= '0;
       next_r <= '0;
@@ -402,7 +410,8 @@ module pcp_coinc_delay_admit
       pool_r <= pool_nxt;
       held_r <= held_nxt;
       for (int k = 0; k < 2; k++) begin
-        returned_r[k] <= i_return[k];
+        returned_r[k] <= i_return_closed[k];
+        returned_extra_r[k] <= i_return_extra[k];
         returned_place_r[k] <= i_return_place[k] + PLACE_W'(RETURN_PLACES);
       end
       place_r <= place_nxt;
@@ -456,7 +465,7 @@ module pcp_coinc_delay_admit
   // a credit given back is held for a place that the admission has not passed
   for (genvar k = 0; k < 2; k++) begin : g_return_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_return[k] != '0 |->
+        i_return_closed[k] != '0 || i_return_extra[k] != '0 |->
         PLACE_W'(i_return_place[k] + PLACE_W'(RETURN_PLACES) - place_r) >= PLACE_W'(places));
   end
 

@@ -9,41 +9,43 @@ module pcp_coinc_delay_resolve
     input  logic                                              i_advance,
     input  logic         [         1:0]                       i_close_all,
     // from the compare stage
-    input  delay_lane_t                                       i_lanes       [LANES],
+    input  delay_lane_t                                       i_lanes        [LANES],
     input  delay_group_t                                      i_group,
     input  logic         [   LANES-1:0][       1:0][LOOK-1:0] i_covered,
     input  logic         [   LANES-1:0][       1:0][LOOK-1:0] i_passed,
     input  logic         [   LANES-1:0][       1:0][LOOK-1:0] i_pass,
-    input  sum_t                                              i_sum         [LANES][   2][LOOK],
-    input  partner_t                                          i_window      [    2][LOOK],
+    input  sum_t                                              i_sum          [LANES][   2][LOOK],
+    input  partner_t                                          i_window       [    2][LOOK],
     input  logic         [         1:0][  LOOK-1:0][LOOK-1:0] i_older,
     input  logic         [         1:0][  LOOK-1:0][LOOK-1:0] i_cross,
     input  logic         [         1:0][  LOOK-1:0]           i_load,
-    input  logic         [ LINE_CW-1:0]                       i_line_count  [    2],
+    input  logic         [ LINE_CW-1:0]                       i_line_count   [    2],
     input  seq_t                                              i_release,
     output logic         [         1:0][  LOOK-1:0]           o_open,
     // credits
-    output logic         [CREDIT_W-1:0]                       o_return      [    2],
-    output logic         [ PLACE_W-1:0]                       o_return_place[    2],
+    output logic         [CREDIT_W-1:0]                       o_return_closed[    2],
+    output logic         [CREDIT_W-1:0]                       o_return_extra [    2],
+    output logic         [ PLACE_W-1:0]                       o_return_place [    2],
     output logic         [CREDIT_W-1:0]                       o_hold_return,
+    output logic         [CREDIT_W-1:0]                       o_hold_pending,
     output logic         [CREDIT_W-1:0]                       o_orphan,
     // final state to the delay-line slots
     output logic         [         1:0][  LOOK-1:0]           o_close,
-    output line_close_t                                       o_close_state [    2][LOOK],
+    output line_close_t                                       o_close_state  [    2][LOOK],
     output logic         [         1:0]                       o_close_all,
     output seq_t                                              o_release,
     output logic         [CREDIT_W-1:0]                       o_closed_count,
     // to the rank stage
     output logic                                              o_valid,
-    output entry_t                                            o_entries     [LANES],
+    output entry_t                                            o_entries      [LANES],
     output logic         [   LANES-1:0]                       o_single,
     output logic         [   LANES-1:0]                       o_token,
     output logic         [   LANES-1:0][FULL_W-1:0]           o_window_full,
     output logic         [   LANES-1:0][       3:0]           o_delay_full,
-    output logic         [         1:0][  LOOK-1:0]           o_kept        [LANES],
-    output sector_t                                           o_sector      [LANES],
-    output energy_t                                           o_energy      [LANES],
-    output partner_t                                          o_windows     [    2][LOOK],
+    output logic         [         1:0][  LOOK-1:0]           o_kept         [LANES],
+    output sector_t                                           o_sector       [LANES],
+    output energy_t                                           o_energy       [LANES],
+    output partner_t                                          o_windows      [    2][LOOK],
     output seq_t                                              o_next,
     output logic                                              o_last,
     output time_t                                             o_time
@@ -169,44 +171,46 @@ module pcp_coinc_delay_resolve
 
   // Credits. Each closer gives back the windows it closed and those it closed
   // without a slot in the line; the first also takes the windows that the
-  // horizon closed before it. The hold's credits go to the pool at once.
-  logic [CREDIT_W-1:0] returned[2];
+  // horizon closed before it. The two parts are handed over apart, and the
+  // admission adds them in the next clock. The hold's credits are counted
+  // over two clocks and then go to the pool.
   logic [CREDIT_W-1:0] orphan_nxt;
-  logic [CREDIT_W-1:0] hold_count;
+  logic [1:0][LOOK-1:0] hold_mask_r;
+  logic [CREDIT_W-1:0] hold_lines_r;
 
   always_comb begin
-    logic [CREDIT_W-1:0] closed_count[2];
-    for (int l = 0; l < LANES; l++) closed_count[l] = '0;
-    closed_count[0] = CREDIT_W'(ones(16'(closed0[0]))) + CREDIT_W'(ones(16'(closed0[1])));
-    closed_count[1] = CREDIT_W'(ones(16'(closed1[0]))) + CREDIT_W'(ones(16'(closed1[1])));
+    o_return_closed[0] = CREDIT_W'(ones(16'(closed0[0]))) + CREDIT_W'(ones(16'(closed0[1])));
+    o_return_closed[1] = CREDIT_W'(ones(16'(closed1[0]))) + CREDIT_W'(ones(16'(closed1[1])));
     for (int l = 0; l < LANES; l++) begin
-      returned[l] = '0;
-      if (closer[l])
-        returned[l] = closed_count[l] + CREDIT_W'(i_lanes[l].swept) +
-          (takes_orphan[l] ? orphan_r : '0);
-      if (!i_advance) returned[l] = '0;
+      o_return_extra[l] = CREDIT_W'(i_lanes[l].swept) + (takes_orphan[l] ? orphan_r : '0);
+      if (!i_advance || !closer[l]) begin
+        o_return_closed[l] = '0;
+        o_return_extra[l]  = '0;
+      end
     end
     orphan_nxt = (takes_orphan != '0) ? '0 : orphan_r;
     orphan_nxt = orphan_nxt + CREDIT_W'(ones(16'(closed_horizon[0]))) +
         CREDIT_W'(ones(16'(closed_horizon[1])));
     if (horizon[0]) orphan_nxt = orphan_nxt + CREDIT_W'(i_lanes[0].swept);
     if (!i_advance) orphan_nxt = orphan_r;
-    hold_count = CREDIT_W'(ones(16'(closed_hold[0]))) + CREDIT_W'(ones(16'(closed_hold[1])));
-    for (int t = 0; t < 2; t++) begin
-      if (i_close_all[t]) hold_count = hold_count + CREDIT_W'(i_line_count[t]);
-    end
   end
 
-  assign o_return = returned;
   assign o_return_place[0] = i_lanes[0].place;
   assign o_return_place[1] = i_lanes[1].place;
   assign o_orphan = orphan_r;
   assign o_open = open_r;
+  assign o_hold_pending = CREDIT_W'(ones(
+      16'(hold_mask_r[0])
+  )) + CREDIT_W'(ones(
+      16'(hold_mask_r[1])
+  )) + hold_lines_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_r <= '0;
       orphan_r <= '0;
+      hold_mask_r <= '0;
+      hold_lines_r <= '0;
       o_hold_return <= '0;
       o_closed_count <= '0;
       o_close <= '0;
@@ -214,8 +218,11 @@ module pcp_coinc_delay_resolve
     end else begin
       open_r <= (open_r & ~closing) | i_load;
       orphan_r <= orphan_nxt;
-      o_hold_return <= hold_count;
-      o_closed_count <= hold_count;
+      hold_mask_r <= closed_hold;
+      hold_lines_r <= (i_close_all[0] ? CREDIT_W'(i_line_count[0]) : '0) +
+          (i_close_all[1] ? CREDIT_W'(i_line_count[1]) : '0);
+      o_hold_return <= o_hold_pending;
+      o_closed_count <= o_hold_pending;
       o_close <= closing;
       o_close_all <= i_close_all;
     end
