@@ -56,7 +56,6 @@ module pcp_coinc
   hand_extra_t hand_extra_in[LANES];
   logic last_live_valid_r;
   time_t last_live_time_r;
-  logic [TIME_W-GAP_W-1:0] last_live_up_r;
   logic [DELAY_W-1:0] last_live_delay_r;
   logic [HAND_W-1:0] hand_in[2];
   logic [HAND_W-1:0] hand_out[2];
@@ -182,11 +181,28 @@ module pcp_coinc
   // Each entry gets the low bits of its delayed window's start and its distance
   // from the live single before it as it is written, so that the admission of
   // the delayed match reads them from the queue.
-  // The distance is found from the low GAP_W bits and an equality of the high
+  // x is y plus one: the bits that differ run from bit 0 up to the lowest 0 of
+  // y, which x sets, or y is all ones and x is zero. Found without a carry
+  // chain.
+  function automatic logic is_next(logic [TIME_W-GAP_W-1:0] x, logic [TIME_W-GAP_W-1:0] y);
+    logic [TIME_W-GAP_W-1:0] differ;
+    logic [TIME_W-GAP_W:0] higher;
+    logic ok;
+    differ = x ^ y;
+    higher = {1'b0, differ};
+    ok = differ[0];
+    for (int i = 0; i < TIME_W - GAP_W; i++) begin
+      if (higher[i+1] && !differ[i]) ok = 1'b0;
+      if (differ[i] && x[i] == higher[i+1]) ok = 1'b0;
+    end
+    return ok || (x == '0 && y == '1);
+  endfunction
+
+  // The distance is found from the low GAP_W bits and a compare of the high
   // bits, a step shorter than a full subtraction.
-  function automatic hand_extra_t extra_of(
-      time_t stamp, logic [DELAY_W-1:0] delay, logic [DELAY_W:0] span, logic prev_valid,
-      time_t prev_time, logic [TIME_W-GAP_W-1:0] prev_up, logic [DELAY_W-1:0] prev_delay);
+  function automatic hand_extra_t extra_of(time_t stamp, logic [DELAY_W-1:0] delay,
+                                           logic [DELAY_W:0] span, logic prev_valid,
+                                           time_t prev_time, logic [DELAY_W-1:0] prev_delay);
     hand_extra_t extra;
     logic [GAP_W:0] low;
     logic [TIME_W-GAP_W-1:0] high;
@@ -194,8 +210,9 @@ module pcp_coinc
     low = {1'b0, stamp[GAP_W-1:0]} - {1'b0, prev_time[GAP_W-1:0]};
     extra.start = START_W'(stamp) + START_W'(delay);
     extra.finish = START_W'(stamp) + START_W'(span);
-    if (prev_valid && ((high == prev_time[TIME_W-1:GAP_W] && !low[GAP_W]) ||
-                       (high == prev_up && low[GAP_W])))
+    if (prev_valid && ((high == prev_time[TIME_W-1:GAP_W] && !low[GAP_W]) || (is_next(
+            high, prev_time[TIME_W-1:GAP_W]
+        ) && low[GAP_W])))
       extra.gap = low[GAP_W-1:0];
     else extra.gap = '1;
     extra.reach = extra.gap >= GAP_W'(prev_delay);
@@ -207,8 +224,6 @@ module pcp_coinc
   always_comb begin
     hand_extra_t after_first;
     hand_extra_t after_last;
-    logic [TIME_W-GAP_W-1:0] first_up;
-    first_up = match_lanes[0].entry.stamp[TIME_W-1:GAP_W] + 1'b1;
     for (int l = 0; l < LANES; l++) begin
       after_last = extra_of(
         match_lanes[l].entry.stamp,
@@ -216,7 +231,6 @@ module pcp_coinc
         span_r[match_lanes[l].entry.tag],
         last_live_valid_r,
         last_live_time_r,
-        last_live_up_r,
         last_live_delay_r
       );
       after_first = extra_of(
@@ -225,7 +239,6 @@ module pcp_coinc
         span_r[match_lanes[l].entry.tag],
         1'b1,
         match_lanes[0].entry.stamp,
-        first_up,
         settings_r[match_lanes[0].entry.tag].delay
       );
       hand_extra_in[l] = (l == 1 && match_lanes[0].single) ? after_first : after_last;
@@ -240,7 +253,6 @@ module pcp_coinc
         if (match_valid[l] && match_lanes[l].single) begin
           last_live_valid_r <= 1'b1;
           last_live_time_r  <= match_lanes[l].entry.stamp;
-          last_live_up_r    <= match_lanes[l].entry.stamp[TIME_W-1:GAP_W] + 1'b1;
           last_live_delay_r <= settings_r[match_lanes[l].entry.tag].delay;
         end
       end
