@@ -685,12 +685,12 @@ builds contain the same coincidence unit.
    ============================== ============================================ ==========================================
    Figure                         Value                                        Measured by
    ============================== ============================================ ==========================================
-   Cells, registers, area         349,693 cells, 48,387 registers,             ``make synth-units`` (pcp_coinc, small)
-                                  5,202,706 um2
-   Worst setup slack, slow corner -1.18 ns, 170 of 48,825 endpoints, 59        as above
+   Cells, registers, area         352,428 cells, 48,394 registers,             ``make synth-units`` (pcp_coinc, small)
+                                  5,214,137 um2
+   Worst setup slack, slow corner -1.55 ns, 179 of 48,832 endpoints, 58        as above
                                   cells deep, all in the update registers of
                                   the prompt match; the least margin of the
-                                  delayed stages is +1.40 ns
+                                  delayed stages is +2.05 ns
    Output rate, W = 8 ns, every   1.968 items a clock over the busy clocks,    ``make test-one T=coinc_rate``
    pair passing                   1.360 singles a clock in over the whole run
    Output rate, uniform randoms   1.988 items a clock over the busy clocks     ``make test-one T=coinc_cr_rate_8ns``

@@ -2,7 +2,7 @@
 # fail. Each line has its reason. make synth lists the units it left out and
 # make synth-units prints KNOWN (or FIXED when one passes) for the others.
 
-# pcp_coinc alone misses the clock by 1.18 ns, every failing endpoint in the
+# pcp_coinc alone misses the clock by 1.55 ns, every failing endpoint in the
 # update registers of the prompt match, on paths from its compare registers;
-# the delayed match has 1.40 ns to spare. See the known issues.
+# the delayed match has 2.05 ns to spare. See the known issues.
 SYNTH_KNOWN_FAIL += pcp_coinc
