@@ -76,10 +76,12 @@ module pcp_coinc_prompt
   logic [OPEN_MAX-1:0][1:0] horizon_far_r, horizon_far_nxt;
   logic [OPEN_MAX-1:0] horizon_past_r, horizon_past_nxt;
 
-  // compare results by source, before the list moves
-  score_t update_source[SOURCE_N];
-  logic [SOURCE_N-1:0] remove_source;
-  logic [LANES-1:0][SOURCE_N-1:0] partner_source;
+  // compare results by source, before the list moves, for a dropped and a
+  // kept lane 0
+  logic [LANES-1:0] kept;
+  score_t update_source[2][SOURCE_N];
+  logic [1:0][SOURCE_N-1:0] remove_source;
+  logic [1:0][LANES-1:0][SOURCE_N-1:0] partner_source;
   logic [LANES-1:0][SOURCE_N-1:0] pass_source;
 
   // windows that hold OPEN_MAX later singles as the list update leaves them, and
@@ -215,30 +217,34 @@ module pcp_coinc_prompt
     logic [LANES-1:0][SOURCE_N-1:0] covered;
     sum_t sum[LANES][CAND_N];
     logic [CAND_N-1:0][CAND_N-1:0] beats;
-    logic [LANES-1:0][CAND_N-1:0] eligible;
-    logic [LANES-1:0][CAND_N-1:0] winner;
+    logic [CAND_N-1:0] eligible;
+    logic [CAND_N-1:0] winner;
     logic [SOURCE_N-1:0] later_above;
     logic later_over_first;
     logic pair_inside;
     logic pair_pass;
-    logic pair;
-    logic [4:0] count[LANES];
-    logic [4:0] later_count;
+    logic [4:0] count;
     logic [SOURCE_N-1:0] last_place;
     logic [SOURCE_N-1:0] staying;
-    logic [LANES-1:0][SOURCE_N-1:0] open_in;
+    logic [SOURCE_N-1:0] open_in;
     logic [SOURCE_N-1:0] filled;
-    logic [1:0][SOURCE_N-1:0] later_open;
     logic [SOURCE_N-1:0] first_hit;
-    logic [1:0][SOURCE_N-1:0] later_hit;
-    logic [SOURCE_N-1:0] full_later;
     logic [FULL_W-1:0] first_hits;
-    logic [FULL_W-1:0] later_hits;
-    logic [LANES-1:0] kept;
     logic [1:0] earlier_kept;
     seq_t base;
-    score_t score[LANES];
+    score_t score;
     logic later_best;
+    logic [1:0][SOURCE_N-1:0] later_open;
+    logic [1:0][SOURCE_N-1:0] later_hit;
+    logic [1:0][SOURCE_N-1:0] later_closed;
+    logic [1:0] later_pair;
+    logic [1:0] later_kept;
+    logic [1:0][CAND_N-1:0] later_eligible;
+    logic [1:0][CAND_N-1:0] later_winner;
+    logic [4:0] later_count;
+    score_t later_score[2];
+    logic [FULL_W-1:0] later_full[2];
+    logic pair_kept;
 
     for (int i = 0; i < OPEN_MAX; i++) source[i] = list_r[i];
     for (int l = 0; l < LANES; l++) source[OPEN_MAX+l] = lane_open[l];
@@ -283,28 +289,13 @@ module pcp_coinc_prompt
     end
 
     // A single inside a full window does not take it, and the first one closes
-    // it and counts it. Lane 1 depends on whether lane 0 took a last place, so
-    // its counts are formed both ways and picked by the keep of lane 0.
-    open_in[0] = covered[0] & ~full_source;
-    filled = last_place & open_in[0];
-    later_open[0] = covered[1] & ~full_source;
-    later_open[1] = covered[1] & ~full_source & ~filled;
+    // it and counts it.
+    open_in = covered[0] & ~full_source;
+    filled = last_place & open_in;
     first_hit = covered[0] & full_source & staying;
-    later_hit[0] = covered[1] & full_source & ~covered[0] & staying;
-    later_hit[1] = later_hit[0] | (covered[1] & filled & staying);
     first_hits = FULL_W'(ones(16'(first_hit)));
-
-    // window full
-    count[0] = ones(16'(open_in[0]));
-    kept[0] = single[0] && count[0] < 5'(OPEN_MAX);
-    later_count = ones(16'(later_open[kept[0]]));
-    later_hits = FULL_W'(ones(16'(later_hit[kept[0]])));
-    open_in[1] = later_open[kept[0]];
-    full_later = kept[0] ? full_source | filled : full_source;
-    pair = kept[0] && single[1] && pair_inside;
-    kept[1] = single[1] && (later_count < 5'(OPEN_MAX - 1) ||
-        (later_count == 5'(OPEN_MAX - 1) && !pair));
-    count[1] = later_count + 5'(pair);
+    count = ones(16'(open_in));
+    kept[0] = single[0] && count < 5'(OPEN_MAX);
 
     // Energy order of the candidates, shared by both lanes because the lane's
     // own energy is on both sides of every sum. On a tie the earlier wins.
@@ -320,33 +311,67 @@ module pcp_coinc_prompt
     end
     later_over_first = above(16'(compare_r[1].energy), 16'(compare_r[0].energy));
 
-    // best earlier partner of each lane
-    eligible = '0;
-    for (int l = 0; l < LANES; l++) eligible[l][SOURCE_N-1:0] = open_in[l] & pass[l];
-    eligible[1][SOURCE_N] = pair && pair_pass;
-    for (int l = 0; l < LANES; l++) begin
+    // Lane 1 is formed both for a dropped (0) and a kept (1) lane 0, because
+    // lane 0 can take the last place of a window that lane 1 also lies in. The
+    // keep of lane 0 picks one only where the results are registered.
+    later_open[0] = covered[1] & ~full_source;
+    later_open[1] = covered[1] & ~full_source & ~filled;
+    later_hit[0] = covered[1] & full_source & ~covered[0] & staying;
+    later_hit[1] = later_hit[0] | (covered[1] & filled & staying);
+    later_closed[0] = full_source;
+    later_closed[1] = full_source | filled;
+    later_pair = {single[1] && pair_inside, 1'b0};
+    for (int k = 0; k < 2; k++) begin
+      later_count = ones(16'(later_open[k]));
+      later_kept[k] = single[1] && (later_count < 5'(OPEN_MAX - 1) ||
+          (later_count == 5'(OPEN_MAX - 1) && !later_pair[k]));
+      later_full[k] = FULL_W'(single[1] && !later_kept[k]) + FULL_W'(ones(16'(later_hit[k])));
+
+      // best earlier partner of lane 1
+      later_eligible[k] = {later_pair[k] && pair_pass, later_open[k] & pass[1]};
       for (int j = 0; j < CAND_N; j++) begin
-        winner[l][j] = eligible[l][j] && ((~eligible[l] | beats[j]) == '1);
+        later_winner[k][j] = later_eligible[k][j] && ((~later_eligible[k] | beats[j]) == '1);
       end
-      score[l] = '0;
-      score[l].mult = (count[l] > 5'(3)) ? 2'd3 : 2'(count[l]);
-      score[l].best_valid = eligible[l] != '0;
+      later_count = later_count + 5'(later_pair[k]);
+      later_score[k] = '0;
+      later_score[k].mult = (later_count > 5'(3)) ? 2'd3 : 2'(later_count);
+      later_score[k].best_valid = later_eligible[k] != '0;
       for (int j = 0; j < CAND_N; j++) begin
-        if (winner[l][j]) begin
-          score[l].best_sum = score[l].best_sum | sum[l][j];
-          score[l].best = score[l].best | seq[j];
+        if (later_winner[k][j]) begin
+          later_score[k].best_sum = later_score[k].best_sum | sum[1][j];
+          later_score[k].best = later_score[k].best | seq[j];
         end
+      end
+      partner_source[k][1] = later_kept[k] ? later_open[k] : '0;
+    end
+    partner_source[0][0] = '0;
+    partner_source[1][0] = open_in;
+    kept[1] = later_kept[kept[0]];
+    pair_kept = single[1] && pair_inside && later_kept[1];
+
+    // best earlier partner of lane 0
+    eligible = {1'b0, open_in & pass[0]};
+    for (int j = 0; j < CAND_N; j++) begin
+      winner[j] = eligible[j] && ((~eligible | beats[j]) == '1);
+    end
+    score = '0;
+    score.mult = (count > 5'(3)) ? 2'd3 : 2'(count);
+    score.best_valid = eligible != '0;
+    for (int j = 0; j < CAND_N; j++) begin
+      if (winner[j]) begin
+        score.best_sum = score.best_sum | sum[0][j];
+        score.best = score.best | seq[j];
       end
     end
 
     // lane 1 as the later partner of lane 0
-    later_best = pair && kept[1] && pair_pass &&
-        (!score[0].best_valid || (winner[0][SOURCE_N-1:0] & later_above) != '0);
-    if (pair && kept[1]) score[0].mult = mult_add(score[0].mult, 2'd1);
+    later_best = kept[0] && pair_kept && pair_pass &&
+        (!score.best_valid || (winner[SOURCE_N-1:0] & later_above) != '0);
+    if (kept[0] && pair_kept) score.mult = mult_add(score.mult, 2'd1);
     if (later_best) begin
-      score[0].best_valid = 1'b1;
-      score[0].best_sum = sum[1][SOURCE_N];
-      score[0].best = base + seq_t'(kept[0]);
+      score.best_valid = 1'b1;
+      score.best_sum = sum[1][SOURCE_N];
+      score.best = base + seq_t'(1'b1);
     end
 
     for (int l = 0; l < LANES; l++) begin
@@ -358,37 +383,42 @@ module pcp_coinc_prompt
       lane_compare[l].dropped = single[l] && !kept[l];
       lane_compare[l].end_low = compare_end_r[l];
       lane_compare[l].seq = (l == 0) ? base : base + seq_t'(kept[0]);
-      lane_compare[l].score = score[l];
-      partner_source[l] = kept[l] ? open_in[l] : '0;
       pass_source[l] = pass[l];
     end
-    lane_compare[1].partners[OPEN_MAX] = pair && kept[1];
+    lane_compare[0].score = score;
+    lane_compare[1].score = later_score[kept[0]];
+    lane_compare[1].partners[OPEN_MAX] = kept[0] && pair_kept;
     lane_compare[1].pass[OPEN_MAX] = pair_pass;
-    lane_compare[0].later = TAKEN_W'(pair && kept[1]);
+    lane_compare[0].later = TAKEN_W'(kept[0] && pair_kept);
     lane_compare[0].full = FULL_W'(single[0] && !kept[0]) + first_hits;
-    lane_compare[1].full = FULL_W'(single[1] && !kept[1]) + later_hits;
+    lane_compare[1].full = later_full[kept[0]];
 
     // both lanes as later partners of each source
-    for (int j = 0; j < SOURCE_N; j++) begin
-      logic first;
-      logic second;
-      logic second_wins;
-      first = partner_source[0][j] && pass[0][j];
-      second = partner_source[1][j] && pass[1][j];
-      second_wins = second && (!first || later_over_first);
-      update_source[j].mult = 2'({1'b0, partner_source[0][j]} + {1'b0, partner_source[1][j]});
-      update_source[j].best_valid = first || second;
-      update_source[j].best_sum = second_wins ? sum[1][j] : sum[0][j];
-      update_source[j].best = second_wins ? lane_compare[1].seq : lane_compare[0].seq;
+    for (int k = 0; k < 2; k++) begin
+      for (int j = 0; j < SOURCE_N; j++) begin
+        logic first;
+        logic second;
+        logic second_wins;
+        first = partner_source[k][0][j] && pass[0][j];
+        second = partner_source[k][1][j] && pass[1][j];
+        second_wins = second && (!first || later_over_first);
+        update_source[k][j].mult =
+            2'({1'b0, partner_source[k][0][j]} + {1'b0, partner_source[k][1][j]});
+        update_source[k][j].best_valid = first || second;
+        update_source[k][j].best_sum = second_wins ? sum[1][j] : sum[0][j];
+        update_source[k][j].best = second_wins ? base + seq_t'(k) : base;
+      end
     end
 
     // A window is passed by the later single when that single is not in it.
     // This holds because the stream is in time order, and it saves the sign of
     // the full difference.
     remove_first_nxt = single[1] && !pair_inside;
-    for (int j = 0; j < SOURCE_N; j++) begin
-      remove_source[j] = single[1] ? !contained[1][j] || full_later[j] :
-          single[0] && (!contained[0][j] || full_source[j]);
+    for (int k = 0; k < 2; k++) begin
+      for (int j = 0; j < SOURCE_N; j++) begin
+        remove_source[k][j] = single[1] ? !contained[1][j] || later_closed[k][j] :
+            single[0] && (!contained[0][j] || full_source[j]);
+      end
     end
   end
 
@@ -478,20 +508,26 @@ module pcp_coinc_prompt
 
   // compare results follow their windows to the new list positions
   always_comb begin
-    logic [SCORE_W-1:0] bits;
+    logic [1:0][SCORE_W-1:0] bits;
+    logic [1:0] removed;
+    logic [1:0] partnered;
     for (int p = 0; p < OPEN_MAX; p++) begin
       bits = '0;
-      remove_nxt[p] = 1'b0;
-      for (int j = 0; j < SOURCE_N; j++) begin
-        bits = bits | ({SCORE_W{select[p][j]}} & update_source[j]);
-        remove_nxt[p] = remove_nxt[p] | (select[p][j] && remove_source[j]);
+      removed = '0;
+      for (int k = 0; k < 2; k++) begin
+        for (int j = 0; j < SOURCE_N; j++) begin
+          bits[k] = bits[k] | ({SCORE_W{select[p][j]}} & update_source[k][j]);
+          removed[k] = removed[k] | (select[p][j] && remove_source[k][j]);
+        end
       end
-      update_nxt[p] = score_t'(bits);
+      update_nxt[p] = score_t'(bits[kept[0]]);
+      remove_nxt[p] = removed[kept[0]];
     end
     for (int l = 0; l < LANES; l++) begin
       lane_nxt[l] = lane_compare[l];
       for (int p = 0; p < OPEN_MAX; p++) begin
-        lane_nxt[l].partners[p] = (select[p] & partner_source[l]) != '0;
+        for (int k = 0; k < 2; k++) partnered[k] = (select[p] & partner_source[k][l]) != '0;
+        lane_nxt[l].partners[p] = partnered[kept[0]];
         lane_nxt[l].pass[p] = (select[p] & pass_source[l]) != '0;
       end
     end
@@ -631,7 +667,8 @@ module pcp_coinc_prompt
         (TAKEN_W + 1)'(OPEN_MAX));
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        full_source[p] |-> !partner_source[0][p] && !partner_source[1][p]);
+        full_source[p] |-> !partner_source[0][1][p] && !partner_source[1][0][p] &&
+        !partner_source[1][1][p]);
   end
 
   // a lane counts its own drop and at most the OPEN_MAX list windows
