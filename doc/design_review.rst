@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it
 and who read only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second review of the
 plan later added the cases R2-1 to R2-6, and a review of the pipelined
-coincidence unit the cases CR-01 to CR-05. The case DM-04 comes from a
-commit that narrows W. Each row gives the failing case, its
+coincidence unit the cases CR-01 to CR-05. A review of the delayed match in
+three stages added DM-01 to DM-03, and the case DM-04 comes from a commit
+that narrows W. Each row gives the failing case, its
 severity, the fix now in the specification or the reason for none, and the
 test or run that covers it. A row whose test is not yet written says so.
 
@@ -251,12 +252,51 @@ test or run that covers it. A row whose test is not yet written says so.
        around a commit differ the same way.
      - high
      - 64 credits are shared by both tags. Each credit returns when its
-       delayed window closes (passed, closed past the eighth, or closed by a
-       full epoch hold), and the specification lets it be taken again from
-       the second single after the one that closed it, so the delayed match
-       chooses from registered pool, deferred and early counts.
+       delayed window closes (passed, full, closed past the eighth, or closed
+       by a full epoch hold), and the specification lets it be taken again
+       from the sixth single after the one that closed it. The admission
+       holds each returned credit back by place until it has reached that
+       single, so one pool and eight held counts replace the pool, deferred
+       and early counts.
      - coinc_cr05_shared_credits, coinc_credit_return,
        coinc_credit_return_second_lane, coinc_credit_return_dropped
+   * - DM-01
+     - The window list could lock the admission. One tag, D = 32 ns,
+       W = 4 ns, 8 slots per list: openers at 0, 2, ..., 16 ns, then a single
+       c at 48 ns with the input backlogged. The eight first windows fill the
+       slots, six of them ending before c, and the ninth, which covers c,
+       cannot be loaded, so c waits while only its own resolve would free
+       the six slots.
+     - high
+     - A live single that waits passes the compare and resolve stages as a
+       probe, which closes the windows it has passed once the lanes ahead of
+       it have resolved, and gives their credits back at its place. A window
+       still in its line that ends before the single in lane 0 is closed
+       there without a slot.
+     - coinc_dm01_nine_openers, coinc_dm01_nine_openers_token
+   * - DM-02
+     - With resolve two clocks after admission a credit cannot be given back
+       two places after its closer. With all 64 entries taken, the opener two
+       places after the closer finds the entry free in the model and taken
+       in the hardware.
+     - medium
+     - The specification sets RETURN_PLACES = 6, three clocks of two singles.
+       Every single, dropped or not, passes the admission as a lane and
+       counts as a place, and returned credits are held back by place.
+     - coinc_dm02_delay_places, coinc_credit_return,
+       coinc_credit_return_second_lane, coinc_credit_return_dropped,
+       coinc_credit_return_dropped_second_lane
+   * - DM-03
+     - A horizon close at the idle input could overtake a live single still
+       in compare or resolve. The opener at 0 has its window at [32, 36] ns,
+       the last single c at 36 ns is admitted at clock n, the horizon at
+       38 ns closes the window at n + 1 with a multiplicity of 0, and the
+       resolve of c at n + 2 finds it closed.
+     - medium
+     - The horizon travels through admission, compare and resolve as a lane
+       behind the last single and closes in the resolve stage. The credit of
+       a window it closes is given back by the next live single.
+     - coinc_dm03_burst_close, coinc_dm03_burst_close_second_lane
    * - DM-04
      - The unit could stop for good around a commit that narrows W. With W
        from 8 ns to 1 ns at a time-mark commit, an old-tag single at the
@@ -318,11 +358,33 @@ catch.
      - The delayed match takes one single a clock, as one access a clock to
        the delay line would allow.
      - coinc_cr04_delay_rate
-     - Fails on the input rate.
+     - Fails on the input rate, 0.99 singles a clock against 1.4975.
    * - CR-05
-     - Each tag counts its own 64 credits.
+     - Each tag counts its own 64 credits: an opener takes one while its own
+       line holds fewer than 64 windows.
      - coinc_cr05_shared_credits
-     - Fails: DELAY_FULL is 5 against 10, and the delayeds differ.
+     - Fails: DELAY_FULL is 2 against 18, and the delayeds differ. The
+       admission's assertion that an opener takes a credit from the pool or
+       from those held back to its place fails as well.
+   * - DM-01
+     - A live single that waits is not sent on as a probe, so the windows
+       that it has passed are never compared with it nor closed.
+     - coinc_dm01_nine_openers
+     - Passes: the test misses the fault. A list has 10 slots, so the nine
+       windows of the case all hold a slot and the single at 48 ns never
+       waits for one. The case fills a list of 10 only with at least eleven
+       openers.
+   * - DM-02
+     - A credit given back may be taken again two places after the single
+       that closed its window.
+     - coinc_dm02_delay_places
+     - Fails: DELAY_FULL is 61 against 65, and 17 delayeds are missing.
+   * - DM-03
+     - The horizon enters beside the last single, in the lane after it, and
+       the resolve stage closes the windows that it passed before the last
+       single is applied.
+     - coinc_dm03_burst_close
+     - Fails: three delayed pairs of the last single never leave the unit.
    * - DM-04
      - A prompt window never counts the later singles that take it, so it
        never becomes full.

@@ -28,9 +28,11 @@ module pcp_coinc
 );
 
   localparam int MATCH_W = $bits(match_t);
+  localparam int HAND_W = MATCH_W + $bits(hand_extra_t);
   localparam int HAND_CW = $clog2(HAND_DEPTH + 1);
 
   pairing_t settings_r[2];
+  logic [DELAY_W:0] span_r[2];
   time_t horizon_r;
 
   // prompt match
@@ -51,11 +53,16 @@ module pcp_coinc
   logic slot_room;
 
   // hand-over
-  logic [MATCH_W-1:0] hand_in[2];
-  logic [MATCH_W-1:0] hand_out[2];
+  hand_extra_t hand_extra_in[LANES];
+  logic last_live_valid_r;
+  time_t last_live_time_r;
+  logic [DELAY_W-1:0] last_live_delay_r;
+  logic [HAND_W-1:0] hand_in[2];
+  logic [HAND_W-1:0] hand_out[2];
   logic [1:0] hand_pop;
   logic [HAND_CW-1:0] hand_count;
   match_t hand_lanes[LANES];
+  hand_extra_t hand_extra[LANES];
 
   // ring
   logic [TOF_W-1:0] slot_start[SLOT_DEPTH];
@@ -71,6 +78,7 @@ module pcp_coinc
   logic [TOF_W-1:0] line_start[LINE_SLOTS];
   logic [LINE_SLOTS-1:0] line_tag;
   logic [1:0] line_empty;
+  logic delay_busy;
   seq_t delay_next;
   logic last_valid;
   time_t last_time;
@@ -113,6 +121,7 @@ module pcp_coinc
       settings_r[t].delay <= i_tm_settings[t].delay;
       settings_r[t].policy <= i_tm_settings[t].policy;
       settings_r[t].fov_mask <= i_tm_settings[t].fov_mask;
+      span_r[t] <= (DELAY_W + 1)'(settings_r[t].delay) + (DELAY_W + 1)'(settings_r[t].window);
     end
   end
 
@@ -169,11 +178,92 @@ module pcp_coinc
       .o_state        (slot_state)
   );
 
-  assign hand_in[0] = match_lanes[0];
-  assign hand_in[1] = match_lanes[1];
+  // Each entry gets the low bits of its delayed window's start and its distance
+  // from the live single before it as it is written, so that the admission of
+  // the delayed match reads them from the queue.
+  // x is y plus one: the bits that differ run from bit 0 up to the lowest 0 of
+  // y, which x sets, or y is all ones and x is zero. Found without a carry
+  // chain.
+  function automatic logic is_next(logic [TIME_W-GAP_W-1:0] x, logic [TIME_W-GAP_W-1:0] y);
+    logic [TIME_W-GAP_W-1:0] differ;
+    logic [TIME_W-GAP_W:0] higher;
+    logic ok;
+    differ = x ^ y;
+    higher = {1'b0, differ};
+    ok = differ[0];
+    for (int i = 0; i < TIME_W - GAP_W; i++) begin
+      if (higher[i+1] && !differ[i]) ok = 1'b0;
+      if (differ[i] && x[i] == higher[i+1]) ok = 1'b0;
+    end
+    return ok || (x == '0 && y == '1);
+  endfunction
+
+  // The distance is found from the low GAP_W bits and a compare of the high
+  // bits, a step shorter than a full subtraction.
+  function automatic hand_extra_t extra_of(time_t stamp, logic [DELAY_W-1:0] delay,
+                                           logic [DELAY_W:0] span, logic prev_valid,
+                                           time_t prev_time, logic [DELAY_W-1:0] prev_delay);
+    hand_extra_t extra;
+    logic [GAP_W:0] low;
+    logic [TIME_W-GAP_W-1:0] high;
+    high = stamp[TIME_W-1:GAP_W];
+    low = {1'b0, stamp[GAP_W-1:0]} - {1'b0, prev_time[GAP_W-1:0]};
+    extra.start = START_W'(stamp) + START_W'(delay);
+    extra.finish = START_W'(stamp) + START_W'(span);
+    if (prev_valid && ((high == prev_time[TIME_W-1:GAP_W] && !low[GAP_W]) || (is_next(
+            high, prev_time[TIME_W-1:GAP_W]
+        ) && low[GAP_W])))
+      extra.gap = low[GAP_W-1:0];
+    else extra.gap = '1;
+    extra.reach = extra.gap >= GAP_W'(prev_delay);
+    return extra;
+  endfunction
+
+  // Lane 1 follows lane 0 when lane 0 is a live single, because the prompt
+  // match writes lane 1 only with lane 0.
+  always_comb begin
+    hand_extra_t after_first;
+    hand_extra_t after_last;
+    for (int l = 0; l < LANES; l++) begin
+      after_last = extra_of(
+        match_lanes[l].entry.stamp,
+        settings_r[match_lanes[l].entry.tag].delay,
+        span_r[match_lanes[l].entry.tag],
+        last_live_valid_r,
+        last_live_time_r,
+        last_live_delay_r
+      );
+      after_first = extra_of(
+        match_lanes[l].entry.stamp,
+        settings_r[match_lanes[l].entry.tag].delay,
+        span_r[match_lanes[l].entry.tag],
+        1'b1,
+        match_lanes[0].entry.stamp,
+        settings_r[match_lanes[0].entry.tag].delay
+      );
+      hand_extra_in[l] = (l == 1 && match_lanes[0].single) ? after_first : after_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_live_valid_r <= 1'b0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        if (match_valid[l] && match_lanes[l].single) begin
+          last_live_valid_r <= 1'b1;
+          last_live_time_r  <= match_lanes[l].entry.stamp;
+          last_live_delay_r <= settings_r[match_lanes[l].entry.tag].delay;
+        end
+      end
+    end
+  end
+
+  assign hand_in[0] = {hand_extra_in[0], match_lanes[0]};
+  assign hand_in[1] = {hand_extra_in[1], match_lanes[1]};
 
   pcp_coinc_fifo2 #(
-      .WIDTH(MATCH_W),
+      .WIDTH(HAND_W),
       .DEPTH(HAND_DEPTH)
   ) u_hand (
       .i_clk      (i_clk),
@@ -186,8 +276,8 @@ module pcp_coinc
       .o_count    (hand_count)
   );
 
-  assign hand_lanes[0] = match_t'(hand_out[0]);
-  assign hand_lanes[1] = match_t'(hand_out[1]);
+  assign {hand_extra[0], hand_lanes[0]} = hand_out[0];
+  assign {hand_extra[1], hand_lanes[1]} = hand_out[1];
 
   pcp_coinc_delay #(
       .LINE_SLOTS   (LINE_SLOTS),
@@ -197,6 +287,7 @@ module pcp_coinc
       .i_rst_n       (i_rst_n),
       .i_settings    (settings_r),
       .i_lanes       (hand_lanes),
+      .i_extra       (hand_extra),
       .i_lane_count  (3'(hand_count)),
       .o_pop         (hand_pop),
       .i_room        (buffer_room),
@@ -211,6 +302,7 @@ module pcp_coinc
       .o_line_start  (line_start),
       .o_line_tag    (line_tag),
       .o_line_empty  (line_empty),
+      .o_busy        (delay_busy),
       .o_next        (delay_next),
       .o_last_valid  (last_valid),
       .o_last_time   (last_time),
@@ -274,7 +366,7 @@ module pcp_coinc
       if (!old_clear_r && !open_tags[cur_tag] && line_empty[cur_tag] &&
           ((last_valid && bound_covers(
               last_time, 1'b1, flag_end
-          )) || (in_empty && hand_count == '0 && bound_covers(
+          )) || (in_empty && hand_count == '0 && !delay_busy && bound_covers(
               horizon_r, 1'b0, flag_end
           )))) begin
         old_clear_r <= 1'b1;
@@ -332,6 +424,9 @@ module pcp_coinc
   end
 
 `ifndef SYNTHESIS
+  // the prompt match writes its lanes into the hand-over queue in order
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) match_valid[1] |-> match_valid[0]);
+
   // a flagged mark waits only while a commit is pending
   assert property (@(posedge i_clk) disable iff (!i_rst_n) holding |-> i_tm_pending);
 
@@ -339,8 +434,9 @@ module pcp_coinc
   // its way into the ring
   for (genvar j = 0; j <= PROMPT_N; j++) begin : g_close_open
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        holding && !old_clear_r && close[j] && slot_tag[$clog2(SLOT_DEPTH)'(close_seq[j])] == cur_tag
-        |=> !old_clear_r);
+        holding && !old_clear_r && close[j] && slot_tag[$clog2(
+        SLOT_DEPTH
+    )'(close_seq[j])] == cur_tag |=> !old_clear_r);
   end
 
   // the local tag follows the configuration's outside the hand-over
