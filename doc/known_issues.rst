@@ -29,27 +29,16 @@ Failing tests and unmet targets
    * - Test or target
      - Reason
    * - Coincidence unit at 64 MHz in synthesis
-     - The delayed match now has three stages (admission, compare and
-       resolve). Before the full prompt windows were added to the prompt
-       match, the unit met the clock alone (``make synth-units
-       SYNTH_UNITS=pcp_coinc BUILDS=small``, +0.44 ns) and inside the small
-       build (``make synth BUILDS=small``, u_coinc +0.36 ns, the whole design
-       +0.06 ns with no failing endpoint). With them the unit misses alone by
-       1.55 ns on 179 of 48,832 endpoints, every one an update register of
-       the prompt match (``u_prompt.update_r``) on a path from its compare
-       registers, while the delayed stages keep +2.05 ns. Inside the small
-       build it misses by 1.04 ns on 70 endpoints (66 of them in the prompt
-       match, 4 in the partner buffer's count). Inside the default build
-       (``make synth BUILDS=default``) it misses by 2.28 ns on 413
-       endpoints, 196 in the prompt match and 217 writes of the delay lines'
-       queues, which miss by up to 0.46 ns; in the two runs before, other
-       paths of the delayed stages missed by up to 0.33 ns instead, so the
-       slack of these paths moves by more than half a nanosecond between
-       runs. Left to try in the delayed match: the write of an opener into
-       its line a clock after the admission, with the admission comparing
-       lanes against the openers that wait in that register. The router's own
-       timing of the routed unit (``make pnr``) has not been repeated on this
-       RTL.
+     - The unit meets the clock alone (``make synth-units
+       SYNTH_UNITS=pcp_coinc BUILDS=small``, +0.88 ns) and inside both
+       builds (``make synth``: +0.55 ns in the small build and +0.43 ns in
+       the default build). The margin of its delay lines' queue writes has
+       moved by about half a nanosecond between runs of the default build,
+       and one earlier run of that build missed there by 0.46 ns. The
+       default build as a whole missed by 0.066 ns in its last run, on 7
+       endpoints of the R-wave detector's energy magnitude. The router's own
+       timing of the routed unit (``make pnr``) has not been repeated on
+       this RTL.
    * - Layout of the coincidence unit
      - The unit is synthesized for layout with every register kept, and the
        equivalence check of its routed netlist pairs the registers by name.

@@ -685,12 +685,11 @@ builds contain the same coincidence unit.
    ============================== ============================================ ==========================================
    Figure                         Value                                        Measured by
    ============================== ============================================ ==========================================
-   Cells, registers, area         352,428 cells, 48,394 registers,             ``make synth-units`` (pcp_coinc, small)
-                                  5,214,137 um2
-   Worst setup slack, slow corner -1.55 ns, 179 of 48,832 endpoints, 58        as above
-                                  cells deep, all in the update registers of
-                                  the prompt match; the least margin of the
-                                  delayed stages is +2.05 ns
+   Cells, registers, area         353,653 cells, 48,394 registers,             ``make synth-units`` (pcp_coinc, small)
+                                  5,225,267 um2
+   Worst setup slack, slow corner +0.88 ns, no failing endpoint of 48,832,     as above
+                                  55 cells deep, from the window data of the
+                                  resolve stage to the rank stage
    Output rate, W = 8 ns, every   1.968 items a clock over the busy clocks,    ``make test-one T=coinc_rate``
    pair passing                   1.360 singles a clock in over the whole run
    Output rate, uniform randoms   1.988 items a clock over the busy clocks     ``make test-one T=coinc_cr_rate_8ns``
@@ -703,7 +702,7 @@ builds contain the same coincidence unit.
                                                                                T=coinc_cr04_delay_rate_32ns``
    ============================== ============================================ ==========================================
 
-The unit does not meet the clock (see the known issues).
+The unit meets the clock alone and inside both builds (syn/README.rst).
 
 Beat source and gate tagger
 ---------------------------
