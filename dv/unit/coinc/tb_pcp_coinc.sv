@@ -106,6 +106,7 @@ module tb_pcp_coinc;
   // stream positions of the closers of the delayed-match runs
   int closers[$];
   bit dm_token;
+  int openers;
   int burst;
   // every item must be taken within this many clocks of the first offer, if set
   int take_within;
@@ -284,16 +285,18 @@ module tb_pcp_coinc;
     endcase
   endfunction
 
-  // One tag, nine openers 2 ns apart, then a single at 48 ns inside the last three of their
-  // delayed windows and past the other six.
-  function automatic void build_nine_openers();
+  // One tag, openers 2 ns apart, then a single 32 ns after the last of them, inside the last
+  // three of their delayed windows and past the others. With more openers than a list has
+  // slots the windows that cover the single wait in the line behind windows it has passed.
+  function automatic void build_openers(int count);
     time_t base;
     no_tokens = 1;
     start_at(48'd30_000_000);
     base = last_time + 48'd20000;
     if (dm_token) add_token(ITEM_LOSS, base, 3);
-    for (int k = 0; k < 9; k++) add_single(base + time_t'(500 * k), k, 10 + k, 1000 + 100 * k);
-    add_single(base + 48'd12000, 9, 20, 1500);
+    for (int k = 0; k < count; k++)
+    add_single(base + time_t'(500 * k), k % 16, 10 + k, 1000 + 100 * k);
+    add_single(base + time_t'(500 * (count - 1) + 8000), count % 16, 20, 1500);
   endfunction
 
   // Runs that each start with every delay-line entry taken. A closer passes one window (or
@@ -576,7 +579,8 @@ module tb_pcp_coinc;
         random_singles(6000, 0, 5208, 0);
       end
       "credit_return": build_credit_return();
-      "nine_openers": build_nine_openers();
+      "nine_openers": build_openers(9);
+      "openers": build_openers(openers);
       "delay_places": build_delay_places();
       "burst_close": build_burst_close();
       default: begin
@@ -1068,6 +1072,7 @@ module tb_pcp_coinc;
     if (!$value$plusargs("old_windows=%d", old_windows)) old_windows = 40;
     if (!$value$plusargs("take_within=%d", take_within)) take_within = 0;
     if (!$value$plusargs("burst=%d", burst)) burst = 6;
+    if (!$value$plusargs("openers=%d", openers)) openers = 9;
     dm_token = $test$plusargs("dm_token");
     end_mark = $test$plusargs("end_mark");
     narrow_delayed = $test$plusargs("narrow_delayed");

@@ -203,6 +203,21 @@ coinc_dm01_nine_openers_token_TOP   := tb_pcp_coinc
 coinc_dm01_nine_openers_token_SEED  := 1
 coinc_dm01_nine_openers_token_ARGS  := +scenario=nine_openers +dm_token +window=1000 +delay=8000 +policy=1 +offer=100 +take_within=200 +max_cycles=20000 +min_coinc=18
 
+# Eleven openers fill the 10 slots of a list and one more, so the single waits
+# for the window that covers it while eight windows it has passed hold slots.
+TESTS += coinc_dm01_eleven_openers
+coinc_dm01_eleven_openers_FILES := $(UCO)/coinc.f
+coinc_dm01_eleven_openers_TOP   := tb_pcp_coinc
+coinc_dm01_eleven_openers_SEED  := 1
+coinc_dm01_eleven_openers_ARGS  := +scenario=openers +openers=11 +window=1000 +delay=8000 +policy=1 +offer=100 +take_within=200 +max_cycles=20000 +min_coinc=22
+
+# sixteen openers, so the single passes more windows than a list has slots
+TESTS += coinc_dm01_sixteen_openers
+coinc_dm01_sixteen_openers_FILES := $(UCO)/coinc.f
+coinc_dm01_sixteen_openers_TOP   := tb_pcp_coinc
+coinc_dm01_sixteen_openers_SEED  := 1
+coinc_dm01_sixteen_openers_ARGS  := +scenario=openers +openers=16 +window=1000 +delay=8000 +policy=1 +offer=100 +take_within=200 +max_cycles=20000 +min_coinc=32
+
 # eight runs from a full delay line, each trying places 1 to 7 or more after
 # a closer, with two returns, a second closer and tokens among the places
 TESTS += coinc_dm02_delay_places
