@@ -273,7 +273,8 @@ test or run that covers it. A row whose test is not yet written says so.
        it have resolved, and gives their credits back at its place. A window
        still in its line that ends before the single in lane 0 is closed
        there without a slot.
-     - coinc_dm01_nine_openers, coinc_dm01_nine_openers_token
+     - coinc_dm01_eleven_openers, coinc_dm01_sixteen_openers,
+       coinc_dm01_nine_openers, coinc_dm01_nine_openers_token
    * - DM-02
      - With resolve two clocks after admission a credit cannot be given back
        two places after its closer. With all 64 entries taken, the opener two
@@ -369,11 +370,13 @@ catch.
    * - DM-01
      - A live single that waits is not sent on as a probe, so the windows
        that it has passed are never compared with it nor closed.
-     - coinc_dm01_nine_openers
-     - Passes: the test misses the fault. A list has 10 slots, so the nine
-       windows of the case all hold a slot and the single at 48 ns never
-       waits for one. The case fills a list of 10 only with at least eleven
-       openers.
+     - coinc_dm01_eleven_openers
+     - Fails: the three delayed pairs of the last single never leave the
+       unit, and the output has 19 of 22 items. Every item is still taken
+       within 200 clocks, so the output check catches the fault and the
+       watchdog does not. coinc_dm01_sixteen_openers fails the same way with
+       29 of 32 items, and coinc_dm01_nine_openers misses the fault because
+       its nine windows all fit in the 10 slots of a list.
    * - DM-02
      - A credit given back may be taken again two places after the single
        that closed its window.
