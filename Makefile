@@ -259,8 +259,8 @@ COVER_TESTS := ecg_frames ecg_frames_slow ecg_fit ecg_leadoff ecg_reset ecg_gap 
                ingress_stale_long_silence ingress_merge_backpressure ingress_table_access \
                ingress_reset_mid_traffic merge_unused_leaves_4 merge_rejoin_race \
                coinc_credit_return_dropped coinc_hold_pass coinc_hold_pass_slow coinc_hold_pass_idle \
-               coinc_epoch_commit coinc_token_stall coinc_dm01_nine_openers coinc_dm02_delay_places \
-               coinc_dm03_burst_close
+               coinc_epoch_commit coinc_token_stall coinc_dm01_nine_openers coinc_dm01_eleven_openers \
+               coinc_dm01_sixteen_openers coinc_dm02_delay_places coinc_dm03_burst_close
 cov_binaries = $(sort $(foreach t,$(COVER_TESTS),$(call vl_binary,$(t))))
 cov_dirs = $(sort $(foreach t,$(COVER_TESTS),$(call vl_dir,$(t))))
 COVER_REPORT = dv/coverage/report.py --out $(COV_OUT) --exclusions dv/coverage/exclusions.txt \

@@ -278,6 +278,14 @@ output, the counts and the loss words with the unit model item for item.
        clock. Every item must be taken within 200 clocks and the cycle
        watchdog ends the run at 20,000. The second test puts a token ahead
        of the stream, which moves every single one lane on.
+   * - coinc_dm01_eleven_openers, coinc_dm01_sixteen_openers
+     - The same with 11 or 16 openers (``+scenario=openers +openers=N``),
+       more than the 10 window slots of a list, and the single 32 ns after
+       the last opener. The single lies in the last three delayed windows
+       and has passed the others, so it must close windows that hold slots
+       before the window that covers it can be loaded. The checks and
+       limits are those of coinc_dm01_nine_openers, with at least 22 and 32
+       coincidences.
    * - coinc_dm02_delay_places
      - Eight runs, each starting with all 64 entries taken. A closer passes
        one window and the singles after it come 100 LSBs apart, so places 1
@@ -431,6 +439,7 @@ writer, the configuration block, the ingress, the merge
 of the merge testbench) and the coincidence unit (coinc_credit_return_dropped,
 coinc_hold_pass, coinc_hold_pass_slow, coinc_hold_pass_idle,
 coinc_epoch_commit, coinc_token_stall, coinc_dm01_nine_openers,
+coinc_dm01_eleven_openers, coinc_dm01_sixteen_openers,
 coinc_dm02_delay_places and coinc_dm03_burst_close, on one build of
 tb_pcp_coinc). The top-level testbench does not drive the ECG pins, so the ECG
 and R-wave figures come from the unit testbenches alone. The top-level runs
