@@ -1,4 +1,4 @@
-# the extra pass of the loop tests present[6], past the six sources, which reads
+# the extra pass of the loop tests present[7], past the seven sources, which reads
 # as unknown, so its branch is not taken and no register or output of the delay
 # line changes
 import os
