@@ -10,4 +10,4 @@ import step_equiv
 step_equiv.prove(top="pcp_coinc_delay_line",
                  sources="{side}/pkg/pcp_pkg.sv {side}/coinc/pcp_coinc_pkg.sv {side}/coinc/pcp_coinc_fifo2.sv "
                  "{side}/coinc/pcp_coinc_delay_line.sv",
-                 unknown_false=["coinc/pcp_coinc_delay_line.sv:69"])
+                 unknown_false=["coinc/pcp_coinc_delay_line.sv:70"])
