@@ -280,6 +280,19 @@ Weaknesses
        ``pcp_coinc_decide.sv`` that give 0 for a fourth bank are never
        taken, because no line names that bank, so the unit is at 98.6 % of
        its branches in ``make coverage``.
+   * - Mutant M071
+     - M071 holds ``close_tags_r`` of the prompt match at its reset value, so a
+       prompt window of the old tag no longer counts as open in the clock its
+       final state is on its way to the ring, and the old epoch can be found
+       clear a clock early. Only the assertion of ``pcp_coinc`` on that clock
+       checks it, and no test reaches a clock in which the last prompt window
+       of the old tag closes while the old tag's delay line is already empty.
+       A single's delayed window closes after its prompt window unless it is
+       refused or closed early, and a directed attempt to have the last old
+       single refused for want of credits failed, because at most OPEN_MAX
+       singles are kept within one window. The row survives every coincidence
+       test of the epoch commit, the hold and the narrowing commit, and it is
+       marked ``known:`` in ``dv/mutants/mutants.tsv`` (``make mutants``).
    * - HOLD_CLOSED in the clock of a waiting single
      - When the full epoch hold closes windows while the single waiting at
        the delayed match passes one, the count leaves out the passed window.
