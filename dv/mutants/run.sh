@@ -10,7 +10,7 @@ out=$root/build/mutants
 jobs=${MUTANT_JOBS:-2}
 max_waivers=2
 # a proof's wall-clock limit, with room for a loaded machine, since the longest
-# proof takes about 500 s of processor time
+# proof takes about 700 s of processor time
 proof_limit=1800
 
 # the runs on copies never share a result
