@@ -28,6 +28,7 @@ module pcp_rwave_metric
   localparam int QUARTER_W = MANT_W - HALF_W + DIGIT_W;
   localparam int THRESHOLD_FRAC = 16;
   localparam int CROSS_LOW_W = CROSS_W / 2;
+  localparam int ENERGY_MSB_W = $clog2(WINDOW_ENERGY_W);
 
   typedef enum logic [2:0] {
     STEP_OPERAND,
@@ -61,6 +62,8 @@ module pcp_rwave_metric
   logic [CROSS_W-CROSS_LOW_W-1:0] cross_high_r;
   logic magnitude_carry_r;
   logic [WINDOW_ENERGY_W-1:0] energy_r;
+  logic [ENERGY_MSB_W-1:0] energy_msb_r;
+  logic energy_zero_r;
   logic [WINDOW_ENERGY_W-1:0] template_energy_r;
   logic [WINDOW_ENERGY_W-1:0] threshold_r;
   logic positive_r;
@@ -83,6 +86,27 @@ module pcp_rwave_metric
       result.expo = EXP_W'(msb - (MANT_W - 1));
       if (msb >= MANT_W - 1) result.mant = MANT_W'(value >> (msb - (MANT_W - 1)));
       else result.mant = MANT_W'(value << ((MANT_W - 1) - msb));
+    end
+    return result;
+  endfunction
+
+  function automatic logic [ENERGY_MSB_W-1:0] leading_one(logic [WINDOW_ENERGY_W-1:0] value);
+    logic [ENERGY_MSB_W-1:0] msb;
+    msb = '0;
+    for (int b = 0; b < WINDOW_ENERGY_W; b++) if (value[b]) msb = ENERGY_MSB_W'(b);
+    return msb;
+  endfunction
+
+  // the shift of normalize_energy with offset 0, from a leading one found a clock earlier
+  function automatic mag_t shift_energy(logic [WINDOW_ENERGY_W-1:0] value,
+                                        logic [ENERGY_MSB_W-1:0] msb, logic zero);
+    mag_t result;
+    result.mant = '0;
+    result.expo = '0;
+    if (!zero) begin
+      result.expo = EXP_W'(int'(msb) - (MANT_W - 1));
+      if (int'(msb) >= MANT_W - 1) result.mant = MANT_W'(value >> (int'(msb) - (MANT_W - 1)));
+      else result.mant = MANT_W'(value << ((MANT_W - 1) - int'(msb)));
     end
     return result;
   endfunction
@@ -166,6 +190,8 @@ module pcp_rwave_metric
       cross_high_r      <= '0;
       magnitude_carry_r <= 1'b0;
       energy_r          <= '0;
+      energy_msb_r      <= '0;
+      energy_zero_r     <= 1'b1;
       template_energy_r <= '0;
       threshold_r       <= '0;
       template_mag      <= '0;
@@ -205,10 +231,12 @@ module pcp_rwave_metric
       end else if (state_r == ST_MAGNITUDE) begin
         magnitude_r[CROSS_W-1:CROSS_LOW_W] <= cross_high_r[CROSS_W-CROSS_LOW_W-1] ?
             ~cross_high_r + (CROSS_W - CROSS_LOW_W)'(magnitude_carry_r) : cross_high_r;
+        energy_msb_r <= leading_one(energy_r);
+        energy_zero_r <= energy_r == '0;
         state_r <= ST_NORMALIZE;
       end else if (state_r == ST_NORMALIZE) begin
         cross_mag_r   <= normalize_cross(magnitude_r);
-        energy_mag_r  <= normalize_energy(energy_r, 0);
+        energy_mag_r  <= shift_energy(energy_r, energy_msb_r, energy_zero_r);
         template_mag  <= normalize_energy(template_energy_r, 0);
         threshold_mag <= normalize_energy(threshold_r, THRESHOLD_FRAC);
         strong_mag    <= normalize_energy(WINDOW_ENERGY_W'(STRONG_METRIC), THRESHOLD_FRAC);
