@@ -1371,7 +1371,13 @@ task automatic test_tag_settings();
   reg_write(REG_ENERGY_WINDOW, {4'd0, 12'd4095, 4'd0, 12'd1000});
   commit(2'b01);
   mark = model.first_mark_after(apb.last_edge);
-  wait_commit_idle(2'b01, 4000);
+
+  // A single well past T in sectors 1 and 2 first, so that their horizons pass T
+  // whatever the random traffic did. The commit is waited for only after the late
+  // singles, because the old epoch can retire after the first of them must leave.
+  while (local_now() < mark + 64'd300_000) clocks(1);
+  traffic.push_beat(1, local_now(), single_beat(7, 2000, local_now()), 1);
+  traffic.push_beat(2, local_now(), single_beat(8, 2000, local_now()), 1);
 
   // inside the new range but below the new energy window
   while (local_now() < mark + 64'd2_000_000) clocks(1);
@@ -1380,6 +1386,7 @@ task automatic test_tag_settings();
   // outside the new range
   while (local_now() < mark + 64'd8_000_000) clocks(1);
   traffic.push_beat(2, local_now(), single_beat(6, 1500, mark - 2000), 1);
+  wait_commit_idle(2'b01, 4000);
   clocks(3000);
   drain(flush_timeout * 4);
   finish_and_check();
