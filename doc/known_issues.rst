@@ -28,27 +28,16 @@ Failing tests and unmet targets
 
    * - Test or target
      - Reason
-   * - Coincidence unit at 64 MHz in synthesis
-     - The unit meets the clock alone (``make synth-units
-       SYNTH_UNITS=pcp_coinc BUILDS=small``, +0.88 ns) and inside both
-       builds (``make synth``: +0.55 ns in the small build and +0.43 ns in
-       the default build). The margin of its delay lines' queue writes has
-       moved by about half a nanosecond between runs of the default build,
-       and one earlier run of that build missed there by 0.46 ns. The
-       default build as a whole missed by 0.066 ns in its last run, on 7
-       endpoints of the R-wave detector's energy magnitude. The router's own
-       timing of the routed unit (``make pnr``) has not been repeated on
-       this RTL.
-   * - Layout of the coincidence unit
-     - The unit is synthesized for layout with every register kept, and the
-       equivalence check of its routed netlist pairs the registers by name.
-       With the pairing left to the checker, the check ended without an
-       answer at its hour, twice. A check that pairs registers also tries
-       states that the design never reaches, so the opener reads of the
-       enumeration and the decision, whose 2-bit bank index can name a
-       fourth bank that does not exist, now give 0 there instead of an
-       unknown value. ``make pnr-pcp_coinc`` passes on that RTL (see the
-       results in the README).
+   * - Layout of the coincidence unit on the staged delayed match
+     - ``make pnr-pcp_coinc`` passed on the unit before its delayed match
+       was staged and its windows were given limits (results in
+       ``syn/README.rst``). The present unit has not been laid out, so the
+       router's timing, its DRC and the equivalence check of its routed
+       netlist are not known for it, and ``make pnr`` has not been run on
+       it. The unit is synthesized for layout with every register kept, and
+       the equivalence check pairs the registers by name, because with the
+       pairing left to the checker the check ended without an answer at its
+       hour, twice.
    * - Margin of the R-wave detector
      - Outside the coincidence unit the R-wave detector has the least margin
        in ``make synth BUILDS=small``: +0.69 ns on the present RTL, +0.48 ns
@@ -102,6 +91,23 @@ Weaknesses
        keeps registered line heads (426 bits), whole window times (2,540
        bits), the start order of its windows (400 bits) and ranked energy
        sums (208 bits). doc/microarchitecture.rst gives every array.
+   * - Timing margin of the default build
+     - ``make synth BUILDS=default`` met the clock by only +0.063 ns on the
+       present RTL, with no failing endpoint, and the small build by
+       +0.52 ns (``make synth BUILDS=small``). The coincidence unit alone
+       meets it by +0.88 ns (``make synth-units SYNTH_UNITS=pcp_coinc
+       BUILDS=small``). The margin of the delay lines' queue writes moved by
+       about half a nanosecond between runs of the default build, and one
+       run during the rebuild missed there by 0.46 ns. The report step of
+       the last default-build run was stopped for lack of memory, after
+       synthesis had written its results, so that run gave no table by
+       unit.
+   * - Horizon of the coincidence unit testbench
+     - Before it drives a stream, ``tb_pcp_coinc`` sets the horizon to the
+       end of the stream less 1,000,000 LSBs. On a stream longer than that
+       the horizon lies after the first single and then steps back when the
+       stream starts, which breaks the horizon's promise. No test is known
+       to depend on it, and it has not been changed.
    * - State read of the decision
      - The decision registers the two records it takes and reads the narrow
        state of their singles from the slot registers in the next clock, so
@@ -210,7 +216,7 @@ Weaknesses
        2 s and 146.9 processor minutes (test 56.2, formal 27.7, mutants 20.2,
        test-verilator 21.0, coverage 19.0, lint 2.5, elab 0.4) on an 8-core
        machine. No run on 2 cores has been made, and at that processor time
-       one would take about 75 minutes or more. That is just inside the aim, with the whole mutant table of 77 rows, now
+       one would take about 75 minutes or more. That is just inside the aim, with the whole mutant table of 82 rows, now
        about 20 processor minutes, in it. The mutant runner takes its runs of
        the real RTL from ``make test``, the classifier and R-wave benches have
        one Verilator build each, and the Verilator builds compile their

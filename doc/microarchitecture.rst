@@ -362,7 +362,22 @@ lanes that move in the clock in which it is formed.
 
 .. table:: Stages of the delayed match
 
-   ========== =====================================================
+   ========== ========================= ===================================================
+   Stage      Module                    Work in one clock
+   ========== ========================= ===================================================
+   Admission  pcp_coinc_delay_admit     Decides from registers how many lanes move, takes
+                                        credits and delay-line slots for the openers and
+                                        writes them into their tags' lines
+   Compare    pcp_coinc_delay_compare   Registers the covered and passed bits and the
+                                        energy sums of the admitted lanes against every
+                                        window slot of both lists, and loads windows from
+                                        the line heads into free slots
+   Resolve    pcp_coinc_delay_resolve   Leaves out full windows, ranks by OPEN_MAX while
+                                        both tags have windows, updates each window in
+                                        place, closes passed windows and sends their final
+                                        state to the delay-line slots
+   ========== ========================= ===================================================
+
 The lines are kept apart by tag because the openers of the two tags
 interleave in the merge stream around a commit and their delays differ, so
 their starts are not in one order. Either tag can hold every credit, so each

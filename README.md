@@ -46,9 +46,12 @@ time mark or a beat boundary that the list-mode records.
   and rejoin, 1 ms time marks and loss reports.
 - Sliding prompt and delayed windows of 1 to 8 ns (delay 32 to 256 ns),
   sector-pair field-of-view mask, multiples policies DISCARD, ALL and BEST,
-  and TOF difference, in a pipeline of prompt match, delayed match, partner
-  buffer, enumeration and per-record decision over a ring of per-single
-  slots.
+  and TOF difference, in a pipeline of prompt match, a delayed match of
+  admission, compare and resolve stages, partner buffer, enumeration and
+  per-record decision over a ring of per-single slots. A window takes at
+  most 8 later singles, so the unit never waits for good around a commit
+  that narrows W, and records are decided once the state they read is
+  final.
 - ECG acquisition from a 24-bit SPI ADC with data-ready timestamps exact to
   the clock, missing-sample and overrun counts, lead-off detection, and a
   running least-squares fit over 4,096 samples that places every sample on
@@ -125,6 +128,7 @@ The tools that run each step, and their versions, are listed in
 | Overload, 8 ns, every pair passing, at most 8 singles in any 8 ns | 70.8 Mcps offered, 70.4 Mcps accepted, stamps at 119.8 Mcps, backpressure on the links only, no loss counter moved, list-mode equal to the model | `make test` (top_stress_8ns) |
 | Reconfiguration under load, 16 sectors at 96 Mcps, sink ready on half the clocks, commits at random times | 11 time-mark class commits (2 bank swaps) and 9 R-wave class commits (6 beat-source switches, 6 band mode switches with the adaptive band in force), list-mode equal to the model word for word, per-epoch counts summing to the totals | `make test` (top_reconfig_load) |
 | Reconfiguration under load, three long seeds | seeds 2, 3 and 4: 47, 46 and 46 time-mark class commits (19, 14 and 12 bank swaps) and 40, 39 and 39 R-wave class commits (13, 14 and 9 beat-source switches), every gate count from 1 to 32 in each seed, list-mode equal to the model word for word | `make long` (top_reconfig_load_2 to top_reconfig_load_4) |
+| Commit that narrows W from 8 ns to 1 ns, new singles every 0.17 ns inside the last old window | no stop, the full prompt and delayed windows counted as WINDOW_FULL and DELAY_FULL, list-mode equal to the model word for word under ALL and BEST | `make test` (top_narrow_w, top_narrow_w_best, top_narrow_w_delayed, coinc_narrow_w and its variants) |
 | Beat source switched between the trigger and the ECG detector, ADC model on the SPI pins | 12 time-mark and 26 R-wave class commits with 5 source switches in each of top_ecg_reconfig_lead and top_ecg_reconfig (trigger at the R peak), list-mode equal to the model | `make long` |
 | R-wave detection, 4,000 synthetic beats in eight seeds of 500 with wander, hum, muscle noise, ectopic beats, pacing spikes, amplitude steps and a lead-off (seeds 5 to 8 not used while tuning) | seeds 2 to 8: sensitivity 100.0, 100.0, 99.80, 99.60, 100.0, 100.0, 99.80 %, positive predictivity 100.0, 99.80, 99.80, 99.60, 100.0, 99.80, 99.80 %, latency at most 133.3 ms; seed 1 passes the same targets in `make test`; R time within 1 ms in at least 99 % of beats of every seed | `make test` (ecg_detect_1), `make long` (ecg_detect_2 to ecg_detect_8) |
 | Top-level ECG path, 13 beats at 160 a minute through the ADC model on the SPI pins, with a few coincidences | every beat reported, R time within 1 ms of the true peak (worst 0.276 ms), list-mode equal to the model word for word | `make test` (top_ecg_beats_1) |
@@ -132,26 +136,26 @@ The tools that run each step, and their versions, are listed in
 | make long as a whole | 30 of 30 tests passed on the present design, in 124.9 processor minutes and 51 minutes with three jobs beside other work | `make long` |
 | Clock fit against a real-valued least-squares fit | 0.513 LSB worst over 12,000 samples, every sample equal to the specification's integer rule | `make test` (ecg_fit) |
 | Merge output, 16 sectors loaded | 2.000 singles per clock | `make test` (merge_rate_16) |
-| Coincidence unit, 8 ns, every pair passing | 1.988 items per clock out over the busy clocks, 1.373 singles per clock in | `make test` (coinc_rate) |
+| Coincidence unit, 8 ns, every pair passing | 1.968 items per clock out over the busy clocks | `make test` (coinc_rate) |
 | Coincidence unit, 8 ns, uniform randoms, every pair passing | 1.998 items per clock out | `make test` (coinc_cr_rate_8ns) |
-| Coincidence unit, 96 Mcps, 4 ns, D = 256 ns | 1.500 singles per clock, all that was offered | `make test` (coinc_cr04_delay_rate) |
-| Review faults CR-01 to CR-05 (deliberate test bugs) | each of the five review tests fails on its fault and passes on the RTL | `dv/mutants/review_faults.sh` |
+| Coincidence unit, 96 Mcps, 4 ns, D = 256 ns and D = 32 ns | 1.500 singles per clock at each delay, all that was offered | `make test` (coinc_cr04_delay_rate, coinc_cr04_delay_rate_32ns) |
+| Review faults CR-01 to CR-05 and DM-01 to DM-04 (deliberate test bugs) | each review test fails on the fault of its case and passes on the RTL (DM-01 by the model comparison, since the faulty copy loses pairs but does not stop) | `dv/mutants/review_faults.sh` |
 | DMA writer | 2.000 words per clock, 1.000 with WREADY on half the clocks | `make test` (dma_full_rate, dma_half_ready_rate) |
 | Sorter, 1 us disorder | no forced release up to 16 Mcps in one sector, first at 20 Mcps | `make test` (ingress_sorter_rate) |
-| Mutants (deliberate one-line RTL faults) | 66 killed, 11 proved equivalent, none waived, no open survivor, of 77 rows; the rows that had left the table while their jobs were still done are back (history in dv/mutants/README.rst) | `make mutants` |
+| Mutants (deliberate one-line RTL faults) | 68 killed, 13 proved equivalent, none waived, 1 known survivor (M071, listed), of 82 rows; rows of the old delayed match moved to the statements of the staged one that do their jobs, and eight rows drawn over the new stages (history in dv/mutants/README.rst) | `make mutants` |
 | Formal | at 4 sectors: merge order, conservation and payload, and epoch split, tag and flag, bounded checks of 11 clocks; the merge's progress bound of 16 clocks on stamps cut to 8 bits, with its nine invariants and the order lemmas proved for every reachable state by one induction step (712 s in four tasks, 222 s of them the order proof); pairing rule of the coincidence unit on reduced sizes, bounded check of 24 clocks (640 s) | `make formal` |
 | Line and branch coverage of rtl/ | 98.2 % of lines and 96.7 % of branches overall, every unit at 91 % or more of each (the coincidence unit at 100 % of lines and 98.6 % of branches) | `make coverage` |
 | Cover points of the test plan | 42 of 45 hit in the last clean-clone CI run; c_verdict_lead_off hit since by top_ecg_beats_1, which `make ci` runs | `make coverage`, `make test-one T=top_ecg_beats_1` |
 | Wrap cover points (c_wrap_open_prompt, c_wrap_open_delayed) | hit once each by top_wrap_window, which fails on a miss | `make long` (`make test-one T=top_wrap_window`) |
 | Top-level tests under Verilator | top_smoke, top_random and top_registers pass on the 4-sector build with coverage counters | `make test-verilator` |
-| Coincidence unit alone at 64 MHz, slow corner | 370,210 cells, 5.06 mm², clock missed by 0.26 ns on 78 of 42,337 endpoints, all in the list update of the open delayed windows, on the RTL before the bank-read guard of the opener reads (listed); a fourth attempt gave -0.43 ns and a fifth +0.0021 ns alone but -1.35 ns inside the small build, neither kept | `make synth-units` (pcp_coinc) |
+| Coincidence unit alone at 64 MHz, slow corner | 353,653 cells, clock met with +0.88 ns, with the delayed match as admission, compare and resolve stages | `make synth-units` (pcp_coinc) |
 | Ingress alone at 64 MHz | +2.29 ns (small build), +2.36 ns (default build) | `make synth-units` (pcp_ingress) |
-| Synthesis at 64 MHz, slow corner, small build | 808,085 cells, 13.71 mm², clock missed by 0.85 ns on 300 endpoints, all in the coincidence unit's list of open delayed windows (listed); every other unit meets, the R-wave detector with the least margin (+0.69 ns) | `make synth` |
-| Synthesis at 64 MHz, slow corner, default build (16 sectors, 2,048 crystals, 32 gates) | 1,273,848 cells, 27.82 mm², clock missed by 1.19 ns on 603 endpoints, all in the coincidence unit (listed); every other unit meets, the R-wave filter with the least margin (+0.70 ns) | `make synth` |
-| Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 15 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL; the largest is pcp_coinc (435,412 cells, 5.73 mm², setup +3.17 ns slow, hold +0.146 ns fast, every register kept in its synthesis and paired by name in the check), then pcp_merge (113,390 cells with every register kept, setup +2.57 ns slow, hold +0.18 ns fast); every unit on the RTL of its row in syn/README.rst, the present RTL | `make pnr` (run unit by unit as `make pnr-UNIT`, pcp_coinc with `LAYOUT_CORES=2`) |
+| Synthesis at 64 MHz, slow corner, small build | 797,130 cells, 13.96 mm², clock met with +0.52 ns, no failing endpoint | `make synth` |
+| Synthesis at 64 MHz, slow corner, default build (16 sectors, 2,048 crystals, 32 gates) | 1,239,668 cells, 27.84 mm², clock met with +0.063 ns, no failing endpoint (thin margin, listed) | `make synth` |
+| Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 15 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL; the largest is pcp_coinc (435,412 cells, 5.73 mm², setup +3.17 ns slow, hold +0.146 ns fast, every register kept in its synthesis and paired by name in the check), then pcp_merge (113,390 cells with every register kept, setup +2.57 ns slow, hold +0.18 ns fast); every unit on the RTL of its row in syn/README.rst; pcp_coinc was laid out before its delayed match was staged and has not been laid out since (listed) | `make pnr` (run unit by unit as `make pnr-UNIT`, pcp_coinc with `LAYOUT_CORES=2`) |
 | KLayout DRC and LVS of the routed units | pcp_trigger, pcp_timebase, pcp_ecg_frontend and pcp_listmode_fmt clean with LVS matching; pcp_crystal_table fails inside the PDK's SRAM macro; global density rules fail on every unit checked, which carry no fill; pcp_config stopped unfinished and the other units not run (listed) | `make signoff` |
-| Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks, on the present RTL; top_random, top_reset_mid and top_registers passed on the RTL before the last timing changes of the ingress, beat classifier and R-wave units | `make netlist-smoke`, `make netlist-test-NAME` |
-| Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks, on the present RTL; an inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make netlist-reset`, `make netlist-smoke-fault`, `make netlist-reset-fault` |
+| Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks, on the RTL before the staged delayed match (not run since); top_random, top_reset_mid and top_registers passed on the RTL before the last timing changes of the ingress, beat classifier and R-wave units | `make netlist-smoke`, `make netlist-test-NAME` |
+| Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks, on the RTL before the staged delayed match (not run since); an inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make netlist-reset`, `make netlist-smoke-fault`, `make netlist-reset-fault` |
 | CI run (`make ci` through `.ci/run`, clean clone, 8 cores) | passed in 20 min 2 s and 146.9 processor minutes (test 56.2, formal 27.7, mutants 20.2, test-verilator 21.0, coverage 19.0, lint 2.5, elab 0.4), the whole mutant table included; 197 passed, 0 failed, 1 known failure | `make ci` |
 
 ## Known issues
