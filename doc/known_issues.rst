@@ -212,12 +212,13 @@ Weaknesses
    * - Time of ``make ci``
      - The aim is under 30 minutes on 8 cores and under 90 on 2, about 150
        processor minutes in all, with no job over 25 minutes. The last run of
-       ``.ci/run`` on a clean clone of the present design passed in 20 min
-       2 s and 146.9 processor minutes (test 56.2, formal 27.7, mutants 20.2,
-       test-verilator 21.0, coverage 19.0, lint 2.5, elab 0.4) on an 8-core
-       machine. No run on 2 cores has been made, and at that processor time
-       one would take about 75 minutes or more. That is just inside the aim, with the whole mutant table of 82 rows, now
-       about 20 processor minutes, in it. The mutant runner takes its runs of
+       ``.ci/run`` on a clean clone of the present design passed in 28 min 56 s
+       and 166.3 processor minutes (test 59.0, mutants 36.3, formal 29.0,
+       coverage 22.9, test-verilator 16.1, lint 2.5, elab 0.4) on an 8-core
+       machine, which is past the aim in processor time. No run on 2 cores has been made, and at that
+       processor time one would take about 85 minutes or more. The mutant table
+       of 82 rows now takes about 36 processor minutes, most of the rise in its
+       new proofs (M092 alone about 15). The mutant runner takes its runs of
        the real RTL from ``make test``, the classifier and R-wave benches have
        one Verilator build each, and the Verilator builds compile their
        shared runtime once through ccache. The largest parts left are the
