@@ -268,6 +268,10 @@ Tokens are inserted into the stream as follows.
   the frontier at that clock.
 * A recovery marker (sector, rejoin time) is placed when a stale sector
   rejoins.
+* Stale and recovery markers leave in the order in which they were placed,
+  and every single that leaves the merge after a marker was placed follows
+  that marker in the stream, so the frontiers of the STALE words never move
+  backward.
 * A time mark takes the output for one clock, and the loss reports after it
   leave at one per clock. The next mark waits for them.
 * Loss reports follow each time mark: one token per ingress counter of cause
@@ -962,9 +966,11 @@ time, and a loss report the key of the time mark it follows. A beat record
 with start X (an R-wave with its verdict, or a missed close) is inserted
 immediately before the first item that is a coincidence with key at or after
 X or a token with key after X. Tokens with key equal to X therefore come
-before it. Because the stream is in key order except next to a flagged time
-mark, a coincidence that follows the record but is keyed before X keeps the
-previous beat, as stated under Gates.
+before it. The stream is in key order except next to a flagged time mark or a
+RECOVER token, whose key (the rejoin time) can lie after coincidences merged
+behind it. One or more records can therefore be placed ahead of coincidences
+keyed before their start. Such a coincidence keeps the beat whose interval
+holds its key, as stated under Gates, however many records went ahead of it.
 
 An R-wave that reaches the tagger after an item that the record should have
 preceded is inserted at once, with the late flag set in its R-wave word, and
@@ -1000,6 +1006,7 @@ Reserved fields are zero.
    Type  Name          Fields
    ===== ============= ===========================================================
    0     NULL          All zero. Fill word, written only to pad a flushed beat
+                       or ahead of a DMA loss marker
    1     PROMPT        [59:45] crystal A, [44:30] crystal B, [29:17] TOF,
                        [16:11] gate, [10:0] beat number modulo 2^11
    2     DELAYED       As PROMPT
@@ -1076,7 +1083,15 @@ at least 8 plus RING_RESERVE (512 bytes); otherwise it is dropped and counted
 by type. Every other word is never dropped for lack of room: it waits until
 the room is at least 8, and the stream stalls meanwhile. After one or more
 drops, a DMA loss marker with the counts is written before the next accepted
-word.
+word. A marker carries the drops counted since the drops carried by the
+previous marker, and the counts of a marker lost in a failed burst are carried
+by the next one, so the markers that reach memory add up to DROP_PROMPTS,
+DROP_DELAYEDS and DROP_OTHER.
+
+The three words of a DMA loss marker are written in one burst, so a marker
+reaches memory whole or not at all. A marker that would cross a 256-byte
+boundary of the ring offset (one that would start in the last 16 bytes before
+it) is preceded by NULL words up to the boundary.
 
 An error response stops the issue of bursts and sets the sticky ERROR status
 and the DMA_ERROR interrupt. WR_PTR does not move past the failed burst. Every

@@ -2528,3 +2528,9 @@ initial begin : run_narrow_w_delayed
     test_done = 1;
   end
 end
+
+// tests of the list-mode under DMA errors, ring limits and short resets
+`include "tb_top_dma_tests.svh"
+
+// tests of stream order: stale markers and beat records placed ahead of coincidences
+`include "tb_top_stream_tests.svh"
