@@ -33,9 +33,10 @@ here:
   This applies to ENERGY_WINDOW, CAL_CTRL, IRQ_STATUS, IRQ_ENABLE,
   LATE_COMMIT, DMA_CTRL and the FOV_MASK rows, whose bits below the diagonal
   are also dropped.
-* WINDOW, DELAY, POLICY, STALE_TIMEOUT, BEAT_SOURCE, BAND_MODE, GATE_COUNT and
-  BAND_PERCENT are checked on all 32 bits. The coarse fields drop bits
-  [31:24] first, so RR_NOMINAL is checked on bits [23:0].
+* WINDOW, DELAY, POLICY, STALE_TIMEOUT, BEAT_SOURCE, BAND_MODE and
+  GATE_COUNT are checked on all 32 bits. BAND_PERCENT is checked on its two
+  fields, and bits [31:16] are ignored. The coarse fields drop bits [31:24]
+  first, so RR_NOMINAL is checked on bits [23:0].
 * GATE_COUNT is legal from 1 to MAX_GATES. ENERGY_LOW above ENERGY_HIGH and
   a GATE_DELAY below DETECT_LATENCY are accepted.
 * COMMIT ignores bits [31:2]. A write of 0 is accepted and does nothing.

@@ -156,6 +156,12 @@ sorter is full and its oldest entry is releasable but not taken by the merge,
 or for at most two clocks while a host access to that sector's crystal table
 is served, or during reset.
 
+The links together take singles at the rate of the coincidence unit, which is
+below the two singles a clock of the merge. Above it the merge holds the
+sorters, so the links are held with TREADY low for the excess. The rate in
+singles a clock also falls when singles lie further apart in scanner time
+than in clocks, as with a larger TIME_STEP.
+
 .. table:: TDATA layout
 
    ========= ========= ======================================================
@@ -223,7 +229,8 @@ entry is not releasable, that entry is released anyway, H moves to its time,
 and the forced release is counted as FORCED. The arriving single is then
 checked against the new H, so one at or before the forced entry is dropped as
 LATE. The horizon terms take effect in stream order, after every earlier
-single has entered the sorter. With 1 us of disorder the
+single has entered the sorter. A single's own horizon terms are in H when its
+forced-release check is made. With 1 us of disorder the
 32-entry sorter is free of forced releases up to about 10 Mcps in one sector.
 
 A sector whose TVALID stays low for STALE_TIMEOUT consecutive clocks is
@@ -469,6 +476,8 @@ SCLK on. A DATA frame lasts 49 SPI_DIV clocks with CS_N low.
 Falling edges of ``i_ecg_drdy_n`` count from the edge at which CS_N rises at
 the end of START until ENABLE is cleared. Earlier and later edges are ignored,
 and after reset the line must be sampled high before a falling edge counts.
+An arrival edge less than four clocks before the edge that completes the write
+clearing ENABLE may be ignored.
 
 Sample timing
 ~~~~~~~~~~~~~
@@ -573,7 +582,8 @@ The fit of a timed sample includes the sample itself, and an untimed sample
 follows the fit of the latest timed sample before it. ECG_STATUS.FIT_VALID
 shows whether the window of the latest sample to leave the clock fit held two
 or more samples. FIT_PERIOD, FIT_TIME and FIT_INDEX give the period, stamp and
-index of that sample.
+index of that sample. Setting ENABLE clears FIT_PERIOD, FIT_TIME, FIT_INDEX
+and FIT_VALID until the first sample of the new session leaves the clock fit.
 
 Against the real-valued least-squares line of the window of n, the stamp of
 index k is off by at most ``1/2 + (|xm - n| + 1 + (k - n)) / 2^17`` LSBs, where
@@ -596,7 +606,8 @@ rail put the lead off, and t_L is the fitted time of the last of them.
 LEADOFF_RECOVER consecutive samples off the rails then bring it back. Missing
 samples neither count nor break a run. Each lead-off sets the LEAD_OFF
 interrupt status and is counted as LEADOFF, and ECG_STATUS.LEAD_OFF shows the
-state. While the lead is off the detector reports no R-wave.
+state. It changes as the sample that sets or clears it leaves the front end,
+a few samples before FIT_INDEX shows that sample. While the lead is off the detector reports no R-wave.
 
 The runs count timed samples with the active settings of each sample, and
 overrun samples count as missing. The lead goes off at the timed sample that
@@ -869,7 +880,9 @@ With BEAT_SOURCE = 0 (active setting) the R-waves come from ``i_rtrig``.
 An input that is high when reset ends gives no R-wave until it has been low. If the input is first
 sampled high at edge k after having been sampled low at edge k-1, the R-wave
 time is ``t_R = L(k + 2) - TRIGGER_LATENCY * 2^16``. The input must stay high
-and low for at least 4 clocks each.
+and low for at least 4 clocks each. The miss decision waits for DETECT_LATENCY
+with either source, so with BEAT_SOURCE = 0 DETECT_LATENCY must be larger than
+TRIGGER_LATENCY.
 
 With BEAT_SOURCE = 1 the R-waves come from the R-wave detector (see ECG
 acquisition and R-wave detection), whose R time estimates the true R peak on
@@ -1051,8 +1064,10 @@ words that the formatter produced in the epoch that the marker closes,
 including words that the DMA writer later dropped.
 
 The positions of STALE, RECOVER and LOSS words and of NULL fill depend on
-clock timing. Every other word, and its position relative to the other words
-of that kind, follows from the inputs by the rules of this document.
+clock timing. So do the counts of an R-wave class EPOCH_COUNTS word whose
+marker is placed ahead of coincidences keyed before it (see Stream placement
+of beat records). Every other word, and its position relative to the other
+words of that kind, follows from the inputs by the rules of this document.
 
 Host memory ring
 ----------------
@@ -1068,7 +1083,9 @@ never crosses a 4 KB boundary or the ring end. Up to MAX_OUTSTANDING = 8 bursts
 may await their write response. WR_PTR, the ring offset of the first
 unacknowledged byte, advances in issue order when a burst's OKAY response
 returns. The host reads words from RD_PTR up to WR_PTR and then writes RD_PTR.
-The fill level is ``(WR_PTR - RD_PTR) mod RING_SIZE``.
+The fill level is ``(WR_PTR - RD_PTR) mod RING_SIZE``. RD_PTR must be below
+RING_SIZE while ENABLE is set. While it is not, FILL and the WATERMARK status
+are free.
 
 When no word enters the buffer for FLUSH_TIMEOUT clocks (a dropped word does
 not count as entering), the buffered words are written
@@ -1096,20 +1113,24 @@ it) is preceded by NULL words up to the boundary.
 An error response stops the issue of bursts and sets the sticky ERROR status
 and the DMA_ERROR interrupt. WR_PTR does not move past the failed burst. Every
 word of the failed burst and of every burst or buffer content after it is
-counted as lost by type (NULL fill is not counted), and from then on every
-arriving word is dropped and counted instead of stalling the stream. A burst
+counted as lost by type (NULL fill is not counted), and from then on, while
+ENABLE is set, every arriving word is dropped and counted instead of stalling
+the stream. A burst
 whose address was already issued is completed on the bus, and its words are
 counted when its response returns. RESTART is remembered while ERROR is set
 and is ignored otherwise. Once the last outstanding response has returned it
 clears ERROR within 8 clocks and resumes writing at WR_PTR, starting with a DMA
 loss marker.
-ERROR is cleared only by RESTART. A loss marker that is itself lost in a
-failed burst is counted as three other words.
+ERROR is cleared only by RESTART, also when RESTART is written while ENABLE is
+clear, once the outstanding responses are back. ERROR stays set across a new
+ENABLE until RESTART. A loss marker that is itself lost in a failed burst is
+counted as three other words.
 
 The WATERMARK interrupt status is set on every clock at which the fill level
 is at or above WATERMARK (a value of 0 disables it).
 
-While ENABLE is clear the writer accepts no words and the stream stalls.
+While ENABLE is clear the writer accepts no words and the stream stalls,
+whether or not ERROR is set.
 Clearing ENABLE stops intake, flushes the words already taken and lets the
 outstanding bursts complete, after which DMA_STATUS.IDLE reads 1. Setting
 ENABLE again starts at offset 0 once the writer is idle.
@@ -1176,6 +1197,11 @@ its gate delay, gate count and reciprocal from the new settings. The R-wave
 class epoch marker follows the R-wave and verdict words, or follows the time
 mark T (and its own epoch marker, if any, but before the loss reports keyed at
 T) when no beat was open.
+
+COMMIT_STATUS bit 1 clears at most RR_SETTLE clocks after the R-wave, close
+or time mark that applies the commit reaches the beat classifier (a time mark
+once local time reaches it), and shadow writes of the class are refused
+until then.
 
 Every applied commit increments the epoch counter by one and writes an epoch
 marker. When both classes apply at the same time mark, the time-mark class

@@ -14,6 +14,20 @@ the interface specification; this document fixes how the units divide them.
    APB ─► pcp_config (shadow, pending, active, counters) │   i_rtrig ─► pcp_trigger ─► pcp_beat_classifier
                     pcp_timebase (local time)
 
+Memory wrappers
+---------------
+
+Arrays sit behind two wrappers in ``rtl/common``. ``pcp_ram_1p`` has one
+port. With i_en high at a rising edge it writes the bits set in i_wmask when
+i_we is high, and otherwise registers the word at i_addr on o_rdata, which
+holds until the next read. Above 4,096 bits synthesis maps it onto the IHP
+SRAM macros. ``pcp_ram_2p`` has a write and a read port. A write at the
+rising edge with i_we writes the bits set in i_wmask. A read with i_re is
+registered at the edge, and o_rdata holds while i_re is low. A read of the
+address written at the same edge returns the old word. It has no macro
+mapping, so synthesis refuses it above 4,096 bits, and no unit of the present
+design instantiates it.
+
 Item stream
 -----------
 

@@ -136,6 +136,7 @@ The tools that run each step, and their versions, are listed in
 | make long as a whole | 30 of 30 tests passed on the present design, in 124.9 processor minutes and 51 minutes with three jobs beside other work | `make long` |
 | Clock fit against a real-valued least-squares fit | 0.513 LSB worst over 12,000 samples, every sample equal to the specification's integer rule | `make test` (ecg_fit) |
 | Merge output, 16 sectors loaded | 2.000 singles per clock | `make test` (merge_rate_16) |
+| Intake at the sector links | at the 96 Mcps load (1.51 singles a clock offered at the nominal TIME_STEP) every single taken, 95.6 Mcps over the measuring window; above it the coincidence unit sets the rate, 1.584 singles a clock alone with W = 1 ns, below the merge's 2.000 | `make test` (top_throughput, coinc_rate_input) |
 | Coincidence unit, 8 ns, every pair passing | 1.968 items per clock out over the busy clocks | `make test` (coinc_rate) |
 | Coincidence unit, 8 ns, uniform randoms, every pair passing | 1.998 items per clock out | `make test` (coinc_cr_rate_8ns) |
 | Coincidence unit, 96 Mcps, 4 ns, D = 256 ns and D = 32 ns | 1.500 singles per clock at each delay, all that was offered | `make test` (coinc_cr04_delay_rate, coinc_cr04_delay_rate_32ns) |
