@@ -1797,6 +1797,9 @@ endtask
 // commits of both classes at random times under 1.5 singles per clock over 16 sectors,
 // the 96 Mcps rate at 64 MHz, with local time compressed 16 times so that a mark comes
 // every 4,000 clocks; the AXI sink is ready on every other clock
+longint load_accepted;
+longint load_made;
+
 task automatic test_reconfig_load(int traffic_clocks);
   int refused;
   int raced;
@@ -1861,6 +1864,8 @@ task automatic test_reconfig_load(int traffic_clocks);
   strays_running = 1;
   refused = 0;
   raced = 0;
+  load_accepted = accepted_singles();
+  load_made = traffic.singles_made;
   deadline = edge_now() + longint'(traffic_clocks);
   while (edge_now() < deadline) begin
     logic [31:0] status;
@@ -1895,6 +1900,10 @@ task automatic test_reconfig_load(int traffic_clocks);
   end
   rwave_running  = 0;
   strays_running = 0;
+  $display("singles generated %0d, accepted %0d in %0d clocks: %0.3f a clock offered, %0.3f accepted",
+           traffic.singles_made - load_made, accepted_singles() - load_accepted, traffic_clocks,
+           real'(traffic.singles_made - load_made) / real'(traffic_clocks),
+           real'(accepted_singles() - load_accepted) / real'(traffic_clocks));
   wait_commit_idle(2'b11, 4000);
   drain(flush_timeout * 4);
   finish_and_check();

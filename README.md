@@ -126,7 +126,7 @@ The tools that run each step, and their versions, are listed in
 | Tests | 219 passed, 0 failed, 1 known failure (merge_marker_flood, listed in doc/known_issues.rst) | `make test` |
 | Throughput, 16 sectors, 4 ns, ALL, mask passing 40 of 136 sector pairs, sink ready on half the clocks | 96.4 Mcps offered, 95.6 Mcps accepted, 13.57 Mcps prompts and 5.70 Mcps delayeds, nothing lost, list-mode equal to the model word for word | `make test` (top_throughput) |
 | Overload, 8 ns, every pair passing, at most 8 singles in any 8 ns | 70.8 Mcps offered, 70.4 Mcps accepted, stamps at 119.8 Mcps, backpressure on the links only, no loss counter moved, list-mode equal to the model | `make test` (top_stress_8ns) |
-| Reconfiguration under load, 16 sectors at 96 Mcps, sink ready on half the clocks, commits at random times | 11 time-mark class commits (2 bank swaps) and 9 R-wave class commits (6 beat-source switches, 6 band mode switches with the adaptive band in force), list-mode equal to the model word for word, per-epoch counts summing to the totals | `make test` (top_reconfig_load) |
+| Reconfiguration under load, 16 sectors, 1.5 singles a clock (96 Mcps at 64 MHz) with TIME_STEP 16 times nominal, sink ready on half the clocks, commits at random times | 1.517 singles a clock offered and 1.517 accepted; 11 time-mark class commits (2 bank swaps) and 9 R-wave class commits (6 beat-source switches, 6 band mode switches with the adaptive band in force), list-mode equal to the model word for word, per-epoch counts summing to the totals | `make test` (top_reconfig_load) |
 | Reconfiguration under load, three long seeds | seeds 2, 3 and 4: 47, 46 and 46 time-mark class commits (19, 14 and 12 bank swaps) and 40, 39 and 39 R-wave class commits (13, 14 and 9 beat-source switches), every gate count from 1 to 32 in each seed, list-mode equal to the model word for word | `make long` (top_reconfig_load_2 to top_reconfig_load_4) |
 | Commit that narrows W from 8 ns to 1 ns, new singles every 0.17 ns inside the last old window | no stop, the full prompt and delayed windows counted as WINDOW_FULL and DELAY_FULL, list-mode equal to the model word for word under ALL and BEST | `make test` (top_narrow_w, top_narrow_w_best, top_narrow_w_delayed, coinc_narrow_w and its variants) |
 | Beat source switched between the trigger and the ECG detector, ADC model on the SPI pins | 12 time-mark and 26 R-wave class commits with 5 source switches in each of top_ecg_reconfig_lead and top_ecg_reconfig (trigger at the R peak), list-mode equal to the model | `make long` |
