@@ -27,6 +27,5 @@ set_load 0.010 $outputs
 # asynchronous inputs
 # The R-trigger and the ECG data-ready line have no timing relation to i_clk
 # and are read only through a two-register synchronizer, whose first stage may
-# go metastable by design, so no path from these ports is timed. i_ecg_drdy_n
-# has no reader until the ECG front end is added.
+# go metastable by design, so no path from these ports is timed.
 set_false_path -from [get_ports {i_rtrig i_ecg_drdy_n}]

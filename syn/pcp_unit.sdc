@@ -19,8 +19,9 @@ set_output_delay -clock clk -min -0.10 $outputs
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X $inputs
 set_load 0.010 $outputs
 
-# asynchronous inputs, as in pcp_top.sdc, where the unit has them
-set asynchronous [get_ports -quiet {i_rtrig i_ecg_drdy_n}]
+# asynchronous inputs, as in pcp_top.sdc, where the unit has them (the ECG
+# front end calls its data-ready input i_drdy_n)
+set asynchronous [get_ports -quiet {i_rtrig i_ecg_drdy_n i_drdy_n}]
 if {[llength $asynchronous] > 0} {
   set_false_path -from $asynchronous
 }

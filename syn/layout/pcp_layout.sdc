@@ -17,9 +17,9 @@ set_output_delay -clock clk -min -0.10 $outputs
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X $inputs
 set_load 0.010 $outputs
 
-# i_rtrig and i_ecg_drdy_n are asynchronous and read only through a
-# two-register synchronizer
-set asynchronous [get_ports -quiet {i_rtrig i_ecg_drdy_n}]
+# i_rtrig and the ECG data-ready line (i_ecg_drdy_n, i_drdy_n in the ECG
+# front end) are asynchronous and read only through a two-register synchronizer
+set asynchronous [get_ports -quiet {i_rtrig i_ecg_drdy_n i_drdy_n}]
 if {[llength $asynchronous] > 0} {
   set_false_path -from $asynchronous
 }
