@@ -63,6 +63,8 @@ module pcp_ecg_frontend
   logic drdy_sync;
   logic drdy_prev_r;
   logic drdy_fall;
+  logic arrival;
+  logic arrival_new_r;
   time_t time_delay_r[ARRIVAL_DELAY];
   time_t arrival_time;
 
@@ -84,6 +86,7 @@ module pcp_ecg_frontend
   logic line_update_r;
   logic [ECG_INDEX_W-1:0] next_index_r;
   logic pending_r;
+  logic pending_overrun_r;
   time_t pending_time_r;
   logic [DEADLINE_LOW_W-1:0] deadline_low_r;
   logic [DEADLINE_MID_W-1:0] deadline_mid_r;
@@ -182,6 +185,10 @@ module pcp_ecg_frontend
 
   // the synchronizer shows an edge two clocks after the edge that sampled it
   assign arrival_time = time_delay_r[ARRIVAL_DELAY-1];
+
+  // An edge counts only if the path still runs in the next clock, which requests
+  // its frame. A stop after that lets the frame end and the index be placed.
+  assign arrival = armed && i_enable && drdy_fall;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -319,14 +326,15 @@ module pcp_ecg_frontend
       (INDEX_LOW_W + 2)'(1);
   assign catch_high = catch_index_high_r + ~catch_line_high_r +
       (ECG_INDEX_W - INDEX_LOW_W)'(catch_carry_r);
-  assign deciding = armed && !catching_r && !line_update_r && !catch_start_r && !push_step_r &&
-      !deadline_carry_r && !deadline_mid_carry_r && !deadline_moved_r;
+  assign deciding = (armed || pending_r) && !restart_r && !catching_r && !line_update_r &&
+      !catch_start_r && !push_step_r && !deadline_carry_r && !deadline_mid_carry_r &&
+      !deadline_moved_r;
 
   // The compares against the deadline are registered a clock ahead, from the
   // times and the carried deadline of the next clock, so no decision waits on a
   // 48-bit compare. A step or a new line moves the deadline otherwise, and a
   // decision waits for the clock after it.
-  assign pending_time_nxt = (armed && drdy_fall) ? arrival_time : pending_time_r;
+  assign pending_time_nxt = arrival ? arrival_time : pending_time_r;
   assign deadline_ahead = {
     deadline_top_carried,
     deadline_mid_carried[DEADLINE_MID_W-1:0],
@@ -353,7 +361,7 @@ module pcp_ecg_frontend
   always_comb begin
     push_entry.index = next_index_r;
     if (take_arrival) begin
-      push_entry.kind    = data_busy_r ? KIND_OVERRUN : KIND_TIMED;
+      push_entry.kind    = pending_overrun_r ? KIND_OVERRUN : KIND_TIMED;
       push_entry.arrival = pending_time_r;
     end else begin
       push_entry.kind    = KIND_MISSING;
@@ -411,6 +419,7 @@ module pcp_ecg_frontend
       catch_line_high_r  <= '0;
       catch_start_r      <= 1'b0;
       pending_r          <= 1'b0;
+      pending_overrun_r  <= 1'b0;
       pending_time_r     <= '0;
       deadline_ok_r      <= 1'b0;
       catching_r         <= 1'b0;
@@ -418,6 +427,7 @@ module pcp_ecg_frontend
       period_r           <= '0;
       data_busy_r        <= 1'b0;
       data_request_r     <= 1'b0;
+      arrival_new_r      <= 1'b0;
     end else begin
       catch_start_r <= 1'b0;
       if (restart_r) begin
@@ -449,15 +459,19 @@ module pcp_ecg_frontend
         next_index_r <= next_index_r + 1'b1;
       end
 
-      if (take_arrival || !armed) begin
+      // frame from the arrival, index once the deadline is ready
+      arrival_new_r <= arrival;
+      if (take_arrival || restart_r) begin
         pending_r <= 1'b0;
       end
-      if (armed && drdy_fall) begin
-        pending_r      <= 1'b1;
-        pending_time_r <= arrival_time;
+      if (arrival) begin
+        pending_r         <= 1'b1;
+        // busy in the next clock, when the frame would be requested
+        pending_overrun_r <= data_busy_r && !data_done;
+        pending_time_r    <= arrival_time;
       end
 
-      if (take_arrival && !data_busy_r) begin
+      if (arrival_new_r && !data_busy_r) begin
         data_busy_r    <= 1'b1;
         data_request_r <= 1'b1;
       end else begin
@@ -643,8 +657,13 @@ module pcp_ecg_frontend
 
   a_arrival_not_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      armed && drdy_fall |-> !pending_r || take_arrival)
+      arrival |-> !pending_r || take_arrival)
   else $error("pcp_ecg_frontend: arrival before the previous one was placed");
+
+  a_frame_from_arrival :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      arrival_new_r |-> pending_overrun_r == data_busy_r)
+  else $error("pcp_ecg_frontend: overrun judged apart from the frame start");
 
   logic [ECG_INDEX_W-1:0] catch_distance;
   logic [ECG_INDEX_W-1:0] catch_expected_r;
