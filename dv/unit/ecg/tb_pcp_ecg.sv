@@ -139,6 +139,7 @@ module tb_pcp_ecg;
   logic [SPI_FRAME_W-1:0] frame_miso;
   logic [SPI_DIV_W-1:0] frame_div;
   longint unsigned data_frame_edges[$];
+  longint unsigned data_rise_before[$];
   longint unsigned start_frame_edge = 0, stop_frame_edge = 0, previous_rise_edge = 0;
   longint unsigned idle_edge = 0;
   logic prev_idle = 1'b1;
@@ -186,6 +187,7 @@ module tb_pcp_ecg;
         end else if (frame_bits == SPI_FRAME_W && frame_mosi == '0) begin
           frames_data++;
           data_frame_edges.push_back(frame_edge);
+          data_rise_before.push_back(previous_rise_edge);
         end else begin
           frame_errors++;
           check(0, $sformatf("unknown frame of %0d bits, MOSI %h", frame_bits, frame_mosi));
@@ -567,6 +569,7 @@ module tb_pcp_ecg;
     if (!$value$plusargs("samples=%d", samples)) samples = 64;
     if (!$value$plusargs("origin=%d", time_origin)) time_origin = 0;
     if ($value$plusargs("div=%d", spi_div));
+    if ($value$plusargs("step=%h", time_step));
     local_time = time_t'(time_full(0));
     rst_n = 1'b0;
     clocks(5);
@@ -588,6 +591,58 @@ module tb_pcp_ecg;
                 "DATA frame %0d at edge %0d, arrival edge %0d", j, data_frame_edges[j], plan_edge[j]
                 ));
         end
+      end
+
+      // fit lines that reach the front end a few clocks before an arrival, with arrivals at
+      // the end of a DATA frame
+      "line_race": begin
+        int frame;
+        longint unsigned expected;
+        start_path();
+        plan_samples(samples, 174.0, 0, 0, 0, 0, 0, 0, 0, 0, 10);
+        wait_samples(samples, samples * 200 + 4000);
+        stop_path();
+        check(raw_overrun > 0, "overruns seen");
+        frame = 0;
+        for (int j = 0; j < samples; j++) begin
+          if (plan_kind[j] != PLAN_TIMED) continue;
+          expected = plan_edge[j] + FRAME_START_LATENCY;
+          if (data_rise_before[frame] + spi_div + 1 > expected) begin
+            expected = data_rise_before[frame] + spi_div + 1;
+          end
+          check(data_frame_edges[frame] == expected, $sformatf(
+                "DATA frame %0d at edge %0d, expected %0d (arrival edge %0d)",
+                frame,
+                data_frame_edges[frame],
+                expected,
+                plan_edge[j]
+                ));
+          frame++;
+        end
+        check(frames_data == frame, $sformatf("%0d DATA frames, expected %0d", frames_data, frame));
+      end
+
+      // ENABLE cleared while the index of a started DATA frame waits for a new fit line
+      "line_stop": begin
+        int stopped;
+        start_path();
+        plan_samples(samples, 174.0, 0, 0, 0, 0, 0, 0);
+        stopped = -1;
+        for (int j = 2; j < samples && stopped < 0; j++) begin
+          while (edge_n < plan_edge[j] + 3) clocks(1);
+          if (u_frontend.pending_r && !u_frontend.take_arrival) stopped = j;
+          else clocks(1);
+        end
+        check(stopped >= 0, "index of an arrival placed after its frame started");
+        stop_path();
+        wait_samples(stopped + 1, FIT_LATENCY + 400);
+        check(frames_data == stopped + 1, $sformatf(
+              "%0d DATA frames, expected %0d", frames_data, stopped + 1));
+        check(counts[ECG_COUNT_SAMPLES] == 32'(stopped + 1), "SAMPLES count");
+        check(raw_timed == stopped + 1, $sformatf("%0d timed samples", raw_timed));
+        $display("line_stop: ENABLE cleared at arrival %0d", stopped);
+        check(data_frame_edges[stopped] == plan_edge[stopped] + FRAME_START_LATENCY,
+              "last DATA frame from its arrival");
       end
 
       // fit over more than a full window, with jitter, missing samples and overruns
@@ -711,6 +766,7 @@ module tb_pcp_ecg;
         frames_stop  = 0;
         frames_data  = 0;
         data_frame_edges.delete();
+        data_rise_before.delete();
         prev_cs_n = 1'b1;
         rst_n = 1'b1;
         enable = 1'b1;

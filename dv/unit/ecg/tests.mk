@@ -66,3 +66,15 @@ ecg_slope_divider_FILES := $(UECG)/slope_divider.f
 ecg_slope_divider_TOP := tb_pcp_ecg_slope_divider
 ecg_slope_divider_SEED := 1
 ecg_slope_divider_ARGS :=
+
+TESTS += ecg_line_race
+ecg_line_race_FILES := $(UECG)/ecg.f
+ecg_line_race_TOP := tb_pcp_ecg
+ecg_line_race_SEED := 1
+ecg_line_race_ARGS := +test=line_race +samples=40 +div=3 +step=7A120000
+
+TESTS += ecg_line_stop
+ecg_line_stop_FILES := $(UECG)/ecg.f
+ecg_line_stop_TOP := tb_pcp_ecg
+ecg_line_stop_SEED := 1
+ecg_line_stop_ARGS := +test=line_stop +samples=40 +div=3 +step=7A120000
