@@ -645,9 +645,11 @@ module pcp_ecg_frontend
     else $fatal(1, "pcp_ecg_frontend: ARRIVAL_DELAY %0d", ARRIVAL_DELAY);
   end
 
+  // nothing is compared with a value from before a reset
   a_compares_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      deciding |-> pending_after_r == time_after(pending_time_r, deadline_time) &&
+      deciding && $past(i_rst_n) |->
+      pending_after_r == time_after(pending_time_r, deadline_time) &&
           arrival_after_r == time_after(arrival_time, deadline_time))
   else $error("pcp_ecg_frontend: a registered deadline compare is stale");
 
@@ -662,7 +664,7 @@ module pcp_ecg_frontend
 
   a_frame_from_arrival :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      arrival_new_r |-> pending_overrun_r == data_busy_r)
+      arrival_new_r && $past(i_rst_n) |-> pending_overrun_r == data_busy_r)
   else $error("pcp_ecg_frontend: overrun judged apart from the frame start");
 
   logic [ECG_INDEX_W-1:0] catch_distance;
@@ -676,7 +678,7 @@ module pcp_ecg_frontend
 
   a_catch_up_halves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      catch_start_r && !restart_r && !line_update_r |=>
+      catch_start_r && $past(i_rst_n) && !restart_r && !line_update_r |=>
       catch_up_r == ((catch_expected_r >= ECG_INDEX_W'(2 ** CATCH_UP_W)) ? '1 :
       catch_expected_r[CATCH_UP_W-1:0]))
   else $error("pcp_ecg_frontend: catch-up count differs from the index distance");
@@ -695,6 +697,8 @@ module pcp_ecg_frontend
   a_index_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) raw_valid_r && $past(
       raw_valid_r
+  ) && $past(
+      i_rst_n
   ) |-> raw_r.index == $past(
       raw_r.index
   ) + 1'b1)

@@ -559,6 +559,7 @@ module tb_pcp_ecg;
   // tests
   string test_name;
   int samples;
+  int reset_clocks;
   initial begin
     settings = '0;
     settings.leadoff_level = 24'd65536;
@@ -570,6 +571,7 @@ module tb_pcp_ecg;
     if (!$value$plusargs("origin=%d", time_origin)) time_origin = 0;
     if ($value$plusargs("div=%d", spi_div));
     if ($value$plusargs("step=%h", time_step));
+    if (!$value$plusargs("reset_clocks=%d", reset_clocks)) reset_clocks = 4;
     local_time = time_t'(time_full(0));
     rst_n = 1'b0;
     clocks(5);
@@ -747,6 +749,7 @@ module tb_pcp_ecg;
       end
 
       // reset in the middle of a DATA frame, then an enable in the first cycle after reset
+      // (a reset of one clock is legal)
       "reset": begin
         start_path();
         plan_samples(8, 300.0, 0, 0, 0, 0, 0, 0);
@@ -756,7 +759,7 @@ module tb_pcp_ecg;
         rst_n = 1'b0;
         clocks(1);
         check(cs_n && !sclk && !mosi, "SPI idle one clock into reset");
-        clocks(3);
+        clocks(reset_clocks - 1);
         n_plan = 0;
         plan_next = 0;
         raw_seen = 0;

@@ -31,6 +31,12 @@ ecg_reset_TOP := tb_pcp_ecg
 ecg_reset_SEED := 1
 ecg_reset_ARGS := +test=reset +samples=20 +div=2
 
+TESTS += ecg_reset_short
+ecg_reset_short_FILES := $(UECG)/ecg.f
+ecg_reset_short_TOP := tb_pcp_ecg
+ecg_reset_short_SEED := 2
+ecg_reset_short_ARGS := +test=reset +samples=20 +div=1 +reset_clocks=1
+
 TESTS += ecg_gap
 ecg_gap_FILES := $(UECG)/ecg.f
 ecg_gap_TOP := tb_pcp_ecg
