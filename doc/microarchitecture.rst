@@ -1075,14 +1075,19 @@ DRAIN and STOP. The SPI engine (``pcp_ecg_spi``) sends one frame at a time
 from a 24-bit shift register and a half-period counter loaded with SPI_DIV at
 the frame start. The
 timeline assigns indices. It holds one pending arrival, the next index and the
-deadline in 48.16. In each clock it either gives the index to the pending
-arrival (timed, or an overrun while a DATA frame is busy) or declares it
-missing once the delayed local time is past the deadline. In the next clock it
-adds P to the deadline and one to the next index. A line is registered at the
-input, and its update rebuilds the deadline by adding P once per clock for
-each index between the line's index and the next one (at most 15, by
-assertion). The timeline waits meanwhile, so no arrival is judged against a
-stale deadline.
+deadline in 48.16. An arrival is an overrun if a DATA frame is still busy in
+the clock after the synchronizer shows it, and otherwise that clock requests
+its DATA frame, so the frame start never waits for the timeline. In each clock
+in which the deadline is ready, the timeline either gives the index to the
+pending arrival or declares it missing once the delayed local time is past the
+deadline. In the next clock it adds P to the deadline and one to the next
+index. A line is registered at the input, and its update rebuilds the deadline
+by adding P once per clock for each index between the line's index and the
+next one (at most 15, by assertion). The timeline waits meanwhile, so no
+arrival is judged against a stale deadline, and an arrival may take its index
+after its frame has started. An arrival still pending when ENABLE is cleared
+keeps its frame and takes its index, together with any missing indices before
+it, while the deadlines of later indices stop at once.
 
 The deadline is held in three parts of 32, 16 and 16 bits, and each part
 takes the carry of the part below one clock later. The compares of the pending
