@@ -556,6 +556,12 @@ module tb_pcp_ecg;
     end
   end
 
+  // frames requested while the timeline waits for the deadline
+  int late_decisions = 0;
+  always @(negedge clk) begin
+    if (rst_n && u_frontend.arrival_new_r && !u_frontend.deciding) late_decisions++;
+  end
+
   // tests
   string test_name;
   int samples;
@@ -605,6 +611,7 @@ module tb_pcp_ecg;
         wait_samples(samples, samples * 200 + 4000);
         stop_path();
         check(raw_overrun > 0, "overruns seen");
+        check(late_decisions > 0, "frames requested before the index decision");
         frame = 0;
         for (int j = 0; j < samples; j++) begin
           if (plan_kind[j] != PLAN_TIMED) continue;
