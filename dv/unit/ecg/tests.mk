@@ -31,6 +31,12 @@ ecg_reset_TOP := tb_pcp_ecg
 ecg_reset_SEED := 1
 ecg_reset_ARGS := +test=reset +samples=20 +div=2
 
+TESTS += ecg_reset_short
+ecg_reset_short_FILES := $(UECG)/ecg.f
+ecg_reset_short_TOP := tb_pcp_ecg
+ecg_reset_short_SEED := 2
+ecg_reset_short_ARGS := +test=reset +samples=20 +div=1 +reset_clocks=1
+
 TESTS += ecg_gap
 ecg_gap_FILES := $(UECG)/ecg.f
 ecg_gap_TOP := tb_pcp_ecg
@@ -66,3 +72,15 @@ ecg_slope_divider_FILES := $(UECG)/slope_divider.f
 ecg_slope_divider_TOP := tb_pcp_ecg_slope_divider
 ecg_slope_divider_SEED := 1
 ecg_slope_divider_ARGS :=
+
+TESTS += ecg_line_race
+ecg_line_race_FILES := $(UECG)/ecg.f
+ecg_line_race_TOP := tb_pcp_ecg
+ecg_line_race_SEED := 1
+ecg_line_race_ARGS := +test=line_race +samples=40 +div=3 +step=7A120000
+
+TESTS += ecg_line_stop
+ecg_line_stop_FILES := $(UECG)/ecg.f
+ecg_line_stop_TOP := tb_pcp_ecg
+ecg_line_stop_SEED := 1
+ecg_line_stop_ARGS := +test=line_stop +samples=40 +div=3 +step=7A120000
