@@ -30,8 +30,14 @@ module pcp_gate_tagger
   localparam int INSERT_DEPTH = 3;
   localparam int INSERT_CW = 2;
   localparam int STAGES = 6;
+  localparam int HISTORY = EVENT_QUEUE_DEPTH + 1;
+  localparam int CANDIDATES = HISTORY + 1;
 
   typedef logic [31:0] count_t;
+
+  // regions by age, newest first
+  typedef region_t [HISTORY-1:0] history_t;
+  typedef region_t [CANDIDATES-1:0] candidates_t;
 
   // input pairs
   logic pair_push;
@@ -101,10 +107,13 @@ module pcp_gate_tagger
   gate_lane_t s4_r[LANES], s4_nxt[LANES];
   item_t s5_r[LANES], s5_nxt[LANES];
   logic [STAGES-1:1][LANES-1:0] valid_r;
-  region_t cur_r, cur_nxt;
-  region_t prev_r, prev_nxt;
-  region_t lane1_cur;
-  region_t lane1_prev;
+  history_t history_r, history_nxt;
+  candidates_t lane0_candidates;
+  candidates_t lane1_candidates;
+  logic region_update;
+  logic region_shift;
+  region_t region_opened;
+  verdict_e region_verdict;
 
   // counters
   // Every counter takes its increments from registered events, one clock
@@ -131,19 +140,38 @@ module pcp_gate_tagger
   endfunction
 
   // region of an item and the low half of its distance from the region start
-  function automatic gate_lane_t locate(order_lane_t lane, region_t cur, region_t prev);
+  // Candidate 0 is the region that a record in lane 0 opens, valid only for
+  // lane 1. Starts never decrease with age, so the newest region that starts at
+  // or before the key holds it.
+  function automatic gate_lane_t locate(order_lane_t lane, candidates_t candidates,
+                                        logic first_valid);
     gate_lane_t result;
-    logic in_cur;
+    logic [CANDIDATES-1:0] holds;
+    logic [CANDIDATES-1:0] pick;
+    logic [HALF_W:0] low[CANDIDATES];
+    logic [HALF_W:0] low_pick;
     region_t region;
-    logic [HALF_W:0] low_cur;
-    logic [HALF_W:0] low_prev;
+    region_t newest;
     result = '0;
     result.item = lane.item;
-    in_cur = !cur.has_start || earlier_or_equal(cur.start, lane.item.stamp);
-    region = in_cur ? cur : prev;
-    low_cur = {1'b0, lane.item.stamp[HALF_W-1:0]} - {1'b0, cur.start[HALF_W-1:0]};
-    low_prev = {1'b0, lane.item.stamp[HALF_W-1:0]} - {1'b0, prev.start[HALF_W-1:0]};
-    {result.diff_borrow, result.diff_low} = in_cur ? low_cur : low_prev;
+    for (int i = 0; i < CANDIDATES; i++) begin
+      holds[i] = (i != 0 || first_valid) &&
+          (!candidates[i].has_start || earlier_or_equal(candidates[i].start, lane.item.stamp));
+      low[i] = {1'b0, lane.item.stamp[HALF_W-1:0]} - {1'b0, candidates[i].start[HALF_W-1:0]};
+    end
+
+    // newest holding region
+    for (int i = 0; i < CANDIDATES; i++) begin
+      pick[i] = holds[i] && !(|(holds & ((CANDIDATES'(1) << i) - CANDIDATES'(1))));
+    end
+    region   = '0;
+    low_pick = '0;
+    for (int i = 0; i < CANDIDATES; i++) begin
+      region   = region | ({$bits(region_t){pick[i]}} & candidates[i]);
+      low_pick = low_pick | ({(HALF_W + 1) {pick[i]}} & low[i]);
+    end
+
+    {result.diff_borrow, result.diff_low} = low_pick;
     result.start_high = region.start[TIME_W-1:HALF_W];
     result.is_coinc = kind_is_coinc(lane.item.kind);
     result.in_beat = region.has_start && region.is_beat;
@@ -154,7 +182,8 @@ module pcp_gate_tagger
     if (result.is_coinc) begin
       result.item.beat = result.in_beat ? region.beat : '0;
     end
-    result.flush = lane.update && cur.has_start && cur.is_beat;
+    newest = first_valid ? candidates[0] : candidates[1];
+    result.flush = lane.update && newest.has_start && newest.is_beat;
     result.flush_accepted = (lane.close_verdict == VERDICT_ACCEPTED);
     return result;
   endfunction
@@ -460,24 +489,50 @@ module pcp_gate_tagger
   end
 
   // region of each lane
-  assign lane1_cur  = s0_r[0].update ? s0_r[0].next : cur_r;
-  assign lane1_prev = s0_r[0].update ? close_region(cur_r, s0_r[0].close_verdict) : prev_r;
+  always_comb begin
+    lane0_candidates[0] = '0;
+    lane1_candidates[0] = s0_r[0].next;
+    for (int i = 0; i < HISTORY; i++) begin
+      lane0_candidates[i+1] = history_r[i];
+      lane1_candidates[i+1] = history_r[i];
+    end
+    if (s0_r[0].update) begin
+      lane1_candidates[1] = close_region(history_r[0], s0_r[0].close_verdict);
+    end
+  end
 
   always_comb begin
     s0_nxt = order_lane;
-    s1_nxt[0] = locate(s0_r[0], cur_r, prev_r);
-    s1_nxt[1] = locate(s0_r[1], lane1_cur, lane1_prev);
+    s1_nxt[0] = locate(s0_r[0], lane0_candidates, 1'b0);
+    s1_nxt[1] = locate(s0_r[1], lane1_candidates, s0_r[0].update);
     if (!s0_valid_r[1]) begin
       s1_nxt[1].flush = 1'b0;
     end
-    cur_nxt  = cur_r;
-    prev_nxt = prev_r;
+
+    region_update  = 1'b0;
+    region_opened  = s0_r[0].next;
+    region_verdict = s0_r[0].close_verdict;
     if (s0_valid_r[1] && s0_r[1].update) begin
-      cur_nxt  = s0_r[1].next;
-      prev_nxt = close_region(lane1_cur, s0_r[1].close_verdict);
+      region_update  = 1'b1;
+      region_opened  = s0_r[1].next;
+      region_verdict = s0_r[1].close_verdict;
     end else if (s0_valid_r[0] && s0_r[0].update) begin
-      cur_nxt  = s0_r[0].next;
-      prev_nxt = close_region(cur_r, s0_r[0].close_verdict);
+      region_update = 1'b1;
+    end
+
+    // A region that starts where the new one starts holds no key, so it is
+    // replaced rather than kept, and beats opened at one time take one entry.
+    region_shift = region_update &&
+        (!history_r[0].has_start || (history_r[0].start != region_opened.start));
+    history_nxt = history_r;
+    if (region_update) begin
+      history_nxt[0] = region_opened;
+    end
+    if (region_shift) begin
+      history_nxt[1] = close_region(history_r[0], region_verdict);
+      for (int i = 2; i < HISTORY; i++) begin
+        history_nxt[i] = history_r[i-1];
+      end
     end
   end
 
@@ -589,8 +644,7 @@ module pcp_gate_tagger
       event_drop_r <= 1'b0;
       s0_valid_r <= '0;
       valid_r <= '0;
-      cur_r <= '0;
-      prev_r <= '0;
+      history_r <= '0;
       for (int lane = 0; lane < LANES; lane++) begin
         s0_r[lane] <= '0;
         s1_r[lane] <= '0;
@@ -630,8 +684,7 @@ module pcp_gate_tagger
         s4_r <= s4_nxt;
         s5_r <= s5_nxt;
         valid_r <= {valid_r[STAGES-2:1], s0_valid_r};
-        cur_r <= cur_nxt;
-        prev_r <= prev_nxt;
+        history_r <= history_nxt;
       end
     end
   end
@@ -689,6 +742,53 @@ module pcp_gate_tagger
   a_record_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) event_pop |-> !event_empty)
   else $error("pcp_gate_tagger: record taken from an empty queue");
+
+  // Every coincidence keyed at or after the first beat start must find its
+  // region among those kept.
+  function automatic logic region_kept(time_t key, candidates_t candidates, logic first_valid);
+    for (int i = 0; i < CANDIDATES; i++) begin
+      if ((i != 0 || first_valid) &&
+          (!candidates[i].has_start || earlier_or_equal(candidates[i].start, key))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  logic region_dropped_r;
+  logic first_seen_r;
+  time_t first_start_r;
+  logic [LANES-1:0] region_lost;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      region_dropped_r <= 1'b0;
+      first_seen_r <= 1'b0;
+      first_start_r <= '0;
+    end else if (advance) begin
+      if (region_shift && history_r[HISTORY-1].has_start) begin
+        region_dropped_r <= 1'b1;
+      end
+      if (region_update && !first_seen_r) begin
+        first_seen_r  <= 1'b1;
+        first_start_r <= region_opened.start;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      region_lost[lane] = s0_valid_r[lane] && kind_is_coinc(s0_r[lane].item.kind) &&
+          region_dropped_r && earlier_or_equal(first_start_r, s0_r[lane].item.stamp);
+    end
+    region_lost[0] = region_lost[0] && !region_kept(s0_r[0].item.stamp, lane0_candidates, 1'b0);
+    region_lost[1] = region_lost[1] &&
+        !region_kept(s0_r[1].item.stamp, lane1_candidates, s0_r[0].update);
+  end
+
+  a_region_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) advance |-> region_lost == '0)
+  else $error("pcp_gate_tagger: coincidence keyed in a region no longer kept");
 
   a_commit_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_pop |-> !commit_empty)

@@ -2,7 +2,8 @@ module tb_pcp_gate_tagger #(
     // 0 random beats with backpressure and reset, 1 flagged mark before a beat
     // start, 2 order at one event time, 3 late records, 4 queue overflow and
     // the entry kept for a commit record, 5 commit at a mark before a missed
-    // close queued ahead of it
+    // close queued ahead of it, 6 records placed ahead of coincidences keyed
+    // before their start
     parameter int unsigned SCENARIO = 0,
     parameter int unsigned N_BEATS  = 30
 );
@@ -80,7 +81,8 @@ module tb_pcp_gate_tagger #(
   beat_event_t mark_commits[$];
   time_t hist_coinc[$];
   time_t hist_token[$];
-  region_t cur, prev;
+  // every region opened since reset, oldest first
+  region_t regions[$];
   longint unsigned m_counts[BEAT_COUNTS];
   longint unsigned m_totals[MAX_GATES][GATE_COUNTS];
   longint unsigned m_open[MAX_GATES][2];
@@ -93,8 +95,7 @@ module tb_pcp_gate_tagger #(
     mark_commits.delete();
     hist_coinc.delete();
     hist_token.delete();
-    cur = '{default: 0};
-    prev = '{default: 0};
+    regions.delete();
     drops_pending = 0;
     foreach (m_counts[c]) m_counts[c] = 0;
     foreach (m_totals[g, c]) m_totals[g][c] = 0;
@@ -140,18 +141,20 @@ module tb_pcp_gate_tagger #(
     return it;
   endfunction
 
-  task automatic close_current(bit accepted);
-    if (cur.has_start && cur.is_beat) begin
-      for (int g = 0; g < MAX_GATES; g++) begin
-        for (int t = 0; t < 2; t++) begin
-          m_totals[g][(accepted?0 : 2)+t] += m_open[g][t];
-          m_open[g][t] = 0;
+  task automatic open_region(region_t region, bit accepted);
+    if (regions.size() != 0) begin
+      if (regions[$].is_beat) begin
+        for (int g = 0; g < MAX_GATES; g++) begin
+          for (int t = 0; t < 2; t++) begin
+            m_totals[g][(accepted?0 : 2)+t] += m_open[g][t];
+            m_open[g][t] = 0;
+          end
         end
       end
+      regions[$].closed = 1;
+      regions[$].accepted = accepted;
     end
-    prev = cur;
-    prev.closed = 1;
-    prev.accepted = accepted;
+    regions.push_back(region);
   endtask
 
   task automatic emit_record(beat_event_t e, bit late);
@@ -164,17 +167,16 @@ module tb_pcp_gate_tagger #(
       it.beat = e.beat;
       it.flag = late;
       expected.push_back(it);
-      close_current(e.close_valid && e.verdict == VERDICT_ACCEPTED);
-      cur = '{
-          has_start: 1,
-          is_beat: 1,
-          closed: 0,
-          accepted: 0,
-          start: e.start,
-          beat: e.beat,
-          recip: reciprocal(e.gate_count, gate_nominal[e.beat]),
-          gates: e.gate_count
-      };
+      open_region('{
+                  has_start: 1,
+                  is_beat: 1,
+                  closed: 0,
+                  accepted: 0,
+                  start: e.start,
+                  beat: e.beat,
+                  recip: reciprocal(e.gate_count, gate_nominal[e.beat]),
+                  gates: e.gate_count
+                  }, e.close_valid && e.verdict == VERDICT_ACCEPTED);
       m_counts[BEAT_COUNT_BEATS]++;
       if (late) m_counts[BEAT_COUNT_LATE_RWAVE]++;
       if (e.close_valid) begin
@@ -194,8 +196,7 @@ module tb_pcp_gate_tagger #(
       it.beat = e.closed_beat;
       it.code = 4'(e.verdict);
       expected.push_back(it);
-      close_current(0);
-      cur = '{has_start: 1, is_beat: 0, start: e.start, default: 0};
+      open_region('{has_start: 1, is_beat: 0, start: e.start, default: 0}, 0);
       if (e.verdict == VERDICT_LEAD_OFF) m_counts[BEAT_COUNT_LEADOFF]++;
       else m_counts[BEAT_COUNT_MISSED]++;
     end
@@ -243,7 +244,14 @@ module tb_pcp_gate_tagger #(
       region_t r;
       bit delayed;
       delayed = (it.kind == ITEM_DELAYED);
-      r = (!cur.has_start || time_at_or_before(cur.start, it.stamp)) ? cur : prev;
+      // the newest region that starts at or before the key holds it
+      r = '{default: 0};
+      for (int i = regions.size() - 1; i >= 0; i--) begin
+        if (time_at_or_before(regions[i].start, it.stamp)) begin
+          r = regions[i];
+          break;
+        end
+      end
       n_coinc++;
       if (r.has_start && r.is_beat) begin
         time_t diff;
@@ -676,6 +684,62 @@ module tb_pcp_gate_tagger #(
         beat_open = 0;
         push_event(commit_event(t));
         traffic_to(t + time_t'(1000 * COARSE));
+        random_beats(N_BEATS / 3);
+      end
+      6: begin
+        time_t starts[8];
+        // beats 1 and 2 start at one time and go ahead of a recovery marker;
+        // the pair behind it is keyed before every start
+        x = cursor + time_t'(1000 * COARSE);
+        push_event(rwave_event(x, 0, VERDICT_ACCEPTED));
+        push_event(rwave_event(x, 1, VERDICT_REJECTED, 1));
+        pending_items.push_back(token(ITEM_RECOVER, x + time_t'(5_000_000)));
+        pending_items.push_back(coinc(x - time_t'(1000), 0));
+        pending_items.push_back(coinc(x - time_t'(900), 1));
+        pending_items.push_back(coinc(x + time_t'(10), 0));
+        cursor = x + time_t'(10);
+        send();
+        beat_open = 1;
+        traffic_to(x + time_t'(100 * COARSE));
+
+        // a full queue of records, a miss among them, goes ahead of a
+        // recovery marker, and each region behind it gets one coincidence
+        for (int i = 0; i < 8; i++) begin
+          starts[i] = cursor + time_t'((i + 1) * 25 * COARSE);
+        end
+        push_event(rwave_event(starts[0], 1, VERDICT_ACCEPTED));
+        push_event(missed_event(starts[1]));
+        push_event(rwave_event(starts[2], 0, VERDICT_ACCEPTED));
+        for (int i = 3; i < 8; i++) begin
+          push_event(rwave_event(starts[i], 1, (i % 2 == 0) ? VERDICT_ACCEPTED : VERDICT_REJECTED,
+                                 i == 7));
+        end
+        check(record_count == 4'd8, "eight records not queued");
+        pending_items.push_back(token(ITEM_RECOVER, starts[7] + time_t'(20 * COARSE)));
+        pending_items.push_back(coinc(cursor + time_t'(5 * COARSE), 0));
+        for (int i = 0; i < 8; i++) begin
+          pending_items.push_back(coinc(starts[i] + time_t'(5 * COARSE), i % 2 == 1));
+        end
+        cursor = starts[7] + time_t'(5 * COARSE);
+        send();
+
+        // two records go ahead of a flagged mark, and new-epoch keys before
+        // their starts follow it
+        t = time_t'(MARK);
+        traffic_to(t - time_t'(100 * COARSE));
+        push_event(rwave_event(t + time_t'(2 * COARSE), 1, VERDICT_ACCEPTED));
+        push_event(rwave_event(t + time_t'(4 * COARSE), 1, VERDICT_REJECTED));
+        pending_items.push_back(coinc(t - time_t'(3 * COARSE), 1));
+        pending_items.push_back(coinc(t + time_t'(5 * COARSE), 0));
+        pending_items.push_back(token(ITEM_TIME_MARK, t, 1));
+        pending_items.push_back(coinc(t + time_t'(1 * COARSE), 0, 1));
+        pending_items.push_back(coinc(t + time_t'(3 * COARSE), 1, 1));
+        pending_items.push_back(coinc(t + time_t'(4 * COARSE), 0, 1));
+        pending_items.push_back(coinc(t + time_t'(6 * COARSE), 1, 1));
+        cursor = t + time_t'(6 * COARSE);
+        send();
+        drain();
+        check_counters();
         random_beats(N_BEATS / 3);
       end
       default: begin
