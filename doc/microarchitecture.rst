@@ -841,9 +841,35 @@ both queues, plus its own record still in flight, leaves room for it. A
 record with a commit is therefore never dropped, and the formatter's epoch
 number stays equal to the count of applied commits.
 
+Each record opens a region, the keys from its start up to the start of the
+next record. An R-wave opens a beat, and a missed or lead-off close opens a gap
+with no beat. The tagger keeps the last 9 regions in registers, newest first,
+each with its start, beat number, reciprocal and gate count, and every region
+but the newest with the verdict that closed it. Nine is the queue depth plus
+the region open before the queued records, so every record that can wait in
+the queue when a recovery marker or flagged mark passes is kept.
+
+A coincidence takes the newest region that starts at or before its key. The
+key is compared with every kept start in parallel (the starts are
+registered), and one priority pick selects the region, which in lane 1
+includes the region that a record in lane 0 opens. A key before every kept
+start gets the no-beat code. A record whose start equals the newest start
+replaces that region instead of pushing it down, because it holds no key, so
+beats that start at one time after a shorter gate delay take one entry.
+
+Late R-waves also take entries, and no limit follows from the register
+ranges on how many records can pass a coincidence keyed before their start,
+because the rejoin time can lead the frontier by as much as a live sector's
+horizon does. A coincidence keyed at or after the first start and before every
+kept start would lose its beat, and the assertion ``a_region_kept`` fails on
+it in simulation.
+
 The tagger's per-gate counts are kept in ``pcp_gate_counts``, fed by
 registered events, so every count reaches its register one clock after the
-coincidence passes.
+coincidence passes. A coincidence in the newest region counts in the open
+counts, which move into the totals of the verdict when the next record
+passes. A coincidence in an older region goes straight into the totals of
+that region's verdict.
 
 ECG path
 --------
