@@ -26,6 +26,9 @@ module tb_ecg_adc #(
   // data-ready goes high this long before a tick when the last sample was not read
   real drdy_high_ns = 62.5;
   bit drdy_release_on_sclk = 1;
+  // clocks from the first falling SCLK edge to the release, 0 releasing at that edge
+  int drdy_release_clocks = 0;
+  event drdy_release;
   int settle_ticks = 2;
 
   // timing rules in clocks
@@ -192,7 +195,10 @@ module tb_ecg_adc #(
 
   always @(negedge i_sclk) begin
     if (i_cs_n == 1'b0) begin
-      if (drdy_release_on_sclk && bit_count == 1) o_drdy_n = 1'b1;
+      if (drdy_release_on_sclk && bit_count == 1) begin
+        if (drdy_release_clocks == 0) o_drdy_n = 1'b1;
+        else -> drdy_release;
+      end
       shift_out = {shift_out[DATA_BITS-2:0], 1'b0};
       o_miso = shift_out[DATA_BITS-1];
     end
@@ -286,6 +292,12 @@ module tb_ecg_adc #(
     last_sclk = i_sclk;
     last_cs_n = i_cs_n;
     last_mosi = i_mosi;
+  end
+
+  // delayed release, clear of the clock edge that the design samples
+  always @(drdy_release) begin
+    #(clear_of_clock($realtime + real'(drdy_release_clocks) * clock_ns) - $realtime);
+    o_drdy_n = 1'b1;
   end
 
 endmodule
