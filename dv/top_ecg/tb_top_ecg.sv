@@ -229,6 +229,23 @@ module tb_top #(
     end
   end
 
+  // data frame starts, checked only when a test sets start_check
+  bit start_check = 0;
+  logic start_cs_sampled = 1'b1;
+  logic start_drdy_sampled = 1'b1;
+  bit start_counting = 0;
+  longint start_pending[$];
+  longint start_fall = -1;
+  longint start_rise = -1;
+  longint start_rise_before = -1;
+  longint start_arrival[$];
+  longint start_fall_edge[$];
+  int start_frames = 0;
+  int start_wrong = 0;
+  int start_orphans = 0;
+  int start_overruns = 0;
+  int start_delay_count[int];
+
   // test state
   string test_name;
   string outdir;
@@ -355,5 +372,66 @@ module tb_top #(
       .i_clk  (clk),
       .i_rst_n(rst_n)
   );
+
+  // DATA frame starts against the frame start rule, declared last so that the random streams
+  // above stay as they were. A pin first sampled changed at edge n was driven at edge n - 1,
+  // which is the edge the rule names.
+  always @(posedge clk) begin
+    if (!rst_n || !start_check) begin
+      start_cs_sampled = 1'b1;
+      start_drdy_sampled = 1'b1;
+      start_counting = 0;
+      start_pending.delete();
+      start_fall = -1;
+      start_rise = -1;
+    end else begin
+      longint n;
+      n = longint'(edge_next);
+      if (ecg_drdy_n === 1'b0 && start_drdy_sampled === 1'b1 && start_counting)
+        start_pending.push_back(n);
+      start_drdy_sampled = ecg_drdy_n;
+      if (ecg_cs_n === 1'b0 && start_cs_sampled === 1'b1) begin
+        start_fall = n - 1;
+        start_rise_before = start_rise;
+      end
+      if (ecg_cs_n === 1'b1 && start_cs_sampled === 1'b0) begin
+        start_rise = n - 1;
+        if (adc.bit_count == 8) begin
+          start_counting = adc.converting;
+          start_pending.delete();
+        end else if (adc.bit_count == 24) begin
+          if (start_pending.size() == 0) begin
+            start_orphans++;
+            if (start_orphans <= 3) $display("DATA frame at %0d without an arrival", start_fall);
+          end else begin
+            longint arrival;
+            longint expected;
+            int delay;
+            arrival  = start_pending.pop_front();
+            expected = arrival + 4;
+            if (start_rise_before >= 0 && start_rise_before + adc.spi_div + 1 > expected)
+              expected = start_rise_before + adc.spi_div + 1;
+            start_frames++;
+            start_arrival.push_back(arrival);
+            start_fall_edge.push_back(start_fall);
+            delay = int'(start_fall - arrival);
+            if (!start_delay_count.exists(delay)) start_delay_count[delay] = 0;
+            start_delay_count[delay]++;
+            if (start_fall != expected) begin
+              start_wrong++;
+              if (start_wrong <= 5)
+                $display("DATA frame %0d: arrival %0d, CS_N rise %0d, fall %0d, expected %0d",
+                         start_frames - 1, arrival, start_rise_before, start_fall, expected);
+            end
+            while (start_pending.size() > 0 && start_pending[0] <= start_rise - 3) begin
+              void'(start_pending.pop_front());
+              start_overruns++;
+            end
+          end
+        end
+      end
+      start_cs_sampled = ecg_cs_n;
+    end
+  end
 
 endmodule

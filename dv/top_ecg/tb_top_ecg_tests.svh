@@ -498,6 +498,9 @@ longint leadoff_edge[$];
 // its trigger input rather than from the ECG detector
 bit trigger_rwave[longint];
 
+// a run too short for R-waves has no gated coincidences
+bit gates_expected = 1;
+
 task automatic check_model();
   logic [63:0] actual[$];
   int mismatches;
@@ -557,7 +560,7 @@ task automatic check_model();
   $display("list-mode: %0d words, model %0d, %0d differ; %0d coincidences, %0d in a gate",
            actual.size(), model.expected.size(), mismatches, prompts, gated);
   check(mismatches == 0, $sformatf("%0d list-mode words differ from the model", mismatches));
-  check(gated > 0, "coincidences tagged with a gate of an ECG beat");
+  if (gates_expected) check(gated > 0, "coincidences tagged with a gate of an ECG beat");
 
   // counters of the model
   read_counter(REG_COINC_COUNT_BASE + 4 * COINC_COUNT_PROMPTS, value);
@@ -1157,6 +1160,137 @@ task automatic test_reconfig_ecg(bit trigger_leads);
   $display("%0d verdicts of the adaptive band", model.adaptive_verdicts);
 endtask
 
+// fitted value of the latest sample, logged once per index with the edge that latched it
+longint fit_last_index = -1;
+longint fit_latch_edge[$];
+longint fit_latch_before[$];
+longint fit_latch_previous = -1;
+
+task automatic poll_fit(int fitted_fd);
+  logic [31:0] time_low;
+  logic [31:0] time_high;
+  logic [31:0] index;
+  logic [31:0] period_low;
+  logic [31:0] period_high;
+  longint latched;
+  reg_read(REG_FIT_TIME_LO, time_low);
+  latched = apb.last_edge;
+  reg_read(REG_FIT_TIME_HI, time_high);
+  reg_read(REG_FIT_INDEX, index);
+  if ({time_high[15:0], time_low} != '0 && longint'(index) != fit_last_index) begin
+    reg_read(REG_FIT_PERIOD_LO, period_low);
+    reg_read(REG_FIT_PERIOD_HI, period_high);
+    $fdisplay(fitted_fd, "0 %0d %0d %0d", index, {time_high[15:0], time_low}, {
+              period_high[15:0], period_low});
+    if (longint'(index) != fit_last_index + 1)
+      $display("  FIT_INDEX %0d read after %0d", index, fit_last_index);
+    fit_last_index = longint'(index);
+    fit_latch_edge.push_back(latched);
+    fit_latch_before.push_back(fit_latch_previous);
+  end
+  fit_latch_previous = latched;
+endtask
+
+// Data-ready falls every 174 clocks, at which a sample leaves the clock fit within a few clocks
+// of each data-ready edge, then with up to 6 clocks of jitter, which moves the fit's lines
+// across the edges without bending the fit. It rises two clocks after the first falling SCLK
+// edge. Every DATA frame must start by the frame start rule, and every sample must still
+// reach the fit registers.
+task automatic test_frame_start();
+  localparam logic [31:0] STEP = 32'h7A12_0000;
+  localparam int PERIOD_CLOCKS = 174;
+  localparam int FIXED_SAMPLES = 190;
+  localparam int SAMPLES = 320;
+  localparam int JITTER_CLOCKS = 6;
+  localparam int DIVIDER = 3;
+  localparam int NEAR = 8;
+  int arrivals_fd;
+  int fitted_fd;
+  int rc;
+  int order_errors;
+  int near_change;
+  logic [31:0] status;
+  string command;
+  bring_up(STEP);
+  links.idle_percent = 2;
+  traffic.pair_gap = 600 * longint'(STEP >> 16);
+  traffic.start(local_now());
+  gates_expected = 0;
+
+  adc.period_ns = CLOCK_NS * PERIOD_CLOCKS;
+  adc.jitter_ns = 0.0;
+  adc.drdy_release_clocks = 2;
+  for (int k = 0; k < SAMPLES + 40; k++)
+    adc.push_sample(24'($urandom_range(200000)) - 24'd100000);
+  arrivals_fd = $fopen({outdir, "/arrivals.txt"}, "w");
+  fitted_fd = $fopen({outdir, "/fitted.txt"}, "w");
+  arrival_edge.delete();
+  arrival_index.delete();
+  start_check = 1;
+  ecg_enable(DIVIDER);
+  while (adc.index_next < FIXED_SAMPLES) poll_fit(fitted_fd);
+  adc.jitter_ns = CLOCK_NS * JITTER_CLOCKS;
+  while (adc.index_next < SAMPLES) poll_fit(fitted_fd);
+
+  // the last samples leave the clock fit while STOP is sent
+  reg_write(REG_ECG_CTRL, 0);
+  for (int polls = 0; polls < 1000; polls++) begin
+    poll_fit(fitted_fd);
+    reg_read(REG_ECG_STATUS, status);
+    if (status[ECG_STATUS_IDLE_BIT] && fit_last_index + 1 >= adc.frames_read) break;
+  end
+  check(status[ECG_STATUS_IDLE_BIT] == 1'b1, "ECG path idle after ENABLE cleared");
+  foreach (arrival_edge[k])
+    $fdisplay(arrivals_fd, "0 %0d %0d", arrival_index[k], model.local_time(arrival_edge[k]));
+  $fclose(arrivals_fd);
+  $fclose(fitted_fd);
+
+  // frame starts
+  near_change = 0;
+  foreach (start_arrival[f]) begin
+    foreach (fit_latch_edge[j]) begin
+      if (fit_latch_before[j] >= 0 && fit_latch_before[j] < start_arrival[f] + NEAR &&
+          fit_latch_edge[j] > start_arrival[f] - NEAR) begin
+        near_change++;
+        break;
+      end
+    end
+  end
+  $display("DATA frames %0d, %0d of their arrivals within %0d clocks of a FIT_INDEX change",
+           start_frames, near_change, NEAR);
+  foreach (start_delay_count[d])
+    $display("  CS_N fell at e + %0d: %0d frames", d, start_delay_count[d]);
+  check(start_frames == adc.frames_read && start_frames >= SAMPLES - 4, $sformatf(
+        "%0d DATA frames timed, %0d read by the ADC", start_frames, adc.frames_read));
+  check(start_wrong == 0, $sformatf(
+        "%0d of %0d DATA frames start away from the frame start rule", start_wrong, start_frames));
+  check(start_orphans == 0 && start_overruns == 0, $sformatf(
+        "%0d DATA frames without an arrival, %0d arrivals inside a frame", start_orphans,
+        start_overruns));
+
+  // every sample read once, in order, and its fitted value against least squares
+  order_errors = 0;
+  foreach (adc.read_index[k]) if (adc.read_index[k] != k) order_errors++;
+  check(order_errors == 0, $sformatf("%0d DATA frames read a sample out of order", order_errors));
+  check(fit_last_index + 1 == adc.frames_read, $sformatf(
+        "last FIT_INDEX %0d, %0d samples read", fit_last_index, adc.frames_read));
+  command = $sformatf(
+      "python3 dv/ecg/clockfit_ref.py --arrivals %s/arrivals.txt --fitted %s/fitted.txt --min-samples %0d",
+      outdir, outdir, adc.frames_read);
+  $display("%s", command);
+  $fflush();
+  rc = $system(command);
+  check(rc == 0, $sformatf("clock fit within the bound of a least-squares fit (exit %0d)", rc));
+
+  settle_links();
+  host_poll();
+  host_enable = 0;
+  check_ecg_counters(0, 0);
+  check_model();
+  check(adc.stops == 1 && adc.starts == 1, $sformatf(
+        "START %0d and STOP %0d frames", adc.starts, adc.stops));
+endtask
+
 task automatic run_test(string name);
   case (name)
     "top_ecg_beats_1": test_beats(1);
@@ -1167,6 +1301,7 @@ task automatic run_test(string name);
     "top_ecg_refractory": test_refractory();
     "top_ecg_frontend": test_frontend();
     "top_ecg_clockfit": test_clockfit();
+    "top_ecg_frame_start": test_frame_start();
     "top_ecg_reconfig": test_reconfig_ecg(0);
     "top_ecg_reconfig_lead": test_reconfig_ecg(1);
     default: check(0, $sformatf("no test %s", name));

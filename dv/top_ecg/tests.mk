@@ -24,6 +24,8 @@ $(eval $(call top_ecg_test,top_ecg_beats_1,2000000,2400,TESTS))
 top_ecg_beats_1_ARGS += +end_leadoff
 $(eval $(call top_ecg_test,top_ecg_frontend,1000000,7200,LONG_RUN))
 $(eval $(call top_ecg_test,top_ecg_clockfit,1300000,7200,LONG_RUN))
+# data-ready every 174 clocks at SPI_DIV 3 for 320 samples
+$(eval $(call top_ecg_test,top_ecg_frame_start,200000,3600,LONG_RUN))
 $(foreach seed,2 3 4,$(eval $(call top_ecg_test,top_ecg_beats_$(seed),2000000,7200,LONG_RUN)))
 $(eval $(call top_ecg_test,top_ecg_refractory,2600000,7200,LONG_RUN))
 # The lead-off alone must last 7.8 million clocks, so the run is 11.0 million clocks and took
