@@ -50,6 +50,14 @@ time, beside other jobs.
      - 1.7 to 4.2
      - A second of ECG time costs about half a processor minute.
        top_ecg_beats_1 runs the whole ECG path in ``make ci``.
+   * - top_ecg_frame_start
+     - 0.5 (``make test-one``)
+     - Checks the start of every DATA frame against the frame start rule
+       over 320 samples at SPI_DIV 3, with data-ready every 174 clocks, where
+       a sample leaves the clock fit within a few clocks of each data-ready
+       edge, and then with 6 clocks of jitter. The fitted value of every
+       sample is compared with ``dv/ecg/clockfit_ref.py``. top_ecg_beats_1
+       runs the ECG path in ``make ci``.
    * - top_ecg_leadoff_long
      - 12.4
      - The lead-off alone must last 7.8 million clocks.
