@@ -17,7 +17,9 @@ which is about 150 processor minutes in all, with no single job over 25
 minutes. It prints the processor time of each step at its end, from the
 ``.cpu`` file that each run leaves. It keeps at least one test of every unit
 and of every top-level feature, top_throughput, one reconfiguration under load
-(top_reconfig_load), one top-level ECG run (top_ecg_beats_1) and one detection
+(top_reconfig_load), one top-level ECG run (top_ecg_beats_1), the check of
+every DATA frame start against the frame start rule over 320 samples with
+data-ready every 174 clocks at SPI_DIV 3 (top_ecg_frame_start), and one detection
 seed (ecg_detect_1). The tests below run in ``make long`` instead. Each run is
 ended by its testbench's cycle watchdog, and its wall-clock limit of half an
 hour or more only guards against a hung simulator. The processor minutes are
@@ -50,14 +52,6 @@ time, beside other jobs.
      - 1.7 to 4.2
      - A second of ECG time costs about half a processor minute.
        top_ecg_beats_1 runs the whole ECG path in ``make ci``.
-   * - top_ecg_frame_start
-     - 0.5 (``make test-one``)
-     - Checks the start of every DATA frame against the frame start rule
-       over 320 samples at SPI_DIV 3, with data-ready every 174 clocks, where
-       a sample leaves the clock fit within a few clocks of each data-ready
-       edge, and then with 6 clocks of jitter. The fitted value of every
-       sample is compared with ``dv/ecg/clockfit_ref.py``. top_ecg_beats_1
-       runs the ECG path in ``make ci``.
    * - top_ecg_leadoff_long
      - 12.4
      - The lead-off alone must last 7.8 million clocks.

@@ -4,7 +4,7 @@
 # and the wall-clock limit in seconds, which TOP_ECG_TIMEOUT overrides for a single run,
 # and the list the test joins. The watchdog ends a run that goes on too long, so the
 # limits of make long lie far above the runs' times and only guard against a hang.
-# Only top_ecg_beats_1 runs in make ci, the rest in make long.
+# Only top_ecg_beats_1 and top_ecg_frame_start run in make ci, the rest in make long.
 TOP_ECG_DV := dv/top_ecg
 
 # A fourth argument of LONG_RUN registers the test for the release run instead of make test.
@@ -22,10 +22,10 @@ TOP_ECG_TESTS :=
 $(eval $(call top_ecg_test,top_ecg_beats_1,2000000,2400,TESTS))
 # the lead goes off after the last beat, the cheapest lead-off verdict in the list-mode
 top_ecg_beats_1_ARGS += +end_leadoff
+# data-ready every 174 clocks at SPI_DIV 3 for 320 samples
+$(eval $(call top_ecg_test,top_ecg_frame_start,200000,3600,TESTS))
 $(eval $(call top_ecg_test,top_ecg_frontend,1000000,7200,LONG_RUN))
 $(eval $(call top_ecg_test,top_ecg_clockfit,1300000,7200,LONG_RUN))
-# data-ready every 174 clocks at SPI_DIV 3 for 320 samples
-$(eval $(call top_ecg_test,top_ecg_frame_start,200000,3600,LONG_RUN))
 $(foreach seed,2 3 4,$(eval $(call top_ecg_test,top_ecg_beats_$(seed),2000000,7200,LONG_RUN)))
 $(eval $(call top_ecg_test,top_ecg_refractory,2600000,7200,LONG_RUN))
 # The lead-off alone must last 7.8 million clocks, so the run is 11.0 million clocks and took
