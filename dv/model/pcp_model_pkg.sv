@@ -31,6 +31,7 @@ package pcp_model_pkg;
   localparam int ITEM_EPOCH_TM = 3;
   localparam int ITEM_EPOCH_R = 4;
   localparam int ITEM_RECORD = 5;
+  localparam int ITEM_MARKER = 6;
 
   typedef struct packed {
     logic [63:0]  edge_n;
@@ -196,6 +197,9 @@ package pcp_model_pkg;
     logic [47:0] rejoin_time[MAX_SECTORS][$];
     bit stale_at_end[MAX_SECTORS];
     longint end_edge;
+    // stale and recovery markers with the number of merge items the design wrote before each
+    logic [63:0] marker_word[$];
+    int marker_place[$];
 
     // local time: TIME_STEP writes
     longint step_edge[$];
@@ -215,6 +219,7 @@ package pcp_model_pkg;
     model_single_t merged[$];
     model_item_t stream[$];
     logic [63:0] expected[$];
+    longint expected_key[$];
     longint sector_count[MAX_SECTORS][SECTOR_COUNTS];
     longint drop_edges[MAX_SECTORS][INGRESS_LOSS_CAUSES][$];
     longint horizon_end[MAX_SECTORS];
@@ -263,6 +268,8 @@ package pcp_model_pkg;
       design_rwave.delete();
       step_edge.delete();
       step_value.delete();
+      marker_word.delete();
+      marker_place.delete();
       end_edge = 0;
       errors   = 0;
       notes.delete();
@@ -321,6 +328,14 @@ package pcp_model_pkg;
 
     function void add_rejoin_time(int sector, logic [47:0] stamp);
       rejoin_time[sector].push_back(stamp);
+    endfunction
+
+    // The place of a STALE or RECOVER word depends on clock timing, so it is taken from
+    // the design as the number of coincidences, time marks and time-mark epoch words
+    // written before it.
+    function void add_marker_place(logic [63:0] word, int items_before);
+      marker_word.push_back(word);
+      marker_place.push_back(items_before);
     endfunction
 
     function void note(string text);
@@ -1170,6 +1185,33 @@ package pcp_model_pkg;
       return item.kind == ITEM_P || item.kind == ITEM_D;
     endfunction
 
+    // Stale and recovery markers are tokens keyed by their time. A marker is placed after
+    // the epoch word of a flagged mark, never between the two.
+    function void place_markers();
+      model_item_t placed[$];
+      int next;
+      int items;
+      longint reference;
+      next = 0;
+      items = 0;
+      reference = 0;
+      foreach (stream[i]) begin
+        while (next < marker_word.size() && marker_place[next] <= items &&
+               stream[i].kind != ITEM_EPOCH_TM) begin
+          placed.push_back(make_token(ITEM_MARKER, unwrap(marker_word[next][47:0], reference),
+                                      marker_word[next]));
+          next++;
+        end
+        placed.push_back(stream[i]);
+        reference = stream[i].key;
+        items++;
+      end
+      for (; next < marker_word.size(); next++)
+        placed.push_back(make_token(ITEM_MARKER, unwrap(marker_word[next][47:0], reference),
+                                    marker_word[next]));
+      stream = placed;
+    endfunction
+
     // beats, gates and the records of the gate tagger
     model_beat_span_t spans[$];
     model_record_t records[$];
@@ -1652,17 +1694,21 @@ package pcp_model_pkg;
       longint count_p;
       longint count_d;
       expected.delete();
+      expected_key.delete();
       epoch   = 0;
       count_p = 0;
       count_d = 0;
       foreach (stream[i]) begin
         logic [63:0] word;
         word = stream[i].word;
+        if (stream[i].kind == ITEM_MARKER) continue;
         if (stream[i].kind == ITEM_EPOCH_TM || stream[i].kind == ITEM_EPOCH_R) begin
           epoch++;
           word[31:0] = epoch[31:0];
           expected.push_back(word);
           expected.push_back({WORD_EPOCH_COUNTS, count_p[29:0], count_d[29:0]});
+          expected_key.push_back(stream[i].key);
+          expected_key.push_back(stream[i].key);
           count_p = 0;
           count_d = 0;
           continue;
@@ -1670,6 +1716,7 @@ package pcp_model_pkg;
         if (stream[i].kind == ITEM_P) count_p++;
         if (stream[i].kind == ITEM_D) count_d++;
         expected.push_back(word);
+        expected_key.push_back(stream[i].key);
       end
       epoch_final = epoch;
     endfunction
@@ -1698,6 +1745,7 @@ package pcp_model_pkg;
       merged = all;
       run_coincidences(coincidences);
       build_stream(coincidences);
+      place_markers();
       run_beats();
       hold_waiting_records();
       place_records();

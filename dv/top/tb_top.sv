@@ -784,6 +784,7 @@ module tb_top #(
     longint formatted_d;
     int recover_count[MAX_SECTORS];
     int stale_count[MAX_SECTORS];
+    int merge_items;
 
     // rejoin times, stale state, then the model
     for (int s = 0; s < MAX_SECTORS; s++) begin
@@ -791,9 +792,20 @@ module tb_top #(
       stale_count[s]   = 0;
     end
     foreach (loss_sum[c, s]) loss_sum[c][s] = 0;
+    merge_items = 0;
     foreach (ring_words[k]) begin
       logic [63:0] word;
       word = ring_words[k];
+
+      // the places of the stale and recovery markers among the merge items, where no
+      // coincidence was dropped
+      if (drop_mode == DROP_NONE) begin
+        if (word[63:60] == WORD_STALE || word[63:60] == WORD_RECOVER)
+          model.add_marker_place(word, merge_items);
+        if (is_coincidence_word(word) || word[63:60] == WORD_TIME_MARK ||
+            (word[63:60] == WORD_EPOCH && word[59:58] == EPOCH_CLASS_TIME_MARK))
+          merge_items++;
+      end
       if (word[63:60] == WORD_RECOVER) begin
         model.add_rejoin_time(int'(word[59:56]), word[47:0]);
         recover_count[word[59:56]]++;
