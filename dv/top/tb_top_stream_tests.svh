@@ -1,0 +1,355 @@
+// stray beats and link silences of the stale-order test
+int stray_mean_gap = 125;
+longint stray_range_lsb;
+
+// a reserved kind, a crystal out of range, a single past the timestamp range or a late one
+task automatic push_stray(int sector, longint now);
+  case ($urandom_range(3))
+    0: traffic.push_beat(sector, now, {2'(2 + $urandom_range(1)), 126'(now)}, 0);
+    1:
+    traffic.push_beat(sector, now, single_beat(N_CRYSTALS + int'($urandom_range(1000)), 1500, now),
+                      1);
+    // The range is checked against local time when the link delivers the single, after a
+    // silence or a queue of singles, so the stamp lies 2^31 LSBs or more past the range. A
+    // stamp ahead of local time also keeps every watermark of the link.
+    2:
+    traffic.push_beat(sector, now, single_beat(int'($urandom_range(N_CRYSTALS - 1)), 1500,
+                                               now + stray_range_lsb + uniform(1 << 31, 1 << 33)),
+                      0);
+    default:
+    traffic.push_beat(sector, now, single_beat(int'($urandom_range(N_CRYSTALS - 1)), 1500,
+                                               now - 5_000_000), 1);
+  endcase
+endtask
+
+// every link goes silent for 124 to 264 clocks after 100 to 600 clocks of traffic, the last
+// one after 30 to 150
+task automatic strays_and_silences(longint traffic_clocks);
+  longint next_stray[N_SECTORS];
+  longint next_silence[N_SECTORS];
+  for (int s = 0; s < N_SECTORS; s++) begin
+    next_stray[s]   = edge_now() + uniform(1, 2 * stray_mean_gap - 1);
+    next_silence[s] = edge_now() + uniform(100, 600);
+  end
+  repeat (traffic_clocks) begin
+    longint edge_n;
+    @(posedge clk);
+    edge_n = edge_now();
+    for (int s = 0; s < N_SECTORS; s++) begin
+      if (edge_n >= next_silence[s]) begin
+        links.silence_from[s] = edge_n + 1;
+        links.silence_until[s] = edge_n + 1 + uniform(124, 264);
+        next_silence[s] = links.silence_until[s] +
+            (s == N_SECTORS - 1 ? uniform(30, 150) : uniform(100, 600));
+      end
+      if (edge_n >= next_stray[s]) begin
+        push_stray(s, local_now());
+        next_stray[s] += uniform(1, 2 * stray_mean_gap - 1);
+      end
+    end
+  end
+endtask
+
+// STALE frontiers in order, and every coincidence after a STALE word keyed after its
+// frontier; a flagged mark ends the second check, because new-epoch coincidences anchored
+// before the mark follow it
+task automatic check_stale_order(int least_markers);
+  int stale_words;
+  int recover_words;
+  int backward;
+  int keyed;
+  int early;
+  int compared;
+  bit has_frontier;
+  bit keys_bound;
+  logic [47:0] frontier;
+  stale_words = 0;
+  recover_words = 0;
+  backward = 0;
+  keyed = 0;
+  early = 0;
+  compared = 0;
+  has_frontier = 0;
+  keys_bound = 0;
+  frontier = '0;
+  foreach (ring_words[k]) begin
+    logic [63:0] word;
+    word = ring_words[k];
+    if (word[63:60] == WORD_STALE) begin
+      stale_words++;
+      if (has_frontier && sext48(word[47:0] - frontier) < 0) begin
+        backward++;
+        if (backward <= 3) begin
+          $display("stale order: ring word %0d, STALE sector %0d frontier %0d after frontier %0d",
+                   k, word[59:56], word[47:0], frontier);
+          show_context("ring", ring_words, k);
+        end
+      end else begin
+        frontier = word[47:0];
+      end
+      has_frontier = 1;
+      keys_bound = 1;
+    end
+    if (word[63:60] == WORD_RECOVER) recover_words++;
+    if (!pcp_model::compared_word(word)) continue;
+    if (word[63:60] == WORD_TIME_MARK && word[48]) keys_bound = 0;
+
+    // keys come from the model's word, where the list-mode agrees with it
+    if (keys_bound && is_coincidence_word(word) && compared < model.expected.size() &&
+        word == model.expected[compared]) begin
+      keyed++;
+      if (sext48(model.expected_key[compared][47:0] - frontier) <= 0) begin
+        early++;
+        if (early <= 3)
+          $display("stale order: ring word %0d keyed %0d, not after the frontier %0d", k,
+                   model.expected_key[compared][47:0], frontier);
+      end
+    end
+    compared++;
+  end
+  $display("stale order: %0d STALE and %0d RECOVER words checked, %0d backward frontiers",
+           stale_words, recover_words, backward);
+  $display("stale order: %0d coincidences after a STALE word, %0d keyed at or before its frontier",
+           keyed, early);
+  check(backward == 0, $sformatf("%0d STALE frontiers before an earlier one", backward));
+  check(early == 0, $sformatf("%0d coincidences keyed at or before an earlier STALE frontier",
+                              early));
+  check(stale_words >= least_markers && recover_words >= least_markers, $sformatf(
+        "%0d STALE and %0d RECOVER words, at least %0d of each wanted", stale_words, recover_words,
+        least_markers));
+  check(keyed > 0, "coincidences checked against a STALE frontier");
+endtask
+
+// Every link goes stale every few hundred clocks under about 0.8 singles a clock, while
+// strays on every link bring dozens of loss reports after each mark. The reports hold the
+// output, so stale and recovery markers wait behind them.
+task automatic test_stale_order();
+  longint losses;
+  longint mark;
+  int least_markers;
+  bring_up(32'h0004_0000);
+  set_time_step(32'hF424_0000);
+  reg_write(REG_STALE_TIMEOUT, 64);
+  reg_write(REG_TS_RANGE, 32'h0040_0000);
+  stray_range_lsb = 64'h0040_0000 * 4096;
+  commit(2'b01);
+  start_links();
+  wait_commit_idle(2'b01, 4000);
+  links.stale_timeout = 64;
+  random_mix(1.0);
+  traffic.start(local_now());
+  strays_and_silences(traffic_clocks_arg(20000));
+  drain(flush_timeout * 4);
+  finish_and_check();
+
+  // loss words between each mark and the next
+  losses = -1;
+  foreach (ring_words[k]) begin
+    if (ring_words[k][63:60] == WORD_TIME_MARK) begin
+      if (losses >= 0) $display("loss words after mark %0d: %0d", mark, losses);
+      mark = ring_words[k][47:0];
+      losses = 0;
+    end
+    if (ring_words[k][63:60] == WORD_LOSS && losses >= 0) losses++;
+  end
+  if (losses >= 0) $display("loss words after mark %0d: %0d", mark, losses);
+  if (!$value$plusargs("least_markers=%d", least_markers)) least_markers = 100;
+  check_stale_order(least_markers);
+endtask
+
+initial begin : run_stale_order
+  wait (test_started);
+  if (test_name == "top_stale_order") begin
+    test_found = 1;
+    test_stale_order();
+    test_done = 1;
+  end
+end
+
+// beat records placed ahead of a coincidence keyed before their start
+function automatic longint ring_find(logic [63:0] mask, logic [63:0] value, int from);
+  for (int k = from; k < ring_words.size(); k++) if ((ring_words[k] & mask) == value) return k;
+  return -1;
+endfunction
+
+function automatic logic [63:0] prompt_of(int sector_a, int crystal_a, int sector_b,
+                                          int crystal_b);
+  return {WORD_PROMPT, 15'(sector_a * 2048 + crystal_a), 15'(sector_b * 2048 + crystal_b), 30'd0};
+endfunction
+
+// the model's word of a prompt, by its crystals
+function automatic logic [63:0] expected_prompt(logic [63:0] pair);
+  foreach (model.expected[k])
+    if ((model.expected[k] & 64'hFFFF_FFFF_C000_0000) == pair) return model.expected[k];
+  return '0;
+endfunction
+
+// sector 0 goes silent and is declared stale
+task automatic silence_sector_zero();
+  links.silence_from[0]  = edge_now() + 1;
+  links.silence_until[0] = NEVER;
+  clocks(150);
+  check(links.stale[0], "sector 0 stale");
+endtask
+
+// a watermark on sector 1 past the records, then sector 0 rejoins at that bound
+task automatic rejoin_sector_zero(longint watermark);
+  traffic.push_beat(1, local_now(), idle_beat(watermark), 0);
+  clocks(30);
+  links.silence_until[0] = edge_now() + 1;
+  clocks(30);
+  check(!links.stale[0], "sector 0 rejoined");
+endtask
+
+task automatic rwave_at(longint edge_n, output longint trigger_edge, output longint t_r);
+  while (edge_now() < edge_n - 1) @(posedge clk);
+  rwave_pulse(trigger_edge);
+  t_r = model.local_time(trigger_edge + 2);
+endtask
+
+// Records are placed before a RECOVER token whose rejoin time lies past their start, and so
+// ahead of a pair merged behind that token. In the first part the R-waves all start their
+// beats at X_1 and the pair lies before X_1, in no beat. In the second the pair lies inside
+// a beat and two later beats start past it.
+task automatic test_records_ahead(int ahead);
+  longint trigger_edge;
+  longint t_r[$];
+  longint first_start;
+  longint starts[$];
+  longint pair_key;
+  longint inside_key;
+  longint inside_beat;
+  longint recover_at;
+  longint place;
+  logic [63:0] pair_word;
+  logic [63:0] inside_word;
+  logic [63:0] word;
+  longint gate;
+  bring_up(32'h0004_0000);
+  set_time_step(32'hFFFF_FFFF);
+  traffic_off();
+  traffic.disorder = 0;
+  reg_write(REG_STALE_TIMEOUT, 64);
+  reg_write(REG_TRIGGER_LATENCY, 0);
+  reg_write(REG_GATE_DELAY, 3000);
+  reg_write(REG_GATE_COUNT, 16);
+  reg_write(REG_RR_NOMINAL, RR_NOMINAL_MIN);
+  reg_write(REG_RR_LOW, 1000);
+  reg_write(REG_RR_HIGH, 2400);
+  reg_write(REG_MISSED_LIMIT, 3200);
+  reg_write(REG_DETECT_LATENCY, 100);
+  reg_write(REG_REFRACTORY, 300);
+  commit(2'b11);
+  start_links();
+  wait_commit_idle(2'b11, 4000);
+  links.stale_timeout = 64;
+
+  // no beat before the pair, all starts at X_1
+  silence_sector_zero();
+  begin
+    longint t;
+    rwave_at(edge_now() + 8, trigger_edge, t);
+    t_r.push_back(t);
+  end
+  first_start = t_r[0] + 3000 * 65536;
+  pair_key = first_start - 900;
+  traffic.push_single(2, 10, 1600, first_start - 1000);
+  traffic.push_single(3, 20, 1600, pair_key);
+  reg_write(REG_GATE_DELAY, 100);
+  commit(2'b10);
+  for (int n = 1; n < ahead; n++) begin
+    longint t;
+    rwave_at(trigger_edge + 600, trigger_edge, t);
+    t_r.push_back(t);
+  end
+  rejoin_sector_zero(first_start + 5_000_000);
+  $display("part 1: %0d R-waves, X_1 %0d, pair keyed %0d", ahead, first_start, pair_key);
+
+  // a pair inside beat ahead + 1, and the starts of the next two beats past it
+  reg_write(REG_GATE_DELAY, 3000);
+  commit(2'b10);
+  for (int n = 0; n < 3; n++) begin
+    longint t;
+    rwave_at(n == 0 ? trigger_edge + 2000 : trigger_edge + 600, trigger_edge, t);
+    t_r.push_back(t);
+    starts.push_back(t + 3000 * 65536);
+    if (n == 1) begin
+      inside_key = starts[1] - 20 * 65536;
+      traffic.push_single(2, 30, 1600, inside_key - 100);
+      traffic.push_single(3, 40, 1600, inside_key);
+    end
+    if (n == 1) silence_sector_zero();
+  end
+  rejoin_sector_zero(starts[2] + 5_000_000);
+  inside_beat = ahead + 1;
+  $display("part 2: beat %0d starts at %0d, pair keyed %0d, beats %0d and %0d start at %0d, %0d",
+           inside_beat, starts[0], inside_key, inside_beat + 1, inside_beat + 2, starts[1],
+           starts[2]);
+
+  // past the miss decision of the last beat, so that its close is queued before the end
+  while (local_now() < t_r[ahead+2] + 3500 * 65536) clocks(100);
+  drain(flush_timeout * 4);
+  finish_and_check();
+
+  // the model's tags, from the beat rules alone
+  pair_word = expected_prompt(prompt_of(2, 10, 3, 20));
+  check(pair_word[63:60] == WORD_PROMPT && pair_word[16:11] == GATE_NONE && pair_word[10:0] == 0,
+        $sformatf("model: pair before X_1 is %s, gate 63 beat 0 wanted", word_text(pair_word)));
+  gate = (((inside_key - starts[0]) >>> 16) * ((64'd16 << GATE_RECIP_SHIFT) / RR_NOMINAL_MIN)) >>>
+      GATE_RECIP_SHIFT;
+  inside_word = expected_prompt(prompt_of(2, 30, 3, 40));
+  check(inside_word[63:60] == WORD_PROMPT && inside_word[16:11] == 6'(gate) &&
+          inside_word[10:0] == 11'(inside_beat), $sformatf(
+        "model: pair inside beat %0d is %s, gate %0d wanted", inside_beat, word_text(inside_word),
+        gate));
+  check(model.beat_count[BEAT_COUNT_NOBEAT_PROMPTS] == 1, $sformatf(
+        "model: %0d no-beat prompts", model.beat_count[BEAT_COUNT_NOBEAT_PROMPTS]));
+  check(model.gate_total[gate][GATE_COUNT_REJ_PROMPTS] == 1, $sformatf(
+        "model: %0d rejected prompts in gate %0d", model.gate_total[gate][GATE_COUNT_REJ_PROMPTS],
+        gate));
+
+  // the records went ahead of each pair, behind a RECOVER word
+  place = 0;
+  for (int n = 0; n < ahead; n++) begin
+    place = ring_find(64'hF000_FFFF_FFFF_FFFF, {WORD_RWAVE, 12'd0, 48'(t_r[n])}, int'(place));
+    check(place >= 0, $sformatf("RWAVE word of R-wave %0d written", n + 1));
+  end
+  recover_at = ring_find(64'hFF00_0000_0000_0000, {WORD_RECOVER, 4'd0, 56'd0}, int'(place));
+  place = ring_find(64'hFFFF_FFFF_C000_0000, prompt_of(2, 10, 3, 20), int'(recover_at));
+  $display("part 1: RWAVE of beat %0d, RECOVER and the pair at ring words %0d, %0d, %0d", ahead,
+           ring_find(64'hF000_FFFF_FFFF_FFFF, {WORD_RWAVE, 12'd0, 48'(t_r[ahead-1])}, 0),
+           recover_at, place);
+  check(recover_at >= 0 && place > recover_at, "part 1: records, RECOVER, then the pair");
+
+  place = ring_find(64'hF000_FFFF_FFFF_FFFF, {WORD_RWAVE, 12'd0, 48'(t_r[ahead+2])}, 0);
+  check(place >= 0 && ring_find(64'hF000_FFFF_FFFF_FFFF, {WORD_RWAVE, 12'd0, 48'(t_r[ahead+1])}, 0)
+        < place, "part 2: RWAVE words of the two later beats written in order");
+  recover_at = ring_find(64'hFF00_0000_0000_0000, {WORD_RECOVER, 4'd0, 56'd0}, int'(place));
+  place = ring_find(64'hFFFF_FFFF_C000_0000, prompt_of(2, 30, 3, 40), int'(recover_at));
+  $display("part 2: RECOVER and the pair at ring words %0d, %0d", recover_at, place);
+  check(recover_at >= 0 && place > recover_at, "part 2: records, RECOVER, then the pair");
+  foreach (ring_words[k]) begin
+    word = ring_words[k];
+    if ((word & 64'hFFFF_FFFF_C000_0000) == prompt_of(2, 10, 3, 20) ||
+        (word & 64'hFFFF_FFFF_C000_0000) == prompt_of(2, 30, 3, 40))
+      $display("written: %s", word_text(word));
+  end
+endtask
+
+initial begin : run_records_ahead
+  wait (test_started);
+  if (test_name == "top_records_ahead") begin
+    test_found = 1;
+    test_records_ahead(2);
+    test_done = 1;
+  end
+end
+
+initial begin : run_records_ahead_three
+  wait (test_started);
+  if (test_name == "top_records_ahead_three") begin
+    test_found = 1;
+    test_records_ahead(3);
+    test_done = 1;
+  end
+end

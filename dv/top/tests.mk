@@ -324,3 +324,23 @@ top_hold_closed_FILES := $(TOP_DV)/tb_top.f
 top_hold_closed_TOP := tb_top
 top_hold_closed_SEED := 1
 top_hold_closed_ARGS := +test=top_hold_closed $(TOP_SMALL) +max_cycles=200000
+
+# stale and recovery markers behind dense loss reports, and beat records placed
+# ahead of coincidences keyed before their start
+TESTS += top_stale_order
+top_stale_order_FILES := $(TOP_DV)/tb_top.f
+top_stale_order_TOP := tb_top
+top_stale_order_SEED := 1
+top_stale_order_ARGS := +test=top_stale_order $(TOP_FULL) +max_cycles=100000 +traffic_clocks=4300
+
+TESTS += top_records_ahead
+top_records_ahead_FILES := $(TOP_DV)/tb_top.f
+top_records_ahead_TOP := tb_top
+top_records_ahead_SEED := 1
+top_records_ahead_ARGS := +test=top_records_ahead $(TOP_SMALL) +max_cycles=100000 +beat_counters
+
+TESTS += top_records_ahead_three
+top_records_ahead_three_FILES := $(TOP_DV)/tb_top.f
+top_records_ahead_three_TOP := tb_top
+top_records_ahead_three_SEED := 1
+top_records_ahead_three_ARGS := +test=top_records_ahead_three $(TOP_SMALL) +max_cycles=100000 +beat_counters
