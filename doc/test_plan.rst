@@ -428,6 +428,54 @@ a full prompt window, a full delayed window and a live single in more than
 OPEN_MAX delayed windows where the old D is short, and no opener refused by a
 full delay line, whose credits the hold could return at a time of its own.
 
+Stream order
+------------
+
+Stale and recovery markers must leave the merge in the order in which they
+were placed, and a coincidence behind beat records placed ahead of it must
+keep the beat whose interval holds its key (``doc/interface.rst``, Merge and
+Stream placement of beat records). The positions of STALE and RECOVER words
+depend on clock timing, so the model takes the place of each from the
+list-mode, as the number of coincidences, time marks and time-mark epoch
+words written before it, and places beat records ahead of it by key. Both
+checks run on the list-mode and the counters, with the list-mode equal to the
+model word for word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - top_stale_order
+     - The default build with TIME_STEP 0xF4240000, STALE_TIMEOUT 64 and
+       TS_RANGE 2^22, about 0.8 singles a clock, and on every link a reserved
+       beat kind, a crystal out of range, a single past the range or a late
+       single every 125 clocks on average. Every link falls silent for 124 to
+       264 clocks after 100 to 600 clocks of traffic, sector 15 after 30 to
+       150, so the markers queue behind the 37 to 64 loss words that follow
+       each mark. The frontiers of the STALE words must never move backward,
+       and every coincidence after a STALE word must be keyed after its
+       frontier, as the model gives the key. The run must write 100 STALE
+       and 100 RECOVER words or more. It ends after the second mark of
+       traffic, the first behind which the markers queue, to keep it near
+       20 processor seconds.
+   * - top_records_ahead
+     - TIME_STEP 0xFFFFFFFF and the trigger source. With sector 0 stale, the
+       first R-wave starts beat 1 at X_1 and a GATE_DELAY commit of 100
+       applied by the next R-wave starts beat 2 at X_1 too. A pair keyed
+       before X_1 is merged behind the RECOVER token of sector 0, whose
+       rejoin time lies past X_1 because of a watermark on sector 1, so both
+       records go ahead of it, and it must get gate 63 and beat 0. In a
+       second part a pair inside beat 3 is merged behind a RECOVER token past
+       the starts of beats 4 and 5 and must keep beat 3 and its gate. The
+       test checks in the list-mode that the records, the RECOVER word and
+       the pair come in that order, that the model gives these tags, and
+       reads NOBEAT_PROMPTS and the gate counters against the model.
+   * - top_records_ahead_three
+     - The same with three R-waves starting their beats at X_1, so three
+       records go ahead of the first pair.
+
 Coverage
 --------
 
