@@ -14,7 +14,7 @@ task automatic push_stray(int sector, longint now);
     // stamp ahead of local time also keeps every watermark of the link.
     2:
     traffic.push_beat(sector, now, single_beat(int'($urandom_range(N_CRYSTALS - 1)), 1500,
-                                               now + stray_range_lsb + uniform(1 << 31, 1 << 33)),
+                                               now + stray_range_lsb + uniform(64'd1 << 31, 64'd1 << 33)),
                       0);
     default:
     traffic.push_beat(sector, now, single_beat(int'($urandom_range(N_CRYSTALS - 1)), 1500,
@@ -23,7 +23,7 @@ task automatic push_stray(int sector, longint now);
 endtask
 
 // every link goes silent for 124 to 264 clocks after 100 to 600 clocks of traffic, the last
-// one after 30 to 150
+// link after 30 to 150
 task automatic strays_and_silences(longint traffic_clocks);
   longint next_stray[N_SECTORS];
   longint next_silence[N_SECTORS];
