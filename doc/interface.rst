@@ -983,7 +983,13 @@ before it. The stream is in key order except next to a flagged time mark or a
 RECOVER token, whose key (the rejoin time) can lie after coincidences merged
 behind it. One or more records can therefore be placed ahead of coincidences
 keyed before their start. Such a coincidence keeps the beat whose interval
-holds its key, as stated under Gates, however many records went ahead of it.
+holds its key, as stated under Gates, however many records went ahead of it,
+within the last 9 beats that the tagger keeps (beats that share a start count
+once). A coincidence keyed at or after the first beat start whose beat is
+older than these gets the no-beat code 63 and beat number 0 and is counted as
+a no-beat coincidence. The 8 records that the tagger can queue stay within
+this limit when they are placed ahead of one token, so only records placed
+late (see below) can take a coincidence past it.
 
 An R-wave that reaches the tagger after an item that the record should have
 preceded is inserted at once, with the late flag set in its R-wave word, and
