@@ -988,8 +988,9 @@ within the last 9 beats that the tagger keeps (beats that share a start count
 once). A coincidence keyed at or after the first beat start whose beat is
 older than these gets the no-beat code 63 and beat number 0 and is counted as
 a no-beat coincidence. The 8 records that the tagger can queue stay within
-this limit when they are placed ahead of one token, so only records placed
-late (see below) can take a coincidence past it.
+this limit when they are placed ahead of one token. More beats can pass a
+coincidence only when records are placed late (see below) or when beat starts
+crowd into the few microseconds after a flagged time mark.
 
 An R-wave that reaches the tagger after an item that the record should have
 preceded is inserted at once, with the late flag set in its R-wave word, and
