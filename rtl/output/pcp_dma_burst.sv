@@ -451,15 +451,23 @@ module pcp_dma_burst
   // one that held over the last two clocks
   logic [RING_W-1:0] ring_size_prev;
   logic [AXI_ADDR_W-1:0] ring_base_prev;
+  logic ring_prev_valid;
   logic ring_steady;
 
   always_ff @(posedge i_clk) begin
-    ring_size_prev <= i_ring_size;
-    ring_base_prev <= i_ring_base;
+    if (!i_rst_n) begin
+      ring_size_prev <= '0;
+      ring_base_prev <= '0;
+      ring_prev_valid <= 1'b0;
+    end else begin
+      ring_size_prev <= i_ring_size;
+      ring_base_prev <= i_ring_base;
+      ring_prev_valid <= 1'b1;
+    end
   end
 
-  assign ring_steady = (ring_size_prev == i_ring_size) && (ring_base_prev == i_ring_base) &&
-      (i_ring_size[RING_BLOCK_W-1:0] == '0);
+  assign ring_steady = ring_prev_valid && (ring_size_prev == i_ring_size) &&
+      (ring_base_prev == i_ring_base) && (i_ring_size[RING_BLOCK_W-1:0] == '0);
 
   a_issue_plain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -481,7 +481,11 @@ module pcp_dma_writer
   logic [31:0] wr_ptr_prev;
 
   always_ff @(posedge i_clk) begin
-    wr_ptr_prev <= wr_ptr_r;
+    if (!i_rst_n) begin
+      wr_ptr_prev <= '0;
+    end else begin
+      wr_ptr_prev <= wr_ptr_r;
+    end
   end
 
   a_wr_ptr_forward :
@@ -543,8 +547,10 @@ module pcp_dma_writer
       fits_other[1] == (used_now_plain <= limit_other_next_r))
   else $error("pcp_dma_writer: room differs from its plain form");
 
+  // FILL is defined only while RD_PTR is below RING_SIZE
   a_fill_plain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_steady |=> fill == ring_distance(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ring_steady && (i_rd_ptr < i_ring_size) |=> fill == ring_distance(
       $past(wr_ptr_r), $past(i_rd_ptr), $past(i_ring_size)
   ))
   else $error("pcp_dma_writer: FILL differs from its plain form");
