@@ -804,7 +804,7 @@ module tb_pcp_dma_writer;
     final_stream_checks();
   endtask
 
-  task automatic test_reset();
+  task automatic test_reset(int unsigned clocks);
     ring_base = 64'h0000_0000_0030_0000;
     ring_size = 32'h2000;
     flush_timeout = 32'd20;
@@ -817,7 +817,7 @@ module tb_pcp_dma_writer;
     @(negedge clk);
     rst_tb_n = 1'b0;
     to_send.delete();
-    repeat (3) begin
+    repeat (clocks) begin
       @(posedge clk);
       #1;
       check(!awvalid && !wvalid && !bready && !word_ready, "AXI quiet in reset");
@@ -844,6 +844,38 @@ module tb_pcp_dma_writer;
     final_stream_checks();
   endtask
 
+  // RD_PTR may pass RING_SIZE for a while as the host rewrites them in a
+  // disabled writer, and FILL means nothing until it is below again
+  task automatic test_fill_undefined();
+    ring_base = 64'h0000_0000_0050_0000;
+    ring_size = 32'd4096;
+    flush_timeout = 32'd20;
+    set_host(5, 20);
+    start_writer();
+    queue_words(1500);
+    stop_writer(3000);
+    check(wr_ptr != 0, "WR_PTR away from 0 before the settings change");
+    @(negedge clk);
+    ring_size = 32'd8192;
+    wait_cycles(3);
+    @(negedge clk);
+    rd_ptr = 32'd4096;
+    wait_cycles(3);
+    @(negedge clk);
+    ring_size = 32'd1024;
+    wait_cycles(8);
+    @(negedge clk);
+    rd_ptr = 32'd512;
+    wait_cycles(4);
+    check(fill == 32'(ring_delta(wr_ptr, rd_ptr)), $sformatf(
+          "FILL %0d once RD_PTR is below RING_SIZE again", fill));
+    set_host(2, 6);
+    start_writer();
+    queue_words(1500);
+    stop_writer(3000);
+    final_stream_checks();
+  endtask
+
   string test_name;
 
   initial begin
@@ -861,7 +893,9 @@ module tb_pcp_dma_writer;
       "half_ready_rate": test_rate(1'b1);
       "watermark": test_watermark();
       "enable_disable": test_enable_disable();
-      "reset": test_reset();
+      "reset": test_reset(3);
+      "reset_short": test_reset(1);
+      "fill_undefined": test_fill_undefined();
       default: check(1'b0, {"unknown test ", test_name});
     endcase
     $display("%0d words checked in the ring", n_matched);

@@ -85,3 +85,17 @@ dma_ring_large_TOP := tb_pcp_dma_writer
 dma_ring_large_SEED := 3
 dma_ring_large_ARGS := +test=ring_large
 dma_ring_large_RANDINIT :=
+
+TESTS += dma_reset_short
+dma_reset_short_FILES := $(UD)/dma.f
+dma_reset_short_TOP := tb_pcp_dma_writer
+dma_reset_short_SEED := 1
+dma_reset_short_ARGS := +test=reset_short
+dma_reset_short_RANDINIT :=
+
+TESTS += dma_fill_undefined
+dma_fill_undefined_FILES := $(UD)/dma.f
+dma_fill_undefined_TOP := tb_pcp_dma_writer
+dma_fill_undefined_SEED := 1
+dma_fill_undefined_ARGS := +test=fill_undefined
+dma_fill_undefined_RANDINIT :=
