@@ -36,6 +36,7 @@ module pcp_dma_burst
     output logic [BURST_LEN_W-1:0]             o_done_len,
     output logic [     LOST_W-1:0]             o_done_words,
     output logic [LOSS_COUNTS-1:0][LOST_W-1:0] o_lost,
+    output logic [LOSS_COUNTS-1:0][      31:0] o_returned,
     output logic                               o_quiet
 );
 
@@ -198,6 +199,7 @@ module pcp_dma_burst
 
   // write data
   logic w_fire;
+  logic b_fire;
   logic discard;
   logic [1:0] beat_prompts;
   logic [1:0] beat_delayeds;
@@ -209,8 +211,10 @@ module pcp_dma_burst
   assign w_fire = o_axi_wvalid && i_axi_wready;
   assign wlen_pop = w_fire && o_axi_wlast;
 
-  // after an error, beats that no burst claims are thrown away once the claimed ones are out
-  assign discard = i_error && (claimed_r == '0) && !beat_empty;
+  // After an error, beats that no burst claims are thrown away once the
+  // claimed ones are out. A discard waits out a response clock, so that the
+  // marker counts of the two are returned in different clocks.
+  assign discard = i_error && (claimed_r == '0) && !beat_empty && !b_fire;
   assign beat_pop = w_fire || discard;
 
   always_comb begin
@@ -278,7 +282,6 @@ module pcp_dma_burst
   );
 
   // write response
-  logic b_fire;
   logic b_okay;
   logic b_lost;
 
@@ -288,6 +291,84 @@ module pcp_dma_burst
   assign b_okay = b_fire && !o_b_error && !i_error;
   assign b_lost = b_fire && !b_okay;
   assign info_pop = b_fire;
+
+  // loss marker counts
+  // The counts of the marker words in each burst are summed as its beats
+  // leave, a clock late, and queued until its response. A lost burst or a
+  // discarded beat returns them, so the next marker carries them again.
+  logic [LOSS_COUNTS-1:0][31:0] beat_marker;
+  logic [LOSS_COUNTS-1:0][31:0] popped_marker_r;
+  logic [LOSS_COUNTS-1:0][31:0] burst_marker_r;
+  logic [LOSS_COUNTS-1:0][31:0] burst_marker_sum;
+  logic [LOSS_COUNTS-1:0][31:0] marker_head;
+  logic popped_written_r;
+  logic popped_last_r;
+  logic popped_discard_r;
+  logic b_fire_r;
+  logic b_lost_r;
+  logic marker_push;
+  logic marker_full;
+  logic marker_empty;
+  // fill count not needed, the flags are enough
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [OUTSTANDING_W-1:0] marker_count_words;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int cause = 0; cause < LOSS_COUNTS; cause++) begin
+      beat_marker[cause] = marker_count(beat_head.data[WORD_W-1:0], 2'(cause)) |
+          marker_count(beat_head.data[2*WORD_W-1:WORD_W], 2'(cause));
+      burst_marker_sum[cause] = burst_marker_r[cause] + popped_marker_r[cause];
+    end
+  end
+
+  assign marker_push = popped_written_r && popped_last_r;
+
+  pcp_fifo #(
+      .WIDTH(LOSS_COUNTS * 32),
+      .DEPTH(MAX_OUTSTANDING)
+  ) u_marker_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (marker_push),
+      .i_data (burst_marker_sum),
+      .o_full (marker_full),
+      .i_pop  (b_fire_r),
+      .o_data (marker_head),
+      .o_empty(marker_empty),
+      .o_count(marker_count_words)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      popped_marker_r <= '0;
+      popped_written_r <= 1'b0;
+      popped_last_r <= 1'b0;
+      popped_discard_r <= 1'b0;
+      burst_marker_r <= '0;
+      b_fire_r <= 1'b0;
+      b_lost_r <= 1'b0;
+    end else begin
+      popped_marker_r <= beat_marker;
+      popped_written_r <= w_fire;
+      popped_last_r <= o_axi_wlast;
+      popped_discard_r <= discard;
+      if (popped_written_r) begin
+        burst_marker_r <= popped_last_r ? '0 : burst_marker_sum;
+      end
+      b_fire_r <= b_fire;
+      b_lost_r <= b_lost;
+    end
+  end
+
+  always_comb begin
+    o_returned = '0;
+    if (b_lost_r) begin
+      o_returned = marker_head;
+    end else if (popped_discard_r) begin
+      o_returned = popped_marker_r;
+    end
+  end
 
   always_comb begin
     outstanding_nxt = outstanding_r;
@@ -359,7 +440,8 @@ module pcp_dma_burst
   assign o_done = b_done_r;
   assign o_done_len = b_len_r;
   assign o_done_words = b_words_r;
-  assign o_quiet = (outstanding_r == '0) && !awvalid_r && beat_empty;
+  assign o_quiet = (outstanding_r == '0) && !awvalid_r && beat_empty && !b_fire_r &&
+      !popped_discard_r;
 
 `ifndef SYNTHESIS
 
@@ -442,6 +524,25 @@ module pcp_dma_burst
   a_w_after_aw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_wvalid |-> !beat_empty)
   else $error("pcp_dma_burst: write data without a buffered beat");
+
+  a_marker_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(marker_push && marker_full) && !(b_fire_r && marker_empty))
+  else $error("pcp_dma_burst: marker count queue out of step with the bursts");
+
+  // the lanes of a beat are or-ed, as no beat holds two marker words of one class
+  logic [LOSS_COUNTS-1:0] marker_both_lanes;
+
+  always_comb begin
+    for (int cause = 0; cause < LOSS_COUNTS; cause++) begin
+      marker_both_lanes[cause] = (marker_count(beat_head.data[WORD_W-1:0], 2'(cause)) != '0) &&
+          (marker_count(beat_head.data[2*WORD_W-1:WORD_W], 2'(cause)) != '0);
+    end
+  end
+
+  a_marker_lanes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_pop |-> marker_both_lanes == '0)
+  else $error("pcp_dma_burst: two marker words of one class in a beat");
 
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> !info_empty)

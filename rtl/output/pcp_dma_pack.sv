@@ -16,6 +16,7 @@ module pcp_dma_pack
     input logic                         i_loss_pending,
     input logic                         i_restart_marker,
     input logic [LOSS_COUNTS-1:0][31:0] i_since,
+    input logic                         i_block_tail,
     input logic [            1:0]       i_fits_coinc,
     input logic [            1:0]       i_fits_other,
     input logic [           31:0]       i_flush_timeout,
@@ -28,6 +29,7 @@ module pcp_dma_pack
     output logic                               o_emit_last,
     output logic [            1:0]             o_accepted,
     output logic [LOSS_COUNTS-1:0][LOST_W-1:0] o_lost,
+    output logic [LOSS_COUNTS-1:0][      31:0] o_returned,
     output logic                               o_half_valid,
     output logic                               o_in_empty,
     output logic                               o_flush
@@ -81,6 +83,8 @@ module pcp_dma_pack
   logic [1:0] take;
   logic [1:0] drop;
   logic accept_first;
+  logic marker_due;
+  logic block_pad;
 
   always_comb begin
     lane_word[0]  = lane0_done_r ? in_head.word1 : in_head.word0;
@@ -92,6 +96,7 @@ module pcp_dma_pack
       lane_coinc[lane] = (lane_class[lane] == CLASS_PROMPT) || (lane_class[lane] == CLASS_DELAYED);
     end
     accept_first = lane_valid[0] && (lane_coinc[0] ? i_fits_coinc[0] : i_fits_other[0]);
+    marker_due = i_loss_pending && (i_restart_marker || accept_first);
   end
 
   always_comb begin
@@ -99,13 +104,20 @@ module pcp_dma_pack
     drop = '0;
     o_emit_first = 1'b0;
     o_emit_last = 1'b0;
+    block_pad = 1'b0;
     if (i_error) begin
       drop = lane_valid;
     end else if (i_marker_phase) begin
       o_emit_last = i_fits_other[0] && !i_beat_full;
     end else if (!i_settling) begin
-      if (i_loss_pending && (i_restart_marker || accept_first)) begin
-        o_emit_first = i_fits_other[1] && !i_beat_full;
+      if (marker_due) begin
+        // A marker that would start in the last beat of a block is put after
+        // NULL words up to the block end, as bursts are cut at block ends.
+        if (i_block_tail) begin
+          block_pad = (half_valid_r ? i_fits_other[0] : i_fits_other[1]) && !i_beat_full;
+        end else begin
+          o_emit_first = i_fits_other[1] && !i_beat_full;
+        end
       end else if (lane_valid[0]) begin
         if (lane_coinc[0] && !i_fits_coinc[0]) begin
           drop[0] = 1'b1;
@@ -157,6 +169,7 @@ module pcp_dma_pack
   logic [1:0] new_count;
   logic flush_due;
   logic pad;
+  logic [1:0] pad_count;
 
   always_comb begin
     new_word  = lane_word;
@@ -179,6 +192,7 @@ module pcp_dma_pack
   assign flush_due = (idle_count_r >= i_flush_timeout) || (!i_active && in_empty);
   assign pad = (new_count == 2'd0) && half_valid_r && !i_error && !i_marker_phase &&
       flush_due && !i_beat_full;
+  assign pad_count = block_pad && !half_valid_r ? 2'd2 : 2'(pad || block_pad);
 
   // packing into beats
   always_comb begin
@@ -187,10 +201,10 @@ module pcp_dma_pack
     half_valid_nxt = half_valid_r;
     half_word_nxt = half_word_r;
     half_class_nxt = half_class_r;
-    if (pad) begin
+    if (pad || block_pad) begin
       o_beat_push = 1'b1;
-      o_beat.data = {NULL_WORD, half_word_r};
-      o_beat.classes = {CLASS_NULL, half_class_r};
+      o_beat.data = {NULL_WORD, half_valid_r ? half_word_r : NULL_WORD};
+      o_beat.classes = {CLASS_NULL, half_valid_r ? half_class_r : CLASS_NULL};
       half_valid_nxt = 1'b0;
     end else if (i_error) begin
       half_valid_nxt = 1'b0;
@@ -244,6 +258,13 @@ module pcp_dma_pack
     end
   end
 
+  // a marker word lost from the half register gives its count back
+  always_comb begin
+    for (int cause = 0; cause < LOSS_COUNTS; cause++) begin
+      o_returned[cause] = (i_error && half_valid_r) ? marker_count(half_word_r, 2'(cause)) : '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lane0_done_r <= 1'b0;
@@ -260,10 +281,11 @@ module pcp_dma_pack
     end
   end
 
-  assign o_accepted = new_count + 2'(pad);
+  // no flush between the words of a marker
+  assign o_accepted = new_count + pad_count;
   assign o_half_valid = half_valid_r;
   assign o_in_empty = in_empty;
-  assign o_flush = flush_due && !half_valid_r;
+  assign o_flush = flush_due && !half_valid_r && !i_marker_phase;
 
 `ifndef SYNTHESIS
 

@@ -88,4 +88,14 @@ package pcp_dma_pkg;
     return word;
   endfunction
 
+  // the count of a DMA loss marker word of the given class, zero for any other word
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [31:0] marker_count(logic [WORD_W-1:0] word, logic [1:0] count_class);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic is_marker;
+    is_marker = (word[WORD_W-1-:4] == 4'(WORD_LOSS)) &&
+        (word[WORD_W-5-:4] == 4'(LOSS_DMA_PROMPT) + 4'(count_class));
+    return is_marker ? word[31:0] : '0;
+  endfunction
+
 endpackage

@@ -80,6 +80,8 @@ module pcp_dma_writer
   logic [RING_W-1:0] limit_other_next_r;
   logic [LOSS_COUNTS-1:0][31:0] since_r, since_nxt;
   logic [LOSS_COUNTS-1:0][31:0] since_now;
+  logic [LOSS_COUNTS-1:0][31:0] returned_r, returned_nxt;
+  logic [RING_BLOCK_W-4:0] block_word_r, block_word_nxt;
   logic [LOSS_COUNTS-1:0][LOST_W-1:0] lost_r;
   logic [LOSS_COUNTS-1:0][31:0] dropped;
   logic [LOST_W-1:0] acked_add;
@@ -94,6 +96,8 @@ module pcp_dma_writer
   logic [1:0] accepted;
   logic [LOSS_COUNTS-1:0][LOST_W-1:0] pack_lost;
   logic [LOSS_COUNTS-1:0][LOST_W-1:0] burst_lost;
+  logic [LOSS_COUNTS-1:0][31:0] pack_returned;
+  logic [LOSS_COUNTS-1:0][31:0] burst_returned;
   logic half_valid;
   logic in_empty;
   logic flush;
@@ -162,6 +166,7 @@ module pcp_dma_writer
       .i_loss_pending  (loss_pending_r),
       .i_restart_marker(restart_marker_r),
       .i_since         (since_now),
+      .i_block_tail    (block_word_r[RING_BLOCK_W-4:1] == '1),
       .i_fits_coinc    (fits_coinc),
       .i_fits_other    (fits_other),
       .i_flush_timeout (flush_timeout_r),
@@ -172,6 +177,7 @@ module pcp_dma_writer
       .o_emit_last     (emit_last),
       .o_accepted      (accepted),
       .o_lost          (pack_lost),
+      .o_returned      (pack_returned),
       .o_half_valid    (half_valid),
       .o_in_empty      (in_empty),
       .o_flush         (flush)
@@ -213,24 +219,43 @@ module pcp_dma_writer
       .o_done_len      (b_len),
       .o_done_words    (b_words),
       .o_lost          (burst_lost),
+      .o_returned      (burst_returned),
       .o_quiet         (burst_quiet)
   );
 
   // losses by class
   logic [LOSS_COUNTS-1:0][LOST_W-1:0] lost;
 
+  // A marker cut by an error before its last word still counts as three
+  // words lost, so the missing word is counted in the first clock of the error.
+  logic marker_cut;
+
+  assign marker_cut = marker_phase_r && error_r;
+
   always_comb begin
     for (int cause = 0; cause < LOSS_COUNTS; cause++) begin
       lost[cause] = pack_lost[cause] + burst_lost[cause];
     end
+    lost[LOSS_COUNT_OTHER] = lost[LOSS_COUNT_OTHER] + LOST_W'(marker_cut);
   end
 
   // The losses of a clock come late, so since_r takes them from lost_r a
-  // clock later and the loss marker reads since_r with lost_r added.
+  // clock later and the loss marker reads since_r with lost_r added. Each
+  // count is cleared by the marker word that carries it. The counts of a lost
+  // marker come back through returned_r, which is clear by the time the
+  // next marker is due, as a restart waits for every response.
   always_comb begin
     for (int cause = 0; cause < LOSS_COUNTS; cause++) begin
       since_now[cause] = since_r[cause] + 32'(lost_r[cause]);
-      since_nxt[cause] = emit_last ? 32'd0 : since_now[cause];
+      since_nxt[cause] = since_r[cause] + 32'(lost_r[cause]) + returned_r[cause];
+      returned_nxt[cause] = pack_returned[cause] + burst_returned[cause];
+    end
+    if (emit_first) begin
+      since_nxt[LOSS_COUNT_PROMPT]  = '0;
+      since_nxt[LOSS_COUNT_DELAYED] = '0;
+    end
+    if (emit_last) begin
+      since_nxt[LOSS_COUNT_OTHER] = '0;
     end
   end
 
@@ -353,7 +378,7 @@ module pcp_dma_writer
     marker_phase_nxt = marker_phase_r;
     if (emit_first) begin
       marker_phase_nxt = 1'b1;
-    end else if (emit_last || b_error || error_r) begin
+    end else if (emit_last || error_r) begin
       marker_phase_nxt = 1'b0;
     end
     // while an offset rests, its companions follow the ring size and the limit
@@ -376,6 +401,7 @@ module pcp_dma_writer
     end
     accepted_nxt = accepted;
     accepted_prev_nxt = accepted_prev_r;
+    block_word_nxt = block_word_r + (RING_BLOCK_W - 3)'(accepted);
     if (!i_enable) begin
       active_nxt = 1'b0;
     end
@@ -388,6 +414,7 @@ module pcp_dma_writer
       accept_base_nxt = wr_ptr_r;
       accepted_nxt = '0;
       accepted_prev_nxt = '0;
+      block_word_nxt = wr_ptr_r[RING_BLOCK_W-1:3];
     end
     if (start) begin
       active_nxt = 1'b1;
@@ -397,6 +424,7 @@ module pcp_dma_writer
       accept_base_nxt = '0;
       accepted_nxt = '0;
       accepted_prev_nxt = '0;
+      block_word_nxt = '0;
     end
   end
 
@@ -418,6 +446,8 @@ module pcp_dma_writer
       accepted_prev2_r <= '0;
       since_r <= '0;
       lost_r <= '0;
+      returned_r <= '0;
+      block_word_r <= '0;
     end else begin
       active_r <= active_nxt;
       settle_r <= settle_nxt;
@@ -435,6 +465,8 @@ module pcp_dma_writer
       accepted_prev2_r <= accepted_prev_nxt;
       since_r <= since_nxt;
       lost_r <= lost;
+      returned_r <= returned_nxt;
+      block_word_r <= block_word_nxt;
     end
   end
 
@@ -562,6 +594,18 @@ module pcp_dma_writer
       wr_ptr_r, RING_W'({b_len, 4'h0}) + RING_W'(BEAT_BYTES), i_ring_size
   ))
   else $error("pcp_dma_writer: WR_PTR step differs from its plain form");
+
+  a_marker_returned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      emit_first || emit_last |-> returned_r == '0 && pack_returned == '0 &&
+      burst_returned == '0)
+  else $error("pcp_dma_writer: loss marker written before the counts of a lost one came back");
+
+  a_block_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active_r && !error_r |-> block_word_r[0] == half_valid &&
+      block_word_r == accept_off_plain[RING_BLOCK_W-1:3])
+  else $error("pcp_dma_writer: word position in the block differs from the accept offset");
 
   a_reset_quiet :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_axi_awvalid && !o_axi_wvalid &&
