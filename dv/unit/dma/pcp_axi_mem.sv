@@ -43,6 +43,11 @@ module pcp_axi_mem #(
   logic [1:0] error_resp = 2'd2;
   // no response is given before this many bursts have been accepted
   int unsigned b_hold_bursts = 0;
+  // While armed, a burst that starts inside a DMA loss marker gets error_resp,
+  // and so does one that holds a whole marker, at the given percentage. The
+  // first error disarms.
+  bit marker_error_armed = 1'b0;
+  int unsigned marker_error_pct = 0;
 
   typedef struct {
     longint unsigned addr;
@@ -90,6 +95,24 @@ module pcp_axi_mem #(
   function automatic bit ready_draw(int unsigned pct, bit alternate);
     if (alternate) return toggle;
     return $urandom_range(0, 99) < pct;
+  endfunction
+
+  function automatic bit is_marker_word(logic [63:0] word, int cause);
+    return word[63:60] == 4'd10 && word[59:56] == 4'(cause);
+  endfunction
+
+  // the burst's words are in memory by its last beat
+  function automatic bit marker_error(burst_t burst);
+    logic [63:0] first;
+    bit has_marker;
+    if (!marker_error_armed) return 1'b0;
+    first = mem[burst.addr>>3];
+    if (is_marker_word(first, 9) || is_marker_word(first, 10)) return 1'b1;
+    has_marker = 1'b0;
+    for (int unsigned i = 0; i < 2 * burst.beats; i++) begin
+      if (is_marker_word(mem[(burst.addr>>3)+i], 8)) has_marker = 1'b1;
+    end
+    return has_marker && $urandom_range(0, 99) < marker_error_pct;
   endfunction
 
   function automatic logic [63:0] read_word(longint unsigned addr);
@@ -191,6 +214,10 @@ module pcp_axi_mem #(
           if (responses.size() != 0 && responses[$].due > due) due = responses[$].due;
           response.due  = due;
           response.resp = (int'(burst.number) == error_burst) ? error_resp : 2'd0;
+          if (marker_error(burst)) begin
+            response.resp = error_resp;
+            marker_error_armed = 1'b0;
+          end
           responses.push_back(response);
         end
       end

@@ -240,6 +240,8 @@ module tb_pcp_dma_writer;
     abs_wr = 0;
     abs_issue = 0;
     wr_seen = '0;
+    null_run = 1'b0;
+    block_pad_seen = 1'b0;
     issue_rd.delete();
     rd_ptr <= '0;
   endtask
@@ -253,6 +255,16 @@ module tb_pcp_dma_writer;
   bit marker_seen = 1'b0;
   longint unsigned marker_pos = 0;
   int unsigned walk_errors = 0;
+  // counts of the markers since the last stream word, and of every marker read
+  longint unsigned carried[3] = '{0, 0, 0};
+  longint unsigned ring_marker_total[3] = '{0, 0, 0};
+  // words of markers lost in failed bursts, counted as other words by a later marker
+  longint unsigned lost_marker_words = 0;
+  // NULL words just read, and where the first of them lies
+  bit null_run = 1'b0;
+  bit block_pad_seen = 1'b0;
+  longint unsigned null_run_start = 0;
+  longint unsigned word_origin = 0;
 
   typedef struct {
     longint unsigned count;
@@ -299,15 +311,26 @@ module tb_pcp_dma_writer;
       if (marker_stage == 0) begin
         marker_seen = 1'b1;
         n_markers++;
-        check_drops_near_full(marker_pos, marker_counts[0] + marker_counts[1]);
+        for (int c = 0; c < 3; c++) begin
+          carried[c] += marker_counts[c];
+          ring_marker_total[c] += marker_counts[c];
+        end
+        // drops under a write error are not tied to the fill level
+        if (mem.n_errors_given == 0) begin
+          check_drops_near_full(marker_pos, marker_counts[0] + marker_counts[1]);
+        end
       end
       return;
     end
     if (is_dma_loss(word, 8)) begin
-      walk_check(!marker_seen, "two DMA loss markers without a word between them");
+      // a restart marker can follow a marker whose later words were lost
+      walk_check(!marker_seen || mem.n_errors_given != 0,
+                 "two DMA loss markers without a word between them");
+      walk_check(pos % 256 < 240, $sformatf(
+                 "DMA loss marker at %0d crosses a 256-byte boundary", pos));
       marker_counts[0] = word[31:0];
       marker_stage = 1;
-      marker_pos = pos;
+      marker_pos = word_origin;
       return;
     end
     if (word[63:60] == 4'd10 && word[59:56] >= 4'd9) begin
@@ -326,16 +349,27 @@ module tb_pcp_dma_writer;
     n_matched++;
     for (int c = 0; c < 3; c++) begin
       skipped_total[c] += skipped[c];
-      walk_check(marker_seen ? (skipped[c] == marker_counts[c]) : (skipped[c] == 0), $sformatf(
-                 "before word %h: %0d words of class %0d missing, marker says %0d (%0s)",
-                 word,
-                 skipped[c],
-                 c,
-                 marker_seen ? marker_counts[c] : 0,
-                 marker_seen ? "marker" : "no marker"
-                 ));
     end
+    check_carried(skipped, $sformatf("before word %h", word));
     marker_seen = 1'b0;
+    carried = '{0, 0, 0};
+  endtask
+
+  // The markers since the last word count the words missing before the next
+  // one. Beyond those, they count three other words for each marker lost in a
+  // failed burst.
+  task automatic check_carried(longint unsigned missing[3], string where);
+    longint unsigned lost_words;
+    for (int c = 0; c < 2; c++) begin
+      walk_check(missing[c] == carried[c], $sformatf(
+                 "%0s: %0d words of class %0d missing, markers say %0d", where, missing[c], c,
+                 carried[c]));
+    end
+    lost_words = carried[2] - missing[2];
+    walk_check(carried[2] >= missing[2] && lost_words % 3 == 0 &&
+               (lost_words == 0 || mem.n_errors_given != 0), $sformatf(
+               "%0s: %0d other words missing, markers say %0d", where, missing[2], carried[2]));
+    if (carried[2] >= missing[2]) lost_marker_words += lost_words;
   endtask
 
   task automatic host_read();
@@ -348,10 +382,24 @@ module tb_pcp_dma_writer;
       offset = abs_rd % ring_size;
       word   = mem.read_word(ring_base + offset);
       if (word == '0) begin
+        // a beat of two NULL words only fills a block ahead of a marker
         n_null++;
-        walk_check(offset % 16 == 8, $sformatf(
-                   "NULL word in the lower half of a beat at %0d", offset));
+        if (offset % 16 == 0) begin
+          walk_check(offset % 256 == 240, $sformatf(
+                     "NULL word in the lower half of a beat at %0d", offset));
+          block_pad_seen = 1'b1;
+        end
+        if (!null_run) null_run_start = abs_rd;
+        null_run = 1'b1;
       end else begin
+        if (block_pad_seen) begin
+          walk_check(is_dma_loss(word, 8) && offset % 256 == 0, $sformatf(
+                     "NULL beat at the block end before %0d not followed by a marker", offset));
+        end
+        // a marker after fill took the place of the fill
+        word_origin = (null_run && offset % 256 == 0) ? null_run_start : abs_rd;
+        null_run = 1'b0;
+        block_pad_seen = 1'b0;
         // the word was taken no later than its burst was issued, when the host had read less
         if (issue_rd.exists(abs_rd / 16)) begin
           longint unsigned used;
@@ -382,6 +430,8 @@ module tb_pcp_dma_writer;
         abs_wr += ring_delta(wr_ptr, wr_seen);
         wr_seen = wr_ptr;
       end
+      // a restart writes again from WR_PTR
+      if (error_before && !error) abs_issue = abs_wr;
       if (awvalid && awready) begin
         longint unsigned bytes;
         bytes = (awlen + 1) * 16;
@@ -476,21 +526,21 @@ module tb_pcp_dma_writer;
     rest = '{0, 0, 0};
     foreach (taken[i]) rest[class_of(taken[i])]++;
     check(marker_stage == 0, "ring ends inside a DMA loss marker");
+    if (marker_seen) begin
+      check_carried(rest, "after the last word");
+    end else begin
+      check(taken.size() == 0, $sformatf("%0d taken words never written", taken.size()));
+    end
     for (int c = 0; c < 3; c++) begin
-      check(counts[c] == 32'(skipped_total[c] + rest[c] + 0), $sformatf(
-            "drop counter %0d is %0d, host saw %0d missing and %0d unwritten",
+      check(counts[c] == 32'(skipped_total[c] + rest[c] + (c == 2 ? lost_marker_words : 0)),
+            $sformatf(
+            "drop counter %0d is %0d, host saw %0d missing, %0d unwritten, %0d lost marker words",
             c,
             counts[c],
             skipped_total[c],
-            rest[c]
+            rest[c],
+            lost_marker_words
             ));
-    end
-    if (marker_seen) begin
-      for (int c = 0; c < 3; c++) begin
-        check(marker_counts[c] == 32'(rest[c]), "final marker counts the words after it");
-      end
-    end else begin
-      check(taken.size() == 0, $sformatf("%0d taken words never written", taken.size()));
     end
     check(counts[3] == 32'(n_read), $sformatf(
           "WORDS acknowledged %0d, host read %0d", counts[3], n_read));
@@ -828,6 +878,7 @@ module tb_pcp_dma_writer;
     n_read = 0;
     n_taken = 0;
     skipped_total = '{0, 0, 0};
+    carried = '{0, 0, 0};
     marker_seen = 1'b0;
     marker_stage = 0;
     queue_words(1);
@@ -842,6 +893,126 @@ module tb_pcp_dma_writer;
     queue_words(2000);
     stop_writer(5000);
     final_stream_checks();
+  endtask
+
+  task automatic pulse_restart();
+    @(negedge clk);
+    restart = 1'b1;
+    @(negedge clk);
+    restart = 1'b0;
+  endtask
+
+  // the markers read add up to the drop counters once no drop is left unmarked
+  task automatic check_marker_totals();
+    for (int c = 0; c < 3; c++) begin
+      check(ring_marker_total[c] == longint'(counts[c]), $sformatf(
+            "markers in the ring count %0d words of class %0d, the drop counter %0d",
+            ring_marker_total[c], c, counts[c]));
+    end
+  endtask
+
+  // The restart marker is lost in a failed burst, so its counts go into the
+  // marker of the second restart.
+  task automatic test_marker_lost();
+    ring_base = 64'h0000_0000_0060_0000;
+    ring_size = 32'd8192;
+    flush_timeout = 32'd64;
+    set_ready(100, 100, 100, 1'b0);
+    mem.b_delay_min = 3;
+    mem.b_delay_max = 3;
+    set_host(5, 20);
+    start_writer();
+    src_pct   = 30;
+    lane1_pct = 50;
+    queue_words(4000);
+    wait_cycles(2000);
+    mem.error_burst = int'(mem.n_bursts) + 1;
+    while (!error) @(posedge clk);
+    wait_cycles(300);
+    check(mem.outstanding == 0, "responses back before the first restart");
+    mem.marker_error_armed = 1'b1;
+    mem.marker_error_pct = 100;
+    pulse_restart();
+    while (error) @(posedge clk);
+    while (!error) @(posedge clk);
+    check(!mem.marker_error_armed, "the burst of the restart marker failed");
+    check(mem.history[$].addr - ring_base == 64'(wr_ptr) ||
+          mem.history[$].addr - ring_base == 64'(wr_ptr) + 16, $sformatf(
+          "restart marker burst at %0h, WR_PTR %0h", mem.history[$].addr - ring_base, wr_ptr));
+    wait_cycles(300);
+    pulse_restart();
+    while (error) @(posedge clk);
+    to_send.delete();
+    coinc_pct = 0;
+    queue_words(600);
+    stop_writer(3000);
+    final_stream_checks();
+    check(mem.n_errors_given == 2, $sformatf("%0d error responses", mem.n_errors_given));
+    check(lost_marker_words >= 3, $sformatf("%0d words of lost markers", lost_marker_words));
+    check(counts[0] > 0 && counts[1] > 0, "prompts and delayeds dropped under the error");
+    check_marker_totals();
+  endtask
+
+  // a restart once the responses are back, after every error
+  bit auto_restart_on = 1'b0;
+  int unsigned n_restarts = 0;
+
+  task automatic auto_restart();
+    while (auto_restart_on) begin
+      @(posedge clk);
+      if (error && mem.outstanding == 0) begin
+        wait_cycles($urandom_range(2, 20));
+        pulse_restart();
+        while (error) @(posedge clk);
+        n_restarts++;
+        wait_cycles($urandom_range(50, 400));
+        mem.marker_error_armed = 1'b1;
+      end
+    end
+  endtask
+
+  // Markers that meet a block end, with write errors on the bursts that
+  // hold markers or start inside one.
+  task automatic test_marker_split();
+    int unsigned block_pads;
+    ring_base = 64'h0000_0000_0070_0000;
+    ring_size = 32'd1024;
+    flush_timeout = 32'd32;
+    coinc_pct = 75;
+    set_ready(80, 80, 100, 1'b0);
+    mem.b_delay_min = 2;
+    mem.b_delay_max = 8;
+    mem.marker_error_pct = 25;
+    mem.marker_error_armed = 1'b1;
+    set_host(200, 700);
+    start_writer();
+    src_pct   = 100;
+    lane1_pct = 100;
+    auto_restart_on = 1'b1;
+    fork
+      auto_restart();
+    join_none
+    queue_words(30000);
+    block_pads = 0;
+    while (to_send.size() != 0) begin
+      @(posedge clk);
+      if (wvalid && wready && wdata[63:0] == '0 && wdata[127:64] == '0) block_pads++;
+    end
+    mem.marker_error_armed = 1'b0;
+    auto_restart_on = 1'b0;
+    while (error) @(posedge clk);
+    set_host(1, 3);
+    wait_cycles(200);
+    coinc_pct = 0;
+    queue_words(4);
+    stop_writer(3000);
+    final_stream_checks();
+    $display("restarts %0d, NULL beats %0d, lost marker words %0d", n_restarts, block_pads,
+             lost_marker_words);
+    check(n_restarts >= 3, $sformatf("%0d restarts", n_restarts));
+    check(block_pads >= 3, $sformatf("%0d NULL beats ahead of markers", block_pads));
+    check(n_markers > 20, $sformatf("%0d DMA loss markers", n_markers));
+    check_marker_totals();
   endtask
 
   // RD_PTR may pass RING_SIZE for a while as the host rewrites them in a
@@ -896,6 +1067,8 @@ module tb_pcp_dma_writer;
       "reset": test_reset(3);
       "reset_short": test_reset(1);
       "fill_undefined": test_fill_undefined();
+      "marker_lost": test_marker_lost();
+      "marker_split": test_marker_split();
       default: check(1'b0, {"unknown test ", test_name});
     endcase
     $display("%0d words checked in the ring", n_matched);

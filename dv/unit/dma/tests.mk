@@ -99,3 +99,17 @@ dma_fill_undefined_TOP := tb_pcp_dma_writer
 dma_fill_undefined_SEED := 1
 dma_fill_undefined_ARGS := +test=fill_undefined
 dma_fill_undefined_RANDINIT :=
+
+TESTS += dma_marker_lost
+dma_marker_lost_FILES := $(UD)/dma.f
+dma_marker_lost_TOP := tb_pcp_dma_writer
+dma_marker_lost_SEED := 1
+dma_marker_lost_ARGS := +test=marker_lost
+dma_marker_lost_RANDINIT :=
+
+TESTS += dma_marker_split
+dma_marker_split_FILES := $(UD)/dma.f
+dma_marker_split_TOP := tb_pcp_dma_writer
+dma_marker_split_SEED := 1
+dma_marker_split_ARGS := +test=marker_split
+dma_marker_split_RANDINIT :=
