@@ -557,12 +557,12 @@ module pcp_dma_burst
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ring_size_prev <= '0;
-      ring_base_prev <= '0;
+      ring_size_prev  <= '0;
+      ring_base_prev  <= '0;
       ring_prev_valid <= 1'b0;
     end else begin
-      ring_size_prev <= i_ring_size;
-      ring_base_prev <= i_ring_base;
+      ring_size_prev  <= i_ring_size;
+      ring_base_prev  <= i_ring_base;
       ring_prev_valid <= 1'b1;
     end
   end

@@ -96,7 +96,7 @@ module pcp_dma_pack
       lane_coinc[lane] = (lane_class[lane] == CLASS_PROMPT) || (lane_class[lane] == CLASS_DELAYED);
     end
     accept_first = lane_valid[0] && (lane_coinc[0] ? i_fits_coinc[0] : i_fits_other[0]);
-    marker_due = i_loss_pending && (i_restart_marker || accept_first);
+    marker_due   = i_loss_pending && (i_restart_marker || accept_first);
   end
 
   always_comb begin
@@ -248,6 +248,10 @@ module pcp_dma_pack
         endcase
       end
     end
+    // a marker cut by the error counts its missing last word as well
+    if (i_error && i_marker_phase) begin
+      o_lost[LOSS_COUNT_OTHER] += 1'b1;
+    end
     if (i_error && half_valid_r) begin
       case (half_class_r)
         CLASS_PROMPT:  o_lost[LOSS_COUNT_PROMPT] += 1'b1;
@@ -317,7 +321,8 @@ module pcp_dma_pack
       half_words   <= '0;
     end else begin
       taken_words <= taken_words + 64'(pushed_words);
-      marker_words <= marker_words + (o_emit_first ? 64'd2 : 64'd0) + (o_emit_last ? 64'd1 : 64'd0);
+      marker_words <= marker_words + (o_emit_first ? 64'd2 : 64'd0) + (o_emit_last ? 64'd1 : 64'd0) +
+          64'(i_error && i_marker_phase);
       packed_words <= packed_words + 64'(beat_words);
       lost_words <= lost_words + 64'(o_lost[0]) + 64'(o_lost[1]) + 64'(o_lost[2]);
       input_words <= input_words + 64'(pushed_words) - 64'(handled_words);

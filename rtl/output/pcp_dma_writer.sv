@@ -226,17 +226,10 @@ module pcp_dma_writer
   // losses by class
   logic [LOSS_COUNTS-1:0][LOST_W-1:0] lost;
 
-  // A marker cut by an error before its last word still counts as three
-  // words lost, so the missing word is counted in the first clock of the error.
-  logic marker_cut;
-
-  assign marker_cut = marker_phase_r && error_r;
-
   always_comb begin
     for (int cause = 0; cause < LOSS_COUNTS; cause++) begin
       lost[cause] = pack_lost[cause] + burst_lost[cause];
     end
-    lost[LOSS_COUNT_OTHER] = lost[LOSS_COUNT_OTHER] + LOST_W'(marker_cut);
   end
 
   // The losses of a clock come late, so since_r takes them from lost_r a
@@ -363,6 +356,15 @@ module pcp_dma_writer
       .o_high_ones (excess_high_ones)
   );
 
+  // word position in the block
+  // The words of a clock come late, so they select one of the positions
+  // summed from the register.
+  logic [RING_BLOCK_W-4:0] block_word_one;
+  logic [RING_BLOCK_W-4:0] block_word_two;
+
+  assign block_word_one = block_word_r + 1'b1;
+  assign block_word_two = block_word_r + (RING_BLOCK_W - 3)'(2);
+
   // control
   assign drained = burst_quiet && !half_valid && in_empty && !marker_phase_r && !b_done;
   assign start = i_enable && !active_r && drained;
@@ -401,7 +403,7 @@ module pcp_dma_writer
     end
     accepted_nxt = accepted;
     accepted_prev_nxt = accepted_prev_r;
-    block_word_nxt = block_word_r + (RING_BLOCK_W - 3)'(accepted);
+    block_word_nxt = accepted[1] ? block_word_two : accepted[0] ? block_word_one : block_word_r;
     if (!i_enable) begin
       active_nxt = 1'b0;
     end
