@@ -361,14 +361,16 @@ module tb_pcp_dma_writer;
   task automatic check_carried(longint unsigned missing[3], string where);
     longint unsigned lost_words;
     for (int c = 0; c < 2; c++) begin
-      walk_check(missing[c] == carried[c], $sformatf(
-                 "%0s: %0d words of class %0d missing, markers say %0d", where, missing[c], c,
-                 carried[c]));
+      walk_check(
+          missing[c] == carried[c], $sformatf(
+          "%0s: %0d words of class %0d missing, markers say %0d", where, missing[c], c, carried[c]
+          ));
     end
     lost_words = carried[2] - missing[2];
-    walk_check(carried[2] >= missing[2] && lost_words % 3 == 0 &&
-               (lost_words == 0 || mem.n_errors_given != 0), $sformatf(
-               "%0s: %0d other words missing, markers say %0d", where, missing[2], carried[2]));
+    walk_check(
+        carried[2] >= missing[2] && lost_words % 3 == 0 &&
+               (lost_words == 0 || mem.n_errors_given != 0),
+        $sformatf("%0s: %0d other words missing, markers say %0d", where, missing[2], carried[2]));
     if (carried[2] >= missing[2]) lost_marker_words += lost_words;
   endtask
 
@@ -907,7 +909,10 @@ module tb_pcp_dma_writer;
     for (int c = 0; c < 3; c++) begin
       check(ring_marker_total[c] == longint'(counts[c]), $sformatf(
             "markers in the ring count %0d words of class %0d, the drop counter %0d",
-            ring_marker_total[c], c, counts[c]));
+            ring_marker_total[c],
+            c,
+            counts[c]
+            ));
     end
   endtask
 
@@ -931,14 +936,16 @@ module tb_pcp_dma_writer;
     wait_cycles(300);
     check(mem.outstanding == 0, "responses back before the first restart");
     mem.marker_error_armed = 1'b1;
-    mem.marker_error_pct = 100;
+    mem.marker_error_pct   = 100;
     pulse_restart();
     while (error) @(posedge clk);
     while (!error) @(posedge clk);
     check(!mem.marker_error_armed, "the burst of the restart marker failed");
-    check(mem.history[$].addr - ring_base == 64'(wr_ptr) ||
-          mem.history[$].addr - ring_base == 64'(wr_ptr) + 16, $sformatf(
-          "restart marker burst at %0h, WR_PTR %0h", mem.history[$].addr - ring_base, wr_ptr));
+    check(
+        mem.history[$].addr - ring_base == 64'(wr_ptr) ||
+          mem.history[$].addr - ring_base == 64'(wr_ptr) + 16,
+        $sformatf("restart marker burst at %0h, WR_PTR %0h", mem.history[$].addr - ring_base, wr_ptr
+        ));
     wait_cycles(300);
     pulse_restart();
     while (error) @(posedge clk);
@@ -986,7 +993,7 @@ module tb_pcp_dma_writer;
     mem.marker_error_armed = 1'b1;
     set_host(200, 700);
     start_writer();
-    src_pct   = 100;
+    src_pct = 100;
     lane1_pct = 100;
     auto_restart_on = 1'b1;
     fork
