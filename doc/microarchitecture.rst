@@ -1307,7 +1307,8 @@ The writer is built from three modules.
    pcp_dma_pack       Input pair FIFO, admission of each word against the room limits, loss
                       marker words, packing into 128-bit beats, flush padding and the idle count
    pcp_dma_burst      Beat and class FIFOs, burst issue with its address, write data, write
-                      responses, outstanding bursts and the words lost after packing
+                      responses, outstanding bursts, the words lost after packing and the
+                      marker counts that lost bursts return
    pcp_dma_writer     Start, restart and error state, ring offsets, room and fill distances,
                       loss counts since the last marker, register counters and the status outputs
    ================== ==========================================================================
@@ -1318,6 +1319,23 @@ conserved in each module on its own: the packing checks that words taken and
 marker words equal the words packed, dropped or still held, and the burst
 module that the words pushed equal those written, lost or still in its FIFOs
 and bursts.
+
+The writer keeps the position of the next word in its 256-byte block. A loss
+marker that is due in the last beat of a block is put after NULL words up to
+the block end, which take room like other words. No flush is made between the
+first and the last word of a marker, so every marker goes out in one burst.
+
+Each count since the last marker is cleared by the marker word that carries
+it. The burst module reads the counts of the marker words in the beats that
+leave its FIFO, sums them per burst a clock later and queues the sums until
+the responses (depth MAX_OUTSTANDING). A burst that is lost, and a beat that is
+discarded after an error, return their sums a clock after the response or
+the discard. A marker word lost from the half-beat register returns its count
+in the same way. The returned counts are added to the counts since the last
+marker a clock later, well before the restart marker, as a restart waits for
+the last response and then settles for two clocks. A marker cut by an error
+between its first and last word counts its missing word as a lost other word,
+so every lost marker counts three.
 
 Configuration
 -------------
