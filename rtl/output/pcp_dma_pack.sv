@@ -285,10 +285,10 @@ module pcp_dma_pack
     end
   end
 
-  // no flush between the words of a marker
   assign o_accepted = new_count + pad_count;
   assign o_half_valid = half_valid_r;
   assign o_in_empty = in_empty;
+  // no flush between the words of a marker
   assign o_flush = flush_due && !half_valid_r && !i_marker_phase;
 
 `ifndef SYNTHESIS
