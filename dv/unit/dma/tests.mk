@@ -85,3 +85,31 @@ dma_ring_large_TOP := tb_pcp_dma_writer
 dma_ring_large_SEED := 3
 dma_ring_large_ARGS := +test=ring_large
 dma_ring_large_RANDINIT :=
+
+TESTS += dma_reset_short
+dma_reset_short_FILES := $(UD)/dma.f
+dma_reset_short_TOP := tb_pcp_dma_writer
+dma_reset_short_SEED := 1
+dma_reset_short_ARGS := +test=reset_short
+dma_reset_short_RANDINIT :=
+
+TESTS += dma_fill_undefined
+dma_fill_undefined_FILES := $(UD)/dma.f
+dma_fill_undefined_TOP := tb_pcp_dma_writer
+dma_fill_undefined_SEED := 1
+dma_fill_undefined_ARGS := +test=fill_undefined
+dma_fill_undefined_RANDINIT :=
+
+TESTS += dma_marker_lost
+dma_marker_lost_FILES := $(UD)/dma.f
+dma_marker_lost_TOP := tb_pcp_dma_writer
+dma_marker_lost_SEED := 1
+dma_marker_lost_ARGS := +test=marker_lost
+dma_marker_lost_RANDINIT :=
+
+TESTS += dma_marker_split
+dma_marker_split_FILES := $(UD)/dma.f
+dma_marker_split_TOP := tb_pcp_dma_writer
+dma_marker_split_SEED := 1
+dma_marker_split_ARGS := +test=marker_split
+dma_marker_split_RANDINIT :=
