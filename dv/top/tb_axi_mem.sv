@@ -63,6 +63,16 @@ module tb_axi_mem (
   longint errors_sent;
   bit phase;
   bit running;
+
+  // burst log and error responses aimed at DMA loss markers
+  bit log_bursts = 0;
+  logic [63:0] log_word[$];
+  logic [63:0] log_addr[$];
+  int log_first[$];
+  logic [1:0] log_resp[$];
+  longint log_index[$];
+  bit marker_error_armed = 0;
+  int marker_error_percent = 0;
   logic aw_held;
   logic [AXI_ADDR_W+8-1:0] aw_held_payload;
   logic w_held;
@@ -99,6 +109,33 @@ module tb_axi_mem (
   function automatic longint write_edge(logic [63:0] addr);
     if (written_edge.exists(addr)) return written_edge[addr];
     return -1;
+  endfunction
+
+  // a burst that starts inside a loss marker always fails, one that holds a whole
+  // marker fails at marker_error_percent
+  function automatic bit aimed_at_marker(logic [63:0] addr, int words);
+    logic [63:0] first;
+    bit holds;
+    first = read_word(addr);
+    if (first[63:56] == {WORD_LOSS, LOSS_DMA_DELAYED} || first[63:56] == {WORD_LOSS, LOSS_DMA_OTHER})
+      return 1;
+    holds = 0;
+    for (int i = 0; i < words; i++) begin
+      logic [63:0] word;
+      word = read_word(addr + 64'(8 * i));
+      if (word[63:56] == {WORD_LOSS, LOSS_DMA_PROMPT}) holds = 1;
+    end
+    return holds && $urandom_range(99) < marker_error_percent;
+  endfunction
+
+  function automatic void log_burst(burst_t burst, logic [1:0] resp);
+    log_first.push_back(log_word.size());
+    log_resp.push_back(resp);
+    log_index.push_back(longint'(burst.index));
+    for (int i = 0; i < 2 * (int'(burst.len) + 1); i++) begin
+      log_addr.push_back(burst.addr + 64'(8 * i));
+      log_word.push_back(read_word(burst.addr + 64'(8 * i)));
+    end
   endfunction
 
   function automatic bit ready_now();
@@ -181,6 +218,11 @@ module tb_axi_mem (
             response_t response;
             response.due  = cycle + $urandom_range(response_delay_max, response_delay_min);
             response.resp = (longint'(burst.index) == error_burst) ? 2'd2 : 2'd0;
+            if (marker_error_armed && aimed_at_marker(burst.addr, 2 * (int'(burst.len) + 1))) begin
+              response.resp = 2'd2;
+              marker_error_armed = 0;
+            end
+            if (log_bursts) log_burst(burst, response.resp);
             response_queue.push_back(response);
             void'(address_queue.pop_front());
             beat_in_burst = 0;

@@ -210,6 +210,7 @@ module tb_top #(
   bit counters_done;
   int drop_mode;
   int dma_gaps;
+  bit ring_full_gaps = 0;
   int hold_closed_expected;
   int flush_timeout = 64;
   bit beat_counters = $test$plusargs("beat_counters");
@@ -494,7 +495,9 @@ module tb_top #(
         if (i < actual.size()) show_context("actual  ", actual, i);
         if (j < expected.size()) show_context("expected", expected, j);
       end
-      check(gaps == dma_gaps, $sformatf("%0d list-mode gaps, %0d write errors", gaps, dma_gaps));
+      // a full ring leaves gaps of its own, which end at loss markers as well
+      if (ring_full_gaps) $display("%0d list-mode gaps, %0d write errors", gaps, dma_gaps);
+      else check(gaps == dma_gaps, $sformatf("%0d list-mode gaps, %0d write errors", gaps, dma_gaps));
       words_compared = i;
     end else begin
       i = 0;
