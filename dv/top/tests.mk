@@ -324,3 +324,33 @@ top_hold_closed_FILES := $(TOP_DV)/tb_top.f
 top_hold_closed_TOP := tb_top
 top_hold_closed_SEED := 1
 top_hold_closed_ARGS := +test=top_hold_closed $(TOP_SMALL) +max_cycles=200000
+
+TESTS += top_dma_marker_lost
+top_dma_marker_lost_FILES := $(TOP_DV)/tb_top.f
+top_dma_marker_lost_TOP := tb_top
+top_dma_marker_lost_SEED := 1
+top_dma_marker_lost_ARGS := +test=top_dma_marker_lost $(TOP_SMALL) +max_cycles=200000
+
+TESTS += top_dma_marker_split
+top_dma_marker_split_FILES := $(TOP_DV)/tb_top.f
+top_dma_marker_split_TOP := tb_top
+top_dma_marker_split_SEED := 1
+top_dma_marker_split_ARGS := +test=top_dma_marker_split $(TOP_SMALL) +max_cycles=200000
+
+TESTS += top_ring_pointer_writes
+top_ring_pointer_writes_FILES := $(TOP_DV)/tb_top.f
+top_ring_pointer_writes_TOP := tb_top
+top_ring_pointer_writes_SEED := 1
+top_ring_pointer_writes_ARGS := +test=top_ring_pointer_writes $(TOP_SMALL) +max_cycles=100000
+
+TESTS += top_reset_one_clock
+top_reset_one_clock_FILES := $(TOP_DV)/tb_top.f
+top_reset_one_clock_TOP := tb_top
+top_reset_one_clock_SEED := 1
+top_reset_one_clock_ARGS := +test=top_reset_one_clock $(TOP_SMALL) +max_cycles=100000
+
+TESTS += top_reset_one_clock_full
+top_reset_one_clock_full_FILES := $(TOP_DV)/tb_top.f
+top_reset_one_clock_full_TOP := tb_top
+top_reset_one_clock_full_SEED := 1
+top_reset_one_clock_full_ARGS := +test=top_reset_one_clock_full $(TOP_FULL) +max_cycles=100000
