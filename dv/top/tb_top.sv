@@ -497,7 +497,8 @@ module tb_top #(
       end
       // a full ring leaves gaps of its own, which end at loss markers as well
       if (ring_full_gaps) $display("%0d list-mode gaps, %0d write errors", gaps, dma_gaps);
-      else check(gaps == dma_gaps, $sformatf("%0d list-mode gaps, %0d write errors", gaps, dma_gaps));
+      else
+        check(gaps == dma_gaps, $sformatf("%0d list-mode gaps, %0d write errors", gaps, dma_gaps));
       words_compared = i;
     end else begin
       i = 0;
