@@ -428,6 +428,55 @@ a full prompt window, a full delayed window and a live single in more than
 OPEN_MAX delayed windows where the old D is short, and no opener refused by a
 full delay line, whose credits the hold could return at a time of its own.
 
+DMA writer and short resets
+---------------------------
+
+These top-level tests drive the DMA writer where loss markers meet write
+errors and 256-byte boundaries, the ring registers while the writer is
+disabled, and a reset of one clock. The memory model logs every burst with its
+words and response, and it can fail a burst that opens inside a loss marker or
+holds one. Every test compares the list-mode with the model outside the lost
+stretches, and the marker checks require each DMA loss marker to be the three
+words of causes 8, 9 and 10, to start no later than 24 bytes before a 256-byte
+boundary, and to add up with the other markers to DROP_PROMPTS, DROP_DELAYEDS
+and DROP_OTHER. A NULL word must either complete a beat after a real word or
+lie in the last 16 bytes before a boundary that a marker starts at.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and checks
+   * - top_dma_marker_lost
+     - TIME_STEP 0x7A120000, a ring of 8,192 bytes that the host keeps
+       reading, 0.3 singles a clock, half of them in pairs, and every write
+       response 3 clocks after WLAST. After 2,000 clocks the next burst gets
+       SLVERR, and RESTART is written 300 clocks after ERROR reads 1. The
+       first burst after it must open with the loss marker and fails as well.
+       A second RESTART 300 clocks later and 1,000 clocks of traffic follow.
+       The one marker that reaches memory must carry both lost stretches.
+   * - top_dma_marker_split
+     - A ring of 1,024 bytes, responses 2 to 8 clocks after WLAST, and a host
+       that stops reading for 200 to 700 clocks at a time, so coincidences
+       are dropped and markers are written. A burst that opens with the
+       cause 9 or 10 word fails, as does one in three of the bursts that hold
+       a cause 8 word, and RESTART follows once the responses are back. The
+       pauses go on until 3 markers have reached a 256-byte boundary and 6
+       errors have hit marker words, or for 60 pauses. At least 4 such errors
+       and one boundary are required, and no burst may open inside a marker.
+   * - top_ring_pointer_writes
+     - RING_SIZE 8,192, RD_PTR 4,096 and RING_SIZE 1,024 written after reset
+       with the writer disabled. The registers must read back as written and
+       IDLE must stay set. RD_PTR then goes back to 0 and the writer runs
+       4,000 clocks of traffic into the 1,024-byte ring without a drop.
+   * - top_reset_one_clock, top_reset_one_clock_full
+     - The reset of top_reset_mid held low for exactly one clock, after 5,000
+       clocks of traffic, on the small and the default build. Outputs must be
+       at reset level in that clock, an APB read and a beat on every link
+       must complete at edge 1, and the list-mode after the reset must equal
+       the model.
+
 Coverage
 --------
 
