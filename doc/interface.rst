@@ -1115,7 +1115,9 @@ DROP_DELAYEDS and DROP_OTHER.
 The three words of a DMA loss marker are written in one burst, so a marker
 reaches memory whole or not at all. A marker that would cross a 256-byte
 boundary of the ring offset (one that would start in the last 16 bytes before
-it) is preceded by NULL words up to the boundary.
+it) is preceded by NULL words up to the boundary. These NULL words take ring
+room and wait for it as other words do. A flush that falls due between the
+first and the last word of a marker waits for its last word.
 
 An error response stops the issue of bursts and sets the sticky ERROR status
 and the DMA_ERROR interrupt. WR_PTR does not move past the failed burst. Every
@@ -1130,8 +1132,10 @@ clears ERROR within 8 clocks and resumes writing at WR_PTR, starting with a DMA
 loss marker.
 ERROR is cleared only by RESTART, also when RESTART is written while ENABLE is
 clear, once the outstanding responses are back. ERROR stays set across a new
-ENABLE until RESTART. A loss marker that is itself lost in a failed burst is
-counted as three other words.
+ENABLE until RESTART. A loss marker that is itself lost in a failed burst, or
+cut by an error response after its first words were taken, is counted as
+three other words. The marker written at a restart can therefore directly
+follow a marker that reached memory.
 
 The WATERMARK interrupt status is set on every clock at which the fill level
 is at or above WATERMARK (a value of 0 disables it).
