@@ -28,16 +28,6 @@ Failing tests and unmet targets
 
    * - Test or target
      - Reason
-   * - Layout of the coincidence unit on the staged delayed match
-     - ``make pnr-pcp_coinc`` passed on the unit before its delayed match
-       was staged and its windows were given limits (results in
-       ``syn/README.rst``). The present unit has not been laid out, so the
-       router's timing, its DRC and the equivalence check of its routed
-       netlist are not known for it, and ``make pnr`` has not been run on
-       it. The unit is synthesized for layout with every register kept, and
-       the equivalence check pairs the registers by name, because with the
-       pairing left to the checker the check ended without an answer at its
-       hour, twice.
    * - Margin of the R-wave detector
      - Outside the coincidence unit the R-wave detector has the least margin
        in ``make synth BUILDS=small``: +0.69 ns on the present RTL, +0.48 ns
@@ -115,6 +105,16 @@ Weaknesses
        separate bypass path, because that would need the write ports of the
        delay-line slots. An assertion checks that the state read for a
        record that needs it is final.
+   * - Beats kept by the gate tagger
+     - The tagger keeps the regions of the last 9 beats, so a coincidence
+       placed behind beat records gets its own beat only within them, as the
+       specification states. No bound in the specification limits how many
+       records can pass a coincidence when records are placed late, because
+       watermarks are not range-checked and a rejoin time can lead the
+       frontier by far. Past the 9 beats the coincidence gets the no-beat
+       code, and the assertion ``a_region_kept`` of ``pcp_gate_tagger`` fires.
+       A case of 8 queued records and a late R-wave made it fire in a scratch
+       run of the unit testbench, and no test of the suite reaches it.
    * - Progress proof of the merge
      - ``make formal-progress`` (part of ``make formal``) proves the progress
        bound of 16 clocks at 4 sectors on stamps cut to 8 bits, and its
@@ -348,7 +348,11 @@ Weaknesses
        the clock at which the testbench saw the timeout and precede the
        RECOVER of its sector, which must follow the rejoin. Frontiers never
        move backward and a rejoin time is never before an earlier frontier,
-       but neither value is predicted. A loss report must follow a time mark,
+       but neither value is predicted. top_stale_order also checks that every
+       coincidence after a STALE word is keyed after its frontier. To place
+       beat records ahead of a marker by key, the model takes the place of
+       each STALE and RECOVER word from the list-mode, so a marker in the
+       wrong place is caught only by these rules. A loss report must follow a time mark,
        once per cause and sector before the next mark, with a nonzero count
        that never takes the running total past the drops that the model made
        before the word was written. Words between a mark and its loss reports
@@ -592,5 +596,7 @@ Weaknesses
    * - ECG front end and clock fit
      - ecg_frontend checks the SPI timing rules, arrivals, indices, values,
        missing, overrun and lead-off flags, counters and every fitted value,
-       but not the clock edge at which each frame starts. The top-level tests
+       but not the clock edge at which each frame starts. ecg_line_race and
+       top_ecg_frame_start check that edge for every DATA frame, with
+       arrivals near new fit lines. The top-level tests
        see the per-sample flags only through the counters and ECG_STATUS.
