@@ -185,10 +185,7 @@ module pcp_merge
 
   logic marker_valid;
   item_t marker_token;
-
-  logic token_valid;
-  item_t token;
-  logic token_take;
+  item_t loss_token;
   logic loss_take;
   logic marker_take;
 
@@ -233,9 +230,9 @@ module pcp_merge
   ) u_markers (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_stale   (stale_pad),
-      .i_rejoin  (rejoin_pad),
-      .i_horizon (horizon_pad),
+      .i_stale   (i_stale),
+      .i_rejoin  (i_rejoin),
+      .i_horizon (i_horizon),
       .i_frontier(frontier_r),
       .o_busy    (o_marker_busy),
       .o_valid   (marker_valid),
@@ -243,31 +240,21 @@ module pcp_merge
       .i_take    (marker_take)
   );
 
-  always_comb begin
-    token_valid = loss_pick_valid || marker_valid;
-    if (loss_pick_valid) begin
-      token = token_item(
-        ITEM_LOSS,
-        walk_stamp_r,
-        loss_sector,
-        {
-          2'b00, loss_cause
-        },
-        loss_pad[loss_sector][loss_cause],
-        1'b0
-      );
-    end else begin
-      token = marker_token;
-    end
-  end
+  assign loss_token = token_item(
+      ITEM_LOSS, walk_stamp_r, loss_sector, {2'b00, loss_cause}, loss_pad[loss_sector][loss_cause],
+      1'b0
+  );
 
-  // lane fill: a due mark alone, else singles before the mark with one token
+  // lane fill: a due mark alone, else the oldest marker, else singles before
+  // the mark, with a loss report in the free lane. A pending marker holds back
+  // every single, so that no single loaded after its placement goes ahead of it.
   always_comb begin
-    items_nxt  = items_r;
-    valid_nxt  = valid_r;
-    root_pop   = 2'd0;
-    mark_take  = 1'b0;
-    token_take = 1'b0;
+    items_nxt   = items_r;
+    valid_nxt   = valid_r;
+    root_pop    = 2'd0;
+    mark_take   = 1'b0;
+    marker_take = 1'b0;
+    loss_take   = 1'b0;
     if (load) begin
       items_nxt = '0;
       valid_nxt = 2'b00;
@@ -276,30 +263,37 @@ module pcp_merge
         valid_nxt = 2'b01;
         items_nxt[0] = token_item(ITEM_TIME_MARK, mark_r, '0, 4'd0, '0,
                                   i_tm_pending && (i_tm_commit_time == mark_r));
+      end else if (marker_valid) begin
+        marker_take = 1'b1;
+        valid_nxt = 2'b01;
+        items_nxt[0] = marker_token;
+        if (loss_pick_valid) begin
+          loss_take = 1'b1;
+          valid_nxt = 2'b11;
+          items_nxt[1] = loss_token;
+        end
       end else if (head0_before_mark) begin
         root_pop = 2'd1;
         valid_nxt = 2'b01;
         items_nxt[0] = single_item(head[1][0]);
-        if (token_valid) begin
-          token_take = 1'b1;
+        if (loss_pick_valid) begin
+          loss_take = 1'b1;
           valid_nxt = 2'b11;
-          items_nxt[1] = token;
+          items_nxt[1] = loss_token;
         end else if (head1_before_mark) begin
           root_pop = 2'd2;
           valid_nxt = 2'b11;
           items_nxt[1] = single_item(head[1][1]);
         end
-      end else if (token_valid) begin
-        token_take = 1'b1;
+      end else if (loss_pick_valid) begin
+        loss_take = 1'b1;
         valid_nxt = 2'b01;
-        items_nxt[0] = token;
+        items_nxt[0] = loss_token;
       end
     end
   end
 
   assign pop[1] = root_pop;
-  assign loss_take = token_take && loss_pick_valid;
-  assign marker_take = token_take && !loss_pick_valid;
 
   always_comb begin
     walk_mask_nxt = walk_mask_r;
