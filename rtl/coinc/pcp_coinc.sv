@@ -440,7 +440,9 @@ module pcp_coinc
   end
 
   // the local tag follows the configuration's outside the hand-over
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !holding && !o_epoch_retire && !$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !holding && !o_epoch_retire && !$past(
       o_epoch_retire
   ) && (o_valid == '0) |-> cur_tag == i_tm_cur_tag);
 `endif

@@ -714,8 +714,20 @@ module pcp_ingress
   ))
   else $error("pcp_ingress: tag horizon moved backward");
 
+  // clocks since reset, so that the horizon is never compared across a reset
+  logic [3:0] run_clocks_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_clocks_r <= '0;
+    end else if (32'(run_clocks_r) < STALE_QUIET) begin
+      run_clocks_r <= run_clocks_r + 4'd1;
+    end
+  end
+
   a_stale_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) go_stale |-> o_horizon == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   go_stale && 32'(run_clocks_r) == STALE_QUIET |-> o_horizon == $past(
       o_horizon, STALE_QUIET
   ))
   else $error("pcp_ingress: stale declared while the horizon moves");

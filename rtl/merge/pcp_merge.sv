@@ -619,7 +619,9 @@ module pcp_merge
   else $error("pcp_merge: single at or before the frontier");
 
   a_frontier_forward :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) frontier_r != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && frontier_r != $past(
       frontier_r
   ) |-> time_before(
       $past(frontier_r), frontier_r
