@@ -37,6 +37,9 @@ module tb_pcp_merge #(
   int unsigned min_singles;
   bit flap_mode;
   int unsigned stale_timeout;
+  int unsigned reset_length;
+  bit order_mode;
+  int unsigned order_episodes;
 
   logic clk;
   logic rst_base_n;
@@ -124,6 +127,17 @@ module tb_pcp_merge #(
   loss_t expect_loss[$][$];
   int unsigned reports_seen;
 
+  // markers of every sector in the order the merge saw them placed, ties in
+  // sector order, and the clock at which the items now on the output were loaded
+  typedef struct {
+    item_kind_e kind;
+    int sector;
+    longint unsigned placed;
+  } placement_t;
+  placement_t marker_order[$];
+  longint unsigned load_cycle;
+  longint unsigned n_overlap;
+
   // stream state
   time_t next_mark;
   bit mark_seen;
@@ -166,6 +180,7 @@ module tb_pcp_merge #(
   int unsigned stale_left[N_SECTORS];
   int unsigned stall_left;
   int unsigned open_left;
+  int unsigned sink_hold;
   int unsigned stales_in_stall[N_SECTORS];
   int unsigned most_in_stall;
   longint unsigned stall_stretches;
@@ -200,6 +215,8 @@ module tb_pcp_merge #(
     end
     expect_loss.delete();
     reports_seen = 0;
+    marker_order.delete();
+    load_cycle = 0;
     next_mark = TIME_MARK_PERIOD;
     mark_seen = 1'b0;
     last_valid = 1'b0;
@@ -313,6 +330,16 @@ module tb_pcp_merge #(
     end
     check(time_before(it.stamp, next_mark), $sformatf(
           "single t=%0h passed mark %0h", it.stamp, next_mark));
+    if (marker_order.size() != 0) begin
+      check(marker_order[0].placed >= load_cycle, $sformatf(
+            "single t=%0h s=%0d loaded at clock %0d ahead of the marker of sector %0d placed at clock %0d",
+            it.stamp,
+            k,
+            load_cycle,
+            marker_order[0].sector,
+            marker_order[0].placed
+            ));
+    end
     n_out++;
     if (rate_mode && cycle >= 400 && cycle < 2400) rate_window_out++;
   endtask
@@ -375,6 +402,18 @@ module tb_pcp_merge #(
       ITEM_STALE, ITEM_RECOVER: begin
         int k;
         k = int'(it.sector);
+        check(marker_order.size() != 0, "marker with none placed");
+        if (marker_order.size() != 0) begin
+          check(marker_order[0].kind == it.kind && marker_order[0].sector == k, $sformatf(
+                "marker kind %0d sector %0d, want kind %0d sector %0d placed at clock %0d",
+                it.kind,
+                k,
+                marker_order[0].kind,
+                marker_order[0].sector,
+                marker_order[0].placed
+                ));
+          void'(marker_order.pop_front());
+        end
         check(k < N_SECTORS && expect_marker[k].size() != 0, $sformatf(
               "unexpected marker kind %0d sector %0d", it.kind, k));
         if (k < N_SECTORS && expect_marker[k].size() != 0) begin
@@ -421,6 +460,7 @@ module tb_pcp_merge #(
         take_item(items[0]);
         if (valid[1]) take_item(items[1]);
       end
+      if (!valid[0] || ready) load_cycle = cycle;
 
       // frontier: forward only, rejoin time never behind it
       if (horizon_seen_valid && out_horizon != horizon_seen) begin
@@ -473,6 +513,10 @@ module tb_pcp_merge #(
       for (int k = 0; k < N_SECTORS; k++) begin
         if (stale[k] && !stale_prev[k]) begin
           expect_marker[k].push_back('{ITEM_STALE, out_horizon});
+        end
+        if ((stale[k] && !stale_prev[k]) || rejoin[k]) begin
+          if (marker_order.size() != 0) n_overlap++;
+          marker_order.push_back('{rejoin[k] ? ITEM_RECOVER : ITEM_STALE, k, cycle});
         end
         stale_prev[k] = stale[k];
       end
@@ -528,7 +572,10 @@ module tb_pcp_merge #(
         rejoin_now[k] = 1'b0;
       end
       if (flap_mode && generating) ready <= flap_ready();
-      else ready <= rate_mode || ($urandom_range(99) < ready_percent);
+      else if (sink_hold != 0) begin
+        ready <= 1'b0;
+        sink_hold--;
+      end else ready <= rate_mode || ($urandom_range(99) < ready_percent);
       tm_pending <= commit_live;
       tm_commit_time <= commit_live ? commit_time :
           next_mark + TIME_MARK_PERIOD * time_t'($urandom_range(
@@ -625,7 +672,7 @@ module tb_pcp_merge #(
   task automatic mid_reset();
     @(negedge clk);
     rst_tb_n = 1'b0;
-    repeat (3) @(posedge clk);
+    repeat (reset_length) @(posedge clk);
     @(negedge clk);
     for (int k = 0; k < N_SECTORS; k++) n_in -= expect_out[k].size();
     reset_models();
@@ -700,6 +747,63 @@ module tb_pcp_merge #(
     end
   endtask
 
+  // a live sector goes stale once its busy marker has left
+  task automatic declare_stale(int k);
+    while (held(k)) @(negedge clk);
+    is_stale[k] = 1'b1;
+    n_stale_events++;
+  endtask
+
+  // a stale sector rejoins once it has drained and its busy marker has left
+  task automatic rejoin_sector(int k);
+    int waited;
+    waited = 0;
+    while ((sorter[k].size() != 0 || held(k)) && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    while (held(k)) @(negedge clk);
+    is_stale[k] = 1'b0;
+    rejoin_now[k] = 1'b1;
+    hz[k] = frontier;
+    expect_marker[k].push_back('{ITEM_RECOVER, frontier});
+    rejoin_quiet = 24;
+    n_rejoins++;
+  endtask
+
+  // A high sector goes stale, then a lower one a few clocks later, while the
+  // loss reports after a time mark are walked or while the sink stalls; both
+  // rejoin later in either order.
+  task automatic marker_order_run();
+    for (int episode = 0; episode < order_episodes; episode++) begin
+      int high;
+      int low;
+      high = $urandom_range(N_SECTORS - 1, 1);
+      low  = $urandom_range(high - 1, 0);
+      if (episode % 2 == 0) begin
+        @(posedge clk iff report);
+        repeat (2) @(posedge clk);
+      end else begin
+        sink_hold = $urandom_range(12, 6);
+      end
+      @(negedge clk);
+      declare_stale(high);
+      repeat ($urandom_range(3, 1)) @(negedge clk);
+      declare_stale(low);
+      repeat ($urandom_range(40, 20)) @(negedge clk);
+      if ($urandom_range(1)) begin
+        rejoin_sector(low);
+        repeat ($urandom_range(2)) @(negedge clk);
+        rejoin_sector(high);
+      end else begin
+        rejoin_sector(high);
+        repeat ($urandom_range(2)) @(negedge clk);
+        rejoin_sector(low);
+      end
+      repeat ($urandom_range(40, 20)) @(negedge clk);
+    end
+  endtask
+
   task automatic drain();
     int guard;
     generating = 1'b0;
@@ -717,6 +821,14 @@ module tb_pcp_merge #(
       guard++;
     end
     check(guard < 20000, "drain did not finish");
+    if (guard >= 20000) begin
+      for (int k = 0; k < N_SECTORS; k++) begin
+        if (sorter[k].size() != 0 || expect_out[k].size() != 0 || expect_marker[k].size() != 0)
+          $display("sector %0d: %0d to send, %0d owed, %0d markers owed, stale %0b", k,
+                   sorter[k].size(), expect_out[k].size(), expect_marker[k].size(), is_stale[k]);
+      end
+      $display("stale sectors %b, local time %0h, rejoin time %0h", stale, local_time, frontier);
+    end
     draining = 1'b0;
   endtask
 
@@ -746,6 +858,9 @@ module tb_pcp_merge #(
     flap_mode = 1'b0;
     stale_timeout = 64;
     obey_busy = 1'b1;
+    reset_length = 3;
+    order_mode = 1'b0;
+    order_episodes = 0;
     n_held_stale = 0;
     n_held_rejoin = 0;
     longest_hold = 0;
@@ -790,8 +905,11 @@ module tb_pcp_merge #(
         run_cycles = 12000;
       end
       "merge_marker_stall": begin
+        // the sector times run far ahead of local time, so stale sectors rejoin
+        // to drain
         flap_mode = 1'b1;
         stale_timeout = 64;
+        rejoin_per_mille = 20;
         single_percent = 20;
         horizon_step = 1_000_000;
         spread = 3_000_000;
@@ -864,6 +982,26 @@ module tb_pcp_merge #(
         loss_percent = 5;
         commit_every = 900;
       end
+      "merge_reset_short": begin
+        // one clock of reset with markers and a loss walk under way
+        horizon_step = 2_000_000;
+        spread = 3_000_000;
+        stale_per_mille = 3;
+        rejoin_per_mille = 20;
+        reset_at = 2500;
+        reset_length = 1;
+        loss_percent = 5;
+        commit_every = 900;
+      end
+      "merge_marker_order": begin
+        order_mode = 1'b1;
+        order_episodes = 40;
+        horizon_step = 20_000_000;
+        spread = 30_000_000;
+        loss_percent = 60;
+        ready_percent = 90;
+        min_singles = 1000;
+      end
       "merge_rate_16": begin
         rate_mode = 1'b1;
         single_percent = 100;
@@ -899,6 +1037,8 @@ module tb_pcp_merge #(
     end
     stall_left = 0;
     open_left = 0;
+    sink_hold = 0;
+    n_overlap = 0;
     most_in_stall = 0;
     stall_stretches = 0;
     stalled_clocks = 0;
@@ -931,6 +1071,8 @@ module tb_pcp_merge #(
 
     if (race_mode) begin
       rejoin_race();
+    end else if (order_mode) begin
+      marker_order_run();
     end else if (reset_at != 0) begin
       repeat (reset_at) @(posedge clk);
       mid_reset();
@@ -1021,6 +1163,12 @@ module tb_pcp_merge #(
           n_held_rejoin,
           longest_hold
           ));
+    end
+    if (order_mode) begin
+      $display("markers placed while another was waiting: %0d", n_overlap);
+      // the episodes with a stalled sink place their second marker behind the first
+      check(n_overlap >= order_episodes / 2, $sformatf(
+            "only %0d markers placed behind another", n_overlap));
     end
     if (test_name == "merge_wrap") check(n_wraps != 0, "time never wrapped");
     if (test_name == "merge_ties") check(n_ties > 100, "too few ties across sectors");

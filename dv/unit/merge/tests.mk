@@ -134,3 +134,17 @@ merge_marker_stall_TOP      := tb_pcp_merge
 merge_marker_stall_SEED     := 19
 merge_marker_stall_ARGS     := +test=merge_marker_stall
 merge_marker_stall_RANDINIT := 
+
+TESTS += merge_marker_order
+merge_marker_order_FILES    := $(UM)/merge.f
+merge_marker_order_TOP      := tb_pcp_merge
+merge_marker_order_SEED     := 20
+merge_marker_order_ARGS     := +test=merge_marker_order
+merge_marker_order_RANDINIT := 
+
+TESTS += merge_reset_short
+merge_reset_short_FILES    := $(UM)/merge.f
+merge_reset_short_TOP      := tb_pcp_merge
+merge_reset_short_SEED     := 21
+merge_reset_short_ARGS     := +test=merge_reset_short
+merge_reset_short_RANDINIT := 
