@@ -325,6 +325,11 @@ single the new tag, and calibration offsets are covered only by simulation. A
 rejoin while the sector still offers a single is left out. The README.rst
 file of each harness lists its assumptions.
 
+The merge harnesses place stale and recovery markers but state no property
+of them. Their placement order, and their place ahead of every single loaded
+into the output lanes after them, are checked in every test of the merge
+testbench and aimed at by merge_marker_order.
+
 No sector goes stale within six clocks of reset, and none offers a single or
 goes stale within six clocks of its rejoin. Without that assumption the epoch
 check found two traces in which the first time mark left ahead of an earlier
@@ -425,11 +430,13 @@ there the checks cover little:
    * - merge_random, merge_ties, merge_watermarks, merge_marks, merge_loss,
        merge_backpressure, merge_reset, merge_rate_16
      - all
-   * - merge_all_stale, merge_stale_jump, merge_marker_stall
-     - 6,432 of 13,253, 3,385 of 1,806,819 and 1,233 of 30,132
+   * - merge_all_stale, merge_stale_jump, merge_marker_stall,
+       merge_marker_order
+     - 6,432 of 13,253, 3,385 of 1,806,819, 1,240 of 30,427 and 208 of
+       21,545
    * - merge_wrap, merge_stale_rejoin, merge_unused_leaves_4,
        merge_unused_leaves_5, merge_random_init, merge_quick_rejoin,
-       merge_rejoin_race, merge_marker_flood
+       merge_rejoin_race, merge_marker_flood, merge_reset_short
      - fewer than 60
 
 Deliberate faults

@@ -62,17 +62,42 @@ leaves, and the wait lets that horizon pass the merge's six clocks (leaf,
 four node levels and ``lead_r``) into the rejoin time before the merge stops
 waiting on the sector.
 
-The merge keeps one pending stale and one pending recovery marker per sector
-(``stale_pend_r``, ``recover_pend_r`` of ``pcp_merge_markers``). To keep a
-sector to one marker at a time, it returns ``o_marker_busy`` for each sector,
-high from the clock in which ``i_stale`` rises or ``i_rejoin`` pulses until
-the marker has been loaded into the output lanes. While it is high the ingress
-makes no stale declaration, and a stale sector holds TREADY low instead of
-rejoining. The busy bit includes
-the event's own first clock because the pending bit is set a clock later. A
-stalled merge output therefore backpressures a rejoining sector for as long as
-the stall lasts, and a silent sector whose recovery marker is still pending
-keeps holding back the frontier until that marker leaves.
+The merge keeps one pending marker per sector in ``pcp_merge_markers``. It
+returns ``o_marker_busy`` for each sector, high from the clock in which
+``i_stale`` rises or ``i_rejoin`` pulses until the marker has been loaded into
+the output lanes. While it is high the ingress makes no stale declaration, and
+a stale sector holds TREADY low instead of rejoining, so a sector never has a
+second marker in the merge. The busy bit includes the event's own first clock
+because the pending bit is set a clock later. A stalled merge output therefore
+backpressures a rejoining sector for as long as the stall lasts, and a silent
+sector whose recovery marker is still pending keeps holding back the frontier
+until that marker leaves.
+
+.. table:: Registers of pcp_merge_markers
+
+   ===================== ===============================================================
+   Register              Contents
+   ===================== ===============================================================
+   ``pend_r``            A marker of the sector is pending
+   ``recover_r``         The pending marker is a recovery marker
+   ``stamp_r``           Frontier of the declaration clock, or the rejoin time
+   ``ahead_r``           For sectors i < j, bit [i][j] is set when the marker of i was
+                         placed before that of j
+   ===================== ===============================================================
+
+Markers leave in the order in which they were placed, and markers placed in
+the same clock leave in sector order. The oldest pending marker is the one
+that no other pending marker is ahead of, which takes one AND term per sector
+on registers. The output stage is filled in this order of priority: a due time
+mark alone, the oldest marker in lane 0, then singles. A waiting marker holds
+back every single, so a single loaded into the output lanes after a marker was
+placed always follows that marker. Singles loaded in the clock of the placement,
+and items already held in the output lanes by backpressure, go ahead of it. A
+loss report takes lane 1 beside a marker or a single, or lane 0 alone, so the
+reports after a time mark still leave one a clock. A sector can place at most
+a stale and a recovery marker within STALE_TIMEOUT clocks, so a run of marker
+clocks that holds back the singles lasts at most 2 N_SECTORS clocks without
+backpressure, and the output is valid in each of them.
 
 The epoch tag of a beat is decided in its first clock in stage 1. The stage 2
 values of that clock, the tag and its settings among them, are kept in a
