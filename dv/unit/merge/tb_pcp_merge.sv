@@ -332,7 +332,7 @@ module tb_pcp_merge #(
           "single t=%0h passed mark %0h", it.stamp, next_mark));
     if (marker_order.size() != 0) begin
       check(marker_order[0].placed >= load_cycle, $sformatf(
-            "single t=%0h s=%0d loaded at clock %0d ahead of the marker of sector %0d placed at clock %0d",
+            "single t=%0h s=%0d loaded at clock %0d passed the marker of sector %0d from clock %0d",
             it.stamp,
             k,
             load_cycle,
