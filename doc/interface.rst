@@ -276,9 +276,10 @@ Tokens are inserted into the stream as follows.
 * A recovery marker (sector, rejoin time) is placed when a stale sector
   rejoins.
 * Stale and recovery markers leave in the order in which they were placed,
-  and every single that leaves the merge after a marker was placed follows
-  that marker in the stream, so the frontiers of the STALE words never move
-  backward.
+  markers placed in the same clock in sector order, and every single that
+  leaves the merge after a marker was placed follows that marker in the
+  stream, so the frontiers of the STALE words never move backward. A single
+  leaves the merge when it enters the merge's output register.
 * A time mark takes the output for one clock, and the loss reports after it
   leave at one per clock. The next mark waits for them.
 * Loss reports follow each time mark: one token per ingress counter of cause

@@ -53,9 +53,9 @@ Failing tests and unmet targets
        eight learning beats. Only top_ecg_beats_1 runs in ``make ci``, and
        the others run in ``make long``.
    * - merge_marker_flood
-     - The merge keeps one pending stale and one pending recovery marker per
-       sector, and a sector waits with its next stale declaration or rejoin
-       while one of its markers is pending (``o_marker_busy``). This test
+     - The merge keeps one pending marker per sector, and a sector waits
+       with its next stale declaration or rejoin while its marker is pending
+       (``o_marker_busy``). This test
        drives the merge's stale and rejoin inputs without that wait and
        declares sectors stale at random, faster than STALE_TIMEOUT allows,
        so a sector that flaps faster than the token walk loses markers and

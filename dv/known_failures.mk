@@ -1,8 +1,8 @@
 # Tests known to fail. They still run; make test prints KNOWN (or FIXED when one
 # passes) and does not fail on them. One line per test, each with its reason.
 
-# the merge keeps one pending stale and one pending recovery marker per sector;
-# this test drives stale and rejoin without waiting for the busy marker, faster
+# the merge keeps one pending marker per sector; this test drives stale and
+# rejoin without waiting for the busy marker, faster
 # than STALE_TIMEOUT allows, so a sector that flaps faster than the token walk
 # loses markers
 KNOWN_FAIL += merge_marker_flood
