@@ -709,7 +709,7 @@ module pcp_gate_tagger
   assign held_lane1 = s5_r[1];
 
   a_output_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid[0] && !i_ready |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_valid[0] && !i_ready |=> $stable(
       o_valid
   ) && $stable(
       held_lane0

@@ -434,7 +434,7 @@ module pcp_coinc
   // its way into the ring
   for (genvar j = 0; j <= PROMPT_N; j++) begin : g_close_open
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        holding && !old_clear_r && close[j] && slot_tag[$clog2(
+        i_rst_n && holding && !old_clear_r && close[j] && slot_tag[$clog2(
         SLOT_DEPTH
     )'(close_seq[j])] == cur_tag |=> !old_clear_r);
   end

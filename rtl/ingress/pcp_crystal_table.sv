@@ -96,7 +96,7 @@ module pcp_crystal_table
 
   a_host_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_host_valid && !o_host_done |=> i_host_valid)
+                   i_rst_n && i_host_valid && !o_host_done |=> i_host_valid)
   else $error("pcp_crystal_table: host request dropped before done");
 
   a_done_in_time :

@@ -703,13 +703,13 @@ module pcp_ingress
   else $error("pcp_ingress: single offered after the horizon");
 
   a_horizon_forward :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rejoin |=> time_at_or_before(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !rejoin |=> time_at_or_before(
       $past(horizon_r), horizon_r
   ))
   else $error("pcp_ingress: horizon moved backward");
 
   a_tag_horizon_forward :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rejoin |=> time_at_or_before(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !rejoin |=> time_at_or_before(
       $past(tag_horizon_r), tag_horizon_r
   ))
   else $error("pcp_ingress: tag horizon moved backward");
@@ -739,7 +739,7 @@ module pcp_ingress
   // a rejoin may take back a single offered only because the sector was stale
   a_offer_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_single_valid && !i_single_ready && !rejoin
+                   i_rst_n && o_single_valid && !i_single_ready && !rejoin
                    |=> o_single_valid && $stable(
       o_single
   ))

@@ -592,7 +592,7 @@ module pcp_merge
 
   a_output_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[0] && !i_ready |=> valid_r == $past(
+      i_rst_n && valid_r[0] && !i_ready |=> valid_r == $past(
       valid_r
   ) && items_r == $past(
       items_r

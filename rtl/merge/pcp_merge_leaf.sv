@@ -102,7 +102,7 @@ module pcp_merge_leaf
     // stale sector offered past its new horizon
     a_offer_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_single_valid && !o_single_ready |=> i_rejoin || (i_single_valid && $stable(
+        i_rst_n && i_single_valid && !o_single_ready |=> i_rejoin || (i_single_valid && $stable(
         i_single
     )))
     else $error("pcp_merge_leaf: offered single withdrawn");

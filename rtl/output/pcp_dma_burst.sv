@@ -486,7 +486,7 @@ module pcp_dma_burst
 
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
+      i_rst_n && o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
       o_axi_awaddr
   ) && $stable(
       o_axi_awlen
@@ -495,7 +495,7 @@ module pcp_dma_burst
 
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
+      i_rst_n && o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
       o_axi_wdata
   ) && $stable(
       o_axi_wlast

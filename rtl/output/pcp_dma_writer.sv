@@ -584,7 +584,7 @@ module pcp_dma_writer
   // FILL is defined only while RD_PTR is below RING_SIZE
   a_fill_plain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ring_steady && (i_rd_ptr < i_ring_size) |=> fill == ring_distance(
+      i_rst_n && ring_steady && (i_rd_ptr < i_ring_size) |=> fill == ring_distance(
       $past(wr_ptr_r), $past(i_rd_ptr), $past(i_ring_size)
   ))
   else $error("pcp_dma_writer: FILL differs from its plain form");

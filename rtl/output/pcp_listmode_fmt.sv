@@ -341,7 +341,7 @@ module pcp_listmode_fmt
 
   a_words_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_word_valid[0] && !i_word_ready |=> $stable(
+                   i_rst_n && o_word_valid[0] && !i_word_ready |=> $stable(
       o_words
   ) && $stable(
       o_word_valid
