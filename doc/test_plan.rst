@@ -527,6 +527,16 @@ lie in the last 16 bytes before a boundary that a marker starts at.
        must complete at edge 1, and the list-mode after the reset must equal
        the model.
 
+The same cases are driven at the units, where the failing clock is easier to
+see: dma_marker_lost, dma_marker_split, dma_fill_undefined and dma_reset_short
+in the DMA writer's testbench, merge_marker_order and merge_reset_short in the
+merge's, beat_records_ahead in the gate tagger's (with a queue of 8 records
+placed ahead of a RECOVER token and two ahead of a flagged mark), and
+ecg_line_race, ecg_line_stop and ecg_reset_short in the ECG front end's, which
+check the start of every DATA frame against the frame start rule while fit
+lines arrive, a stop while an index waits, and a reset of one clock. Each of
+them fails on the design before the change that it covers.
+
 Coverage
 --------
 
