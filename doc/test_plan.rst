@@ -535,7 +535,9 @@ placed ahead of a RECOVER token and two ahead of a flagged mark), and
 ecg_line_race, ecg_line_stop and ecg_reset_short in the ECG front end's, which
 check the start of every DATA frame against the frame start rule while fit
 lines arrive, a stop while an index waits, and a reset of one clock. Each of
-them fails on the design before the change that it covers.
+them but ecg_reset_short failed on the design before the change that it
+covers. The ECG front end's assertions could not fire after a reset of one
+clock before their change either, so ecg_reset_short passed there too.
 
 Coverage
 --------
