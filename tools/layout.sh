@@ -58,7 +58,9 @@ if [[ $steps == all ]]; then
   flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$layout/config.mk" LAYOUT_UNIT="$unit"
         WORK_HOME="$out/flow" SYNTH_NETLIST_FILES="$out/synth/$unit.v"
         OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES="$LAYOUT_CORES")
-  ( cd "$out" && "${flow[@]}" finish ) > "$out/flow.log" 2>&1 \
+  # the flow's make must not inherit -k or the job server of make pnr, under
+  # which its stages ran out of order and stopped
+  ( cd "$out" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL "${flow[@]}" finish ) > "$out/flow.log" 2>&1 \
     || fail "the flow stopped: $(grep -m1 -E '^\[?ERROR' "$out/flow.log" | cut -c1-300)"
 fi
 results="$out/flow/results/ihp-sg13g2/$unit/base"
