@@ -82,6 +82,7 @@ module pcp_dma_writer
   logic [LOSS_COUNTS-1:0][31:0] since_now;
   logic [LOSS_COUNTS-1:0][31:0] returned_pack_r;
   logic [LOSS_COUNTS-1:0][31:0] returned_burst_r;
+  logic [LOSS_COUNTS-1:0][31:0] returned_r, returned_nxt;
   logic [RING_BLOCK_W-4:0] block_word_r, block_word_nxt;
   logic [LOSS_COUNTS-1:0][LOST_W-1:0] lost_r;
   logic [LOSS_COUNTS-1:0][31:0] dropped;
@@ -236,15 +237,16 @@ module pcp_dma_writer
   // The losses of a clock come late, so since_r takes them from lost_r a
   // clock later and the loss marker reads since_r with lost_r added. Each
   // count is cleared by the marker word that carries it. The counts of a lost
-  // marker come back through the two returned registers, which are clear by
-  // the time the next marker is due, as a restart waits for every response.
-  // Both are added into since_r, because their sum in the clock of the return
-  // would follow the late error decision with a carry chain.
+  // marker come back through the returned registers, which are clear by the
+  // time the next marker is due, as a restart waits for every response and
+  // then settles for two clocks. The two sources are registered apart and
+  // summed a clock later, because their sum in the clock of the return would
+  // follow the late error decision with a carry chain.
   always_comb begin
     for (int cause = 0; cause < LOSS_COUNTS; cause++) begin
       since_now[cause] = since_r[cause] + 32'(lost_r[cause]);
-      since_nxt[cause] = since_r[cause] + 32'(lost_r[cause]) + returned_pack_r[cause] +
-          returned_burst_r[cause];
+      since_nxt[cause] = since_r[cause] + 32'(lost_r[cause]) + returned_r[cause];
+      returned_nxt[cause] = returned_pack_r[cause] + returned_burst_r[cause];
     end
     if (emit_first) begin
       since_nxt[LOSS_COUNT_PROMPT]  = '0;
@@ -453,6 +455,7 @@ module pcp_dma_writer
       lost_r <= '0;
       returned_pack_r <= '0;
       returned_burst_r <= '0;
+      returned_r <= '0;
       block_word_r <= '0;
     end else begin
       active_r <= active_nxt;
@@ -473,6 +476,7 @@ module pcp_dma_writer
       lost_r <= lost;
       returned_pack_r <= pack_returned;
       returned_burst_r <= burst_returned;
+      returned_r <= returned_nxt;
       block_word_r <= block_word_nxt;
     end
   end
@@ -604,8 +608,8 @@ module pcp_dma_writer
 
   a_marker_returned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      emit_first || emit_last |-> returned_pack_r == '0 && returned_burst_r == '0 &&
-      pack_returned == '0 && burst_returned == '0)
+      emit_first || emit_last |-> returned_r == '0 && returned_pack_r == '0 &&
+      returned_burst_r == '0 && pack_returned == '0 && burst_returned == '0)
   else $error("pcp_dma_writer: loss marker written before the counts of a lost one came back");
 
   a_block_word :
