@@ -29,15 +29,14 @@ Failing tests and unmet targets
    * - Test or target
      - Reason
    * - Margin of the R-wave detector
-     - Outside the coincidence unit the R-wave detector has the least margin
-       in ``make synth BUILDS=small``: +0.69 ns on the present RTL, +0.48 ns
-       and +0.13 ns in two earlier runs on the present detector, +0.64 ns in
-       a third, and -0.0002 ns on one
-       endpoint (the held window to the refinement's scaled entries,
-       ``u_refine.point_r``) in a fourth, run with the hand-over queue that
-       was not kept. Its worst path moves from run to run, because synthesis
-       recovers area on paths that have slack. The scaled entries have not
-       been shortened.
+     - Outside the coincidence unit and the DMA writer the R-wave detector
+       has the least margin in ``make synth``: +0.53 ns in the small build
+       and +0.66 ns in the default build on the present RTL. In an earlier
+       run with the hand-over queue that was not kept it missed by 0.0002 ns
+       on one endpoint (the held window to the refinement's scaled entries,
+       ``u_refine.point_r``). Its worst path moves from run to run, because
+       synthesis recovers area on paths that have slack. The scaled entries
+       have not been shortened.
    * - Cost of the top-level ECG tests
      - The simulator runs pcp_top with the ECG model at 8,000 to 9,000
        clocks a processor second (15,000 through the quiet lead-off of
@@ -81,17 +80,18 @@ Weaknesses
        keeps registered line heads (426 bits), whole window times (2,540
        bits), the start order of its windows (400 bits) and ranked energy
        sums (208 bits). doc/microarchitecture.rst gives every array.
-   * - Timing margin of the default build
-     - ``make synth BUILDS=default`` met the clock by only +0.063 ns on the
-       present RTL, with no failing endpoint, and the small build by
-       +0.52 ns (``make synth BUILDS=small``). The coincidence unit alone
+   * - Timing margin of both builds
+     - ``make synth`` met the clock on the present RTL with no failing
+       endpoint, but by only +0.2778 ns in the default build (the DMA
+       writer's room excess) and +0.0055 ns in the small build (the count of
+       the coincidence unit's partner buffer). The coincidence unit alone
        meets it by +0.88 ns (``make synth-units SYNTH_UNITS=pcp_coinc
-       BUILDS=small``). The margin of the delay lines' queue writes moved by
-       about half a nanosecond between runs of the default build, and one
-       run during the rebuild missed there by 0.46 ns. The report step of
-       the last default-build run was stopped for lack of memory, after
-       synthesis had written its results, so that run gave no table by
-       unit.
+       BUILDS=small``). Slack moves by some tenths of a nanosecond between
+       runs as synthesis recovers area elsewhere. In another run of the
+       default build with the same coincidence unit and an earlier form of
+       the DMA writer's returned counts, six of the coincidence unit's
+       delay-line queue writes missed by 0.0186 ns, so a later run can miss
+       there without a change to that unit.
    * - Horizon of the coincidence unit testbench
      - Before it drives a stream, ``tb_pcp_coinc`` sets the horizon to the
        end of the stream less 1,000,000 LSBs. On a stream longer than that
@@ -144,14 +144,15 @@ Weaknesses
    * - Netlist checks
      - ``make netlist-smoke`` and ``make netlist-reset`` run on the small
        build's netlist only, without cell delays. Both passed on the present
-       RTL. The longer netlist runs (``make netlist-test-NAME``) were last
-       run on the RTL before the last changes of the ingress, the ECG front
-       end and the gate tagger. The default build's
-       netlist has not been simulated. The top-level testbench's reads
-       inside pcp_top (the gate tagger's mark and close clocks, the merge's
-       pending markers, the cover nets) come from the RTL run beside the
-       netlist, because synthesis renames those nets, so a new read needs a
-       line in ``dv/netlist/pcp_top_probed.sv``.
+       RTL, and both fault targets caught their faults. The longer netlist
+       runs (``make netlist-test-NAME``) were last run on the RTL before the
+       last changes of the ingress, the ECG front end, the merge, the gate
+       tagger and the DMA writer. The default build's netlist has not been
+       simulated. The top-level testbench's reads inside pcp_top (the gate
+       tagger's mark and close clocks, the merge's pending markers, the cover
+       nets) come from the RTL run beside the netlist, because synthesis
+       renames those nets, so a new read needs a line in
+       ``dv/netlist/pcp_top_probed.sv``.
    * - Formal proofs of the merge
      - ``make formal-merge`` and ``make formal-epoch`` are bounded model
        checks of 11 clocks each on a 4-sector build with every

@@ -151,12 +151,12 @@ The tools that run each step, and their versions, are listed in
 | Top-level tests under Verilator | top_smoke, top_random and top_registers pass on the 4-sector build with coverage counters | `make test-verilator` |
 | Coincidence unit alone at 64 MHz, slow corner | 353,653 cells, clock met with +0.88 ns, with the delayed match as admission, compare and resolve stages | `make synth-units` (pcp_coinc) |
 | Ingress alone at 64 MHz | +2.29 ns (small build), +2.36 ns (default build) | `make synth-units` (pcp_ingress) |
-| Synthesis at 64 MHz, slow corner, small build | 797,130 cells, 13.96 mm², clock met with +0.52 ns, no failing endpoint | `make synth` |
-| Synthesis at 64 MHz, slow corner, default build (16 sectors, 2,048 crystals, 32 gates) | 1,239,668 cells, 27.84 mm², clock met with +0.063 ns, no failing endpoint (thin margin, listed) | `make synth` |
-| Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 15 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL; the largest is pcp_coinc (435,412 cells, 5.73 mm², setup +3.17 ns slow, hold +0.146 ns fast, every register kept in its synthesis and paired by name in the check), then pcp_merge (113,390 cells with every register kept, setup +2.57 ns slow, hold +0.18 ns fast); every unit on the RTL of its row in syn/README.rst; pcp_coinc was laid out before its delayed match was staged and has not been laid out since (listed) | `make pnr` (run unit by unit as `make pnr-UNIT`, pcp_coinc with `LAYOUT_CORES=2`) |
+| Synthesis at 64 MHz, slow corner, small build | 811,691 cells, 14.16 mm², clock met with +0.0055 ns, no failing endpoint (thin margin, listed) | `make synth` |
+| Synthesis at 64 MHz, slow corner, default build (16 sectors, 2,048 crystals, 32 gates) | 1,251,053 cells, 28.00 mm², clock met with +0.2778 ns, no failing endpoint (thin margin, listed) | `make synth` |
+| Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 15 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL, all on the present RTL; the largest is pcp_coinc (437,337 cells, 6.06 mm², setup +4.41 ns slow, hold +0.153 ns fast, every register kept in its synthesis and paired by name in the check), then pcp_gate_tagger (123,732 cells, setup +6.90 ns slow, hold +0.157 ns fast) and pcp_merge (109,966 cells with every register kept, setup +2.17 ns slow, hold +0.176 ns fast) | `make pnr` (pcp_dma_writer again by `make pnr-pcp_dma_writer` after its last change) |
 | KLayout DRC and LVS of the routed units | pcp_trigger, pcp_timebase, pcp_ecg_frontend and pcp_listmode_fmt clean with LVS matching; pcp_crystal_table fails inside the PDK's SRAM macro; global density rules fail on every unit checked, which carry no fill; pcp_config stopped unfinished and the other units not run (listed) | `make signoff` |
-| Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks, on the RTL before the staged delayed match (not run since); top_random, top_reset_mid and top_registers passed on the RTL before the last timing changes of the ingress, beat classifier and R-wave units | `make netlist-smoke`, `make netlist-test-NAME` |
-| Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks, on the RTL before the staged delayed match (not run since); an inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make netlist-reset`, `make netlist-smoke-fault`, `make netlist-reset-fault` |
+| Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks, on the present RTL; top_random, top_reset_mid and top_registers passed on the RTL before the last timing changes of the ingress, beat classifier and R-wave units and have not been run since | `make netlist-smoke`, `make netlist-test-NAME` |
+| Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks, on the present RTL; an inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make netlist-reset`, `make netlist-smoke-fault`, `make netlist-reset-fault` |
 | CI run (`make ci` through `.ci/run`, clean clone, 8 cores, empty HOME) | passed in 28 min 56 s and 166.3 processor minutes (test 59.0, mutants 36.3, formal 29.0, coverage 22.9, test-verilator 16.1, lint 2.5, elab 0.4), the whole mutant table included, with other runs sharing the machine for its first minutes; above the aim of about 150 processor minutes, mostly from the proofs of the new mutant rows (M092 about 15 minutes) | `.ci/run` |
 
 ## Known issues
