@@ -29,9 +29,10 @@ Failing tests and unmet targets
    * - Test or target
      - Reason
    * - Margin of the R-wave detector
-     - Outside the coincidence unit and the DMA writer the R-wave detector
-       has the least margin in ``make synth``: +0.53 ns in the small build
-       and +0.66 ns in the default build on the present RTL. In an earlier
+     - Outside the coincidence unit the R-wave detector has the least margin
+       in ``make synth BUILDS=small`` (+0.53 ns on the present RTL). In the
+       default build it has +0.66 ns, behind the DMA writer (+0.28 ns) and
+       the ECG front end's deadline compare (+0.55 ns). In an earlier
        run with the hand-over queue that was not kept it missed by 0.0002 ns
        on one endpoint (the held window to the refinement's scaled entries,
        ``u_refine.point_r``). Its worst path moves from run to run, because
