@@ -305,7 +305,7 @@ Weaknesses
        folds some 8,900 register bits, most of them in the twelve leaves that
        the small build leaves empty, into constants, and the equivalence
        check found no relation between the registers within an hour, twice.
-       Kept, the merge has 113,390 cells instead of about 30,000 in the small
+       Kept, the merge has 109,966 cells instead of about 30,000 in the small
        build. In the default build every leaf has a sector.
    * - KLayout DRC and LVS
      - ``make signoff`` runs the PDK's KLayout DRC and LVS decks on the

@@ -1401,9 +1401,11 @@ leave its FIFO, sums them per burst a clock later and queues the sums until
 the responses (depth MAX_OUTSTANDING). A burst that is lost, and a beat that is
 discarded after an error, return their sums a clock after the response or
 the discard. A marker word lost from the half-beat register returns its count
-in the same way. The returned counts are added to the counts since the last
-marker a clock later, well before the restart marker, as a restart waits for
-the last response and then settles for two clocks. A marker cut by an error
+in the same way. The counts returned by the burst module and by the packing
+are registered apart, summed in the next clock and added to the counts since
+the last marker in the clock after, so that no carry chain follows the error
+decision. They arrive in time for the restart marker, as a restart waits for
+the last response and then settles for two clocks (``a_marker_returned``). A marker cut by an error
 between its first and last word counts its missing word as a lost other word,
 so every lost marker counts three.
 
