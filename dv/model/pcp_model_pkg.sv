@@ -1191,23 +1191,23 @@ package pcp_model_pkg;
       model_item_t placed[$];
       int next;
       int items;
-      longint reference;
+      longint last_key;
       next = 0;
       items = 0;
-      reference = 0;
+      last_key = 0;
       foreach (stream[i]) begin
         while (next < marker_word.size() && marker_place[next] <= items &&
                stream[i].kind != ITEM_EPOCH_TM) begin
-          placed.push_back(make_token(ITEM_MARKER, unwrap(marker_word[next][47:0], reference),
+          placed.push_back(make_token(ITEM_MARKER, unwrap(marker_word[next][47:0], last_key),
                                       marker_word[next]));
           next++;
         end
         placed.push_back(stream[i]);
-        reference = stream[i].key;
+        last_key = stream[i].key;
         items++;
       end
       for (; next < marker_word.size(); next++)
-        placed.push_back(make_token(ITEM_MARKER, unwrap(marker_word[next][47:0], reference),
+        placed.push_back(make_token(ITEM_MARKER, unwrap(marker_word[next][47:0], last_key),
                                     marker_word[next]));
       stream = placed;
     endfunction
