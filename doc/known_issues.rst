@@ -214,23 +214,18 @@ Weaknesses
    * - Time of ``make ci``
      - The aim is under 30 minutes on 8 cores and under 90 on 2, about 150
        processor minutes in all, with no job over 25 minutes. The last run of
-       ``.ci/run`` on a clean clone of the present design passed in 28 min 56 s
-       and 166.3 processor minutes (test 59.0, mutants 36.3, formal 29.0,
-       coverage 22.9, test-verilator 16.1, lint 2.5, elab 0.4) on an 8-core
-       machine, which is past the aim in processor time. No run on 2 cores has been made, and at that
-       processor time one would take about 85 minutes or more. The mutant table
-       of 82 rows now takes about 36 processor minutes, most of the rise in its
-       new proofs (M092 alone about 15). The mutant runner takes its runs of
-       the real RTL from ``make test``, the classifier and R-wave benches have
-       one Verilator build each, and the Verilator builds compile their
-       shared runtime once through ccache. The largest parts left are the
-       top-level Verilator build and top_random under it, the pairing proof
-       of the coincidence unit (about 9), the merge's progress proof (about
-       12 in four tasks) and the proof of mutant M034 (about 8). clang 14
-       compiled the merge testbench in 2.0 processor minutes against 4.0
-       with g++, but spent over 9 processor minutes on a single C++ file of
-       each of the configuration and ingress testbenches without finishing,
-       so the builds stay with g++.
+       ``.ci/run`` on a clean clone of the present design passed in 15 min 1 s
+       and 83.4 processor minutes (test 27.6, mutants 20.4, formal 14.3,
+       coverage 10.9, test-verilator 8.8, lint 1.2, elab 0.2) on an 8-core
+       machine. An earlier revision took 166.3 processor minutes on this
+       machine's kind, so the time moves by a factor of two with the machine
+       and its other load. No run on 2 cores has been made. The largest parts
+       are the pairing proof of the coincidence unit, the merge's progress
+       proof, the proofs of mutants M034 and M092 and the top-level Verilator
+       build. clang 14 compiled the merge testbench in 2.0 processor minutes
+       against 4.0 with g++, but spent over 9 processor minutes on a single
+       C++ file of each of the configuration and ingress testbenches without
+       finishing, so the builds stay with g++.
    * - Time of ``make test-verilator``
      - The testbench is built without C++ optimization. Without coverage
        counters the 4-sector build took 14.4 processor minutes and the runs
