@@ -217,9 +217,9 @@ Weaknesses
        ``.ci/run`` on a clean clone of the present design passed in 15 min 1 s
        and 83.4 processor minutes (test 27.6, mutants 20.4, formal 14.3,
        coverage 10.9, test-verilator 8.8, lint 1.2, elab 0.2) on an 8-core
-       machine. An earlier revision took 166.3 processor minutes on this
-       machine's kind, so the time moves by a factor of two with the machine
-       and its other load. No run on 2 cores has been made. The largest parts
+       machine. A run of the previous revision took 166.3 processor minutes
+       on a machine that other runs shared, so the figure depends on the
+       machine and its load. No run on 2 cores has been made. The largest parts
        are the pairing proof of the coincidence unit, the merge's progress
        proof, the proofs of mutants M034 and M092 and the top-level Verilator
        build. clang 14 compiled the merge testbench in 2.0 processor minutes
