@@ -313,8 +313,9 @@ Weaknesses
        so its top cell is not compared. Every unit checked fails 6 to 9
        global density rules, because the unit layouts carry no fill, and
        density does not decide the result. The antenna rules and the deck's
-       extra rules (beyond pcp_trigger) were not run. The KLayout runs of
-       pcp_ecg_frontend are of its layout before its last RTL change.
+       extra rules (beyond pcp_trigger) were not run. The run of
+       pcp_ecg_frontend is of its present layout, and those of the other
+       four are of earlier layouts of the same RTL for synthesis.
        The PDK's decks cannot take the SRAM macro as a black box. A copy of
        the LVS deck that empties the macro in both netlists matched
        pcp_crystal_table, top cell included, and reported a mismatch when
