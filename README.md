@@ -127,13 +127,13 @@ The tools that run each step, and their versions, are listed in
 | Throughput, 16 sectors, 4 ns, ALL, mask passing 40 of 136 sector pairs, sink ready on half the clocks | 96.4 Mcps offered, 95.6 Mcps accepted, 13.57 Mcps prompts and 5.70 Mcps delayeds, nothing lost, list-mode equal to the model word for word | `make test` (top_throughput) |
 | Overload, 8 ns, every pair passing, at most 8 singles in any 8 ns | 70.8 Mcps offered, 70.4 Mcps accepted, stamps at 119.8 Mcps, backpressure on the links only, no loss counter moved, list-mode equal to the model | `make test` (top_stress_8ns) |
 | Reconfiguration under load, 16 sectors, 1.5 singles a clock (96 Mcps at 64 MHz) with TIME_STEP 16 times nominal, sink ready on half the clocks, commits at random times | 1.517 singles a clock offered and 1.517 accepted; 11 time-mark class commits (2 bank swaps) and 9 R-wave class commits (6 beat-source switches, 6 band mode switches with the adaptive band in force), list-mode equal to the model word for word, per-epoch counts summing to the totals | `make test` (top_reconfig_load) |
-| Reconfiguration under load, three long seeds | seeds 2, 3 and 4: 47, 46 and 46 time-mark class commits (19, 14 and 12 bank swaps) and 40, 39 and 39 R-wave class commits (13, 14 and 9 beat-source switches), every gate count from 1 to 32 in each seed, list-mode equal to the model word for word | `make long` (top_reconfig_load_2 to top_reconfig_load_4) |
+| Reconfiguration under load, three long seeds, TIME_STEP 16 times nominal | seeds 2, 3 and 4: 1.505, 1.505 and 1.498 singles a clock offered and the same accepted; 47, 47 and 46 time-mark class commits (19, 13 and 16 bank swaps) and 40, 38 and 37 R-wave class commits (13, 14 and 11 beat-source switches), every gate count from 1 to 32 in each seed, list-mode equal to the model word for word | `make long` (top_reconfig_load_2 to top_reconfig_load_4) |
 | Commit that narrows W from 8 ns to 1 ns, new singles every 0.17 ns inside the last old window | no stop, the full prompt and delayed windows counted as WINDOW_FULL and DELAY_FULL, list-mode equal to the model word for word under ALL and BEST | `make test` (top_narrow_w, top_narrow_w_best, top_narrow_w_delayed, coinc_narrow_w and its variants) |
 | Beat source switched between the trigger and the ECG detector, ADC model on the SPI pins | 12 time-mark and 26 R-wave class commits with 5 source switches in each of top_ecg_reconfig_lead and top_ecg_reconfig (trigger at the R peak), list-mode equal to the model | `make long` |
 | R-wave detection, 4,000 synthetic beats in eight seeds of 500 with wander, hum, muscle noise, ectopic beats, pacing spikes, amplitude steps and a lead-off (seeds 5 to 8 not used while tuning) | seeds 2 to 8: sensitivity 100.0, 100.0, 99.80, 99.60, 100.0, 100.0, 99.80 %, positive predictivity 100.0, 99.80, 99.80, 99.60, 100.0, 99.80, 99.80 %, latency at most 133.3 ms; seed 1 passes the same targets in `make test`; R time within 1 ms in at least 99 % of beats of every seed | `make test` (ecg_detect_1), `make long` (ecg_detect_2 to ecg_detect_8) |
 | Top-level ECG path, 13 beats at 160 a minute through the ADC model on the SPI pins, with a few coincidences | every beat reported, R time within 1 ms of the true peak (worst 0.276 ms), list-mode equal to the model word for word | `make test` (top_ecg_beats_1) |
 | Lead-off longer than the histogram range | 11.0 million clocks, lead-off verdict and list-mode equal to the model, 13.2 processor minutes | `make long` (top_ecg_leadoff_long) |
-| make long as a whole | 30 of 30 tests passed on the present design, in 124.9 processor minutes and 51 minutes with three jobs beside other work | `make long` |
+| make long as a whole | 30 of 30 tests passed on the present design, in 60.9 processor minutes and 18 minutes with six jobs | `make long` |
 | Clock fit against a real-valued least-squares fit | 0.513 LSB worst over 12,000 samples, every sample equal to the specification's integer rule | `make test` (ecg_fit) |
 | Merge output, 16 sectors loaded | 2.000 singles per clock | `make test` (merge_rate_16) |
 | Intake at the sector links | at the 96 Mcps load (1.51 singles a clock offered at the nominal TIME_STEP) every single taken, 95.6 Mcps over the measuring window; above it the coincidence unit sets the rate, 1.584 singles a clock alone with W = 1 ns, below the merge's 2.000 | `make test` (top_throughput, coinc_rate_input) |
