@@ -132,7 +132,7 @@ The tools that run each step, and their versions, are listed in
 | Beat source switched between the trigger and the ECG detector, ADC model on the SPI pins | 12 time-mark and 26 R-wave class commits with 5 source switches in each of top_ecg_reconfig_lead and top_ecg_reconfig (trigger at the R peak), list-mode equal to the model | `make long` |
 | R-wave detection, 4,000 synthetic beats in eight seeds of 500 with wander, hum, muscle noise, ectopic beats, pacing spikes, amplitude steps and a lead-off (seeds 5 to 8 not used while tuning) | seeds 2 to 8: sensitivity 100.0, 100.0, 99.80, 99.60, 100.0, 100.0, 99.80 %, positive predictivity 100.0, 99.80, 99.80, 99.60, 100.0, 99.80, 99.80 %, latency at most 133.3 ms; seed 1 passes the same targets in `make test`; R time within 1 ms in at least 99 % of beats of every seed | `make test` (ecg_detect_1), `make long` (ecg_detect_2 to ecg_detect_8) |
 | Top-level ECG path, 13 beats at 160 a minute through the ADC model on the SPI pins, with a few coincidences | every beat reported, R time within 1 ms of the true peak (worst 0.276 ms), list-mode equal to the model word for word | `make test` (top_ecg_beats_1) |
-| Lead-off longer than the histogram range | 11.0 million clocks, lead-off verdict and list-mode equal to the model, 13.2 processor minutes | `make long` (top_ecg_leadoff_long) |
+| Lead-off longer than the histogram range | 11.0 million clocks, lead-off verdict and list-mode equal to the model, 17.7 processor minutes in a make long of six jobs | `make long` (top_ecg_leadoff_long) |
 | make long as a whole | 30 of 30 tests passed on the present design, in 60.9 processor minutes and 18 minutes with six jobs | `make long` |
 | Clock fit against a real-valued least-squares fit | 0.513 LSB worst over 12,000 samples, every sample equal to the specification's integer rule | `make test` (ecg_fit) |
 | Merge output, 16 sectors loaded | 2.000 singles per clock | `make test` (merge_rate_16) |
