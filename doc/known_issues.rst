@@ -145,11 +145,11 @@ Weaknesses
    * - Netlist checks
      - ``make netlist-smoke`` and ``make netlist-reset`` run on the small
        build's netlist only, without cell delays. Both passed on the present
-       RTL, and both fault targets caught their faults. The longer netlist
-       runs (``make netlist-test-NAME``) were last run on the RTL before the
-       last changes of the ingress, the ECG front end, the merge, the gate
-       tagger and the DMA writer. The default build's netlist has not been
-       simulated. The top-level testbench's reads inside pcp_top (the gate
+       RTL, and both fault targets caught their faults. Of the longer netlist
+       runs (``make netlist-test-NAME``), top_random, top_reset_mid,
+       top_reset_one_clock and top_registers pass on the present netlist, and
+       the other tests have not been run on it. The default build's netlist
+       has not been simulated. The top-level testbench's reads inside pcp_top (the gate
        tagger's mark and close clocks, the merge's pending markers, the cover
        nets) come from the RTL run beside the netlist, because synthesis
        renames those nets, so a new read needs a line in
