@@ -150,57 +150,40 @@ test fails on the fault by the check named below.
        IRQ_ENABLE is written, and IRQ_STATUS reads unknown (588 failed
        checks).
 
-The results below are of the present RTL on the branch. Times are wall-clock
-times of the whole target on a loaded 8-core machine, the netlist already
-synthesized, and processor times of the simulation alone.
+The results below are of the present RTL. Processor times are those of the
+simulation alone, the netlist already synthesized and prepared.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 46 15 15
+   :widths: 30 55 15
 
    * - Target
      - Result
-     - Wall time
      - Processor time
    * - ``make netlist-smoke``
-     - Passed: 10 list-mode words equal to the model, 422 checks, 2,134
-       clocks
-     - 47 s
-     - 45 s
+     - Passed: 10 list-mode words equal to the model, 422 checks
+     - 10 s
    * - ``make netlist-reset``
-     - Passed: 4,845 checks over 4 clocks of reset and 600 after it
-     - 14 s
-     - 9 s
+     - Passed: 4,845 checks over the clocks of reset and 600 after it
+     - 4 s
    * - ``make netlist-test-top_random``
-     - Passed: 6,184 list-mode words equal to the model, 1,259 checks,
-       41,474 clocks
-     - 10.1 min
-     - 5.4 min
+     - Passed: 5,571 list-mode words equal to the model, 1,340 checks
+     - 165 s
    * - ``make netlist-test-top_reset_mid``
-     - Passed: 1,320 list-mode words equal to the model, 517 checks,
-       14,448 clocks
-     - 5.9 min
-     - 2.8 min
+     - Passed: 1,329 list-mode words equal to the model, 516 checks
+     - 71 s
+   * - ``make netlist-test-top_reset_one_clock``
+     - Passed: 289 list-mode words equal to the model, 489 checks
+     - 64 s
    * - ``make netlist-test-top_registers``
-     - Passed: 703 checks, 5,650 clocks
-     - 1.9 min
-     - 1.6 min
+     - Passed: 703 checks
+     - 28 s
    * - ``make netlist-smoke-fault``
      - Caught
-     - 84 s
-     - 65 s
+     - 8 s
    * - ``make netlist-reset-fault``
      - Caught
-     - 22 s
-     - 11 s
-
-Both checks were also run on the coincidence unit with its delayed match cut
-into match, rank and output stages and its enumeration and decision
-restaged, merged on a scratch branch. There synthesis gives 807,255 cells
-and misses the clock by 1.56 ns on 641 endpoints of the coincidence unit.
-``make netlist-smoke`` passed with the same 10 words equal to the model (39 s
-of processor time) and ``make netlist-reset`` passed its 4,845 checks (12 s),
-in 8.2 minutes together with the synthesis.
+     - 3 s
 
 The first runs found the clock fit's slot macros with an unknown memory
 enable at the first clock edge of reset, which the macro model's
