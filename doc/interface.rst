@@ -608,7 +608,8 @@ LEADOFF_RECOVER consecutive samples off the rails then bring it back. Missing
 samples neither count nor break a run. Each lead-off sets the LEAD_OFF
 interrupt status and is counted as LEADOFF, and ECG_STATUS.LEAD_OFF shows the
 state. It changes as the sample that sets or clears it leaves the front end,
-a few samples before FIT_INDEX shows that sample. While the lead is off the detector reports no R-wave.
+a few samples before FIT_INDEX shows that sample. While the lead is off the
+detector reports no R-wave.
 
 The runs count timed samples with the active settings of each sample, and
 overrun samples count as missing. The lead goes off at the timed sample that
