@@ -157,7 +157,7 @@ The tools that run each step, and their versions, are listed in
 | KLayout DRC and LVS of the routed units | pcp_trigger, pcp_timebase, pcp_ecg_frontend and pcp_listmode_fmt clean with LVS matching; pcp_crystal_table fails inside the PDK's SRAM macro; global density rules fail on every unit checked, which carry no fill; pcp_config stopped unfinished and the other units not run (listed) | `make signoff` |
 | Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks, on the present RTL; top_random, top_reset_mid, top_reset_one_clock and top_registers pass on the same netlist | `make netlist-smoke`, `make netlist-test-NAME` |
 | Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks, on the present RTL; an inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make netlist-reset`, `make netlist-smoke-fault`, `make netlist-reset-fault` |
-| CI run (`make ci` through `.ci/run`, clean clone, 8 cores, empty HOME) | passed in 15 min 1 s and 83.4 processor minutes (test 27.6, mutants 20.4, formal 14.3, coverage 10.9, test-verilator 8.8, lint 1.2, elab 0.2), the whole mutant table included | `.ci/run` |
+| CI run (`make ci` through `.ci/run`, clean clone, 8 cores, empty HOME) | passed in 19 min 15 s and 106.0 processor minutes (test 34.7, mutants 27.5, formal 19.3, coverage 11.9, test-verilator 10.8, lint 1.6, elab 0.2), the whole mutant table included; a run on the same RTL a little earlier took 15 min 1 s and 83.4 processor minutes | `.ci/run` |
 
 ## Known issues
 
