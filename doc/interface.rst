@@ -976,23 +976,31 @@ coincidences are counted separately.
 Stream placement of beat records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every token has a key: a time mark its time, a stale or recovery marker its
-time, and a loss report the key of the time mark it follows. A beat record
-with start X (an R-wave with its verdict, or a missed close) is inserted
-immediately before the first item that is a coincidence with key at or after
-X or a token with key after X. Tokens with key equal to X therefore come
-before it. The stream is in key order except next to a flagged time mark or a
-RECOVER token, whose key (the rejoin time) can lie after coincidences merged
-behind it. One or more records can therefore be placed ahead of coincidences
-keyed before their start. Such a coincidence keeps the beat whose interval
-holds its key, as stated under Gates, however many records went ahead of it,
-within the last 9 beats that the tagger keeps (beats that share a start count
-once). A coincidence keyed at or after the first beat start whose beat is
-older than these gets the no-beat code 63 and beat number 0 and is counted as
-a no-beat coincidence. The 8 records that the tagger can queue stay within
-this limit when they are placed ahead of one token. More beats can pass a
-coincidence only when records are placed late (see below) or when beat starts
-crowd into the few microseconds after a flagged time mark.
+A beat record (an R-wave with its verdict, or a missed or lead-off close)
+with start X is inserted immediately before the first item that is either a
+coincidence with key at or after X or a time mark whose bound is after X.
+The bound of a time mark is its time M, and that of a flagged time mark is
+``M - 2048``: the new-epoch coincidences that follow a flagged mark (step 3
+under Output order of the coincidence unit) have an opener with raw timestamp
+at or after M and a calibration offset of at least -2048, so they are keyed at
+or after ``M - 2048``. Stale and recovery markers and loss reports never move a
+record, because a recovery marker's rejoin time and a stale marker's frontier
+can lie after coincidences that follow them. A time mark at X therefore comes
+before the record, and records wait in the tagger's queue while the merge
+output waits on a live sector.
+
+Within an epoch, coincidences follow the merge order of their anchors, so
+their keys never decrease, and every time mark comes after the coincidences
+keyed before it. Every coincidence that follows a record placed by this rule
+is therefore keyed at or after the record's start. The one exception is next
+to a flagged time mark M: old-epoch coincidences, all of which precede the
+mark, can be keyed up to ``D + W + 2047`` LSBs after M and place records that
+start after ``M - 2048``, and new-epoch coincidences keyed from ``M - 2048``
+follow the mark. Such a coincidence still gets the beat whose interval holds
+its key, as stated under Gates. The starts of the records that can pass it
+lie in the span from ``M - 2048`` to ``M + D + W + 2047``, less than two coarse
+units long, where beats of one GATE_DELAY start at least one coarse unit apart
+(REFRACTORY is at least 1).
 
 An R-wave that reaches the tagger after an item that the record should have
 preceded is inserted at once, with the late flag set in its R-wave word, and
