@@ -979,28 +979,27 @@ Stream placement of beat records
 A beat record (an R-wave with its verdict, or a missed or lead-off close)
 with start X is inserted immediately before the first item that is either a
 coincidence with key at or after X or a time mark whose bound is after X.
-The bound of a time mark is its time M, and that of a flagged time mark is
-``M - 2048``: the new-epoch coincidences that follow a flagged mark (step 3
-under Output order of the coincidence unit) have an opener with raw timestamp
-at or after M and a calibration offset of at least -2048, so they are keyed at
-or after ``M - 2048``. Stale and recovery markers and loss reports never move a
-record, because a recovery marker's rejoin time and a stale marker's frontier
-can lie after coincidences that follow them. A time mark at X therefore comes
-before the record, and records wait in the tagger's queue while the merge
-output waits on a live sector.
+The bound of a time mark is its time M, so an unflagged mark at X comes
+before the record. The bound of a flagged time mark is ``M - 2048``, because
+the new-epoch coincidences that follow it (step 3 under Output order of the
+coincidence unit) have an opener with raw timestamp at or after M and a
+calibration offset of at least -2048, so they are keyed at or after
+``M - 2048``. Stale and recovery markers and loss reports never move a record.
+A recovery marker's rejoin time can lie far after coincidences that follow
+it, and a stale marker or a loss report can be followed by the new-epoch
+coincidences of a flagged mark keyed before it. Records therefore wait in the
+tagger's queue while the merge output waits on a live sector.
 
 Within an epoch, coincidences follow the merge order of their anchors, so
 their keys never decrease, and every time mark comes after the coincidences
 keyed before it. Every coincidence that follows a record placed by this rule
 is therefore keyed at or after the record's start. The one exception is next
-to a flagged time mark M: old-epoch coincidences, all of which precede the
-mark, can be keyed up to ``D + W + 2047`` LSBs after M and place records that
-start after ``M - 2048``, and new-epoch coincidences keyed from ``M - 2048``
-follow the mark. Such a coincidence still gets the beat whose interval holds
-its key, as stated under Gates. The starts of the records that can pass it
-lie in the span from ``M - 2048`` to ``M + D + W + 2047``, less than two coarse
-units long, where beats of one GATE_DELAY start at least one coarse unit apart
-(REFRACTORY is at least 1).
+to a flagged time mark M. Old-epoch coincidences that precede the mark are
+keyed up to ``D + W + 2047`` LSBs after M, with the D and W of the old epoch
+(their singles are raw before M, except in a sector that set LATE_COMMIT). They
+can place records that start after ``M - 2048`` ahead of the new-epoch
+coincidences that follow the mark. Such a coincidence still gets the beat
+whose interval holds its key, as stated under Gates.
 
 An R-wave that reaches the tagger after an item that the record should have
 preceded is inserted at once, with the late flag set in its R-wave word, and
@@ -1012,7 +1011,10 @@ the miss decision, because the decision waits for DETECT_LATENCY.
 The tagger queues up to 8 beat records, and the last entry is kept for a
 record that carries an R-wave class commit. Any other record that finds 7
 records queued is dropped and counted as RWAVE_DROPPED, and reported as a loss
-after the next time mark. A record that carries a commit is never dropped,
+after the next time mark. A dropped record opens no region, so coincidences
+keyed after its start take the region before it until the next record that is
+placed, and that region's counts move into the totals of the verdict that the
+next placed record carries. A record that carries a commit is never dropped,
 because an R-wave class commit is applied only at a beat boundary whose record
 finds room in the queue. Otherwise the record goes without the commit and the
 commit stays pending. It then applies at the next R-wave, or, with no beat
@@ -1022,7 +1024,9 @@ lead-off close that found no room.
 
 When a time-mark commit, a time mark and an R-wave fall on the same event time,
 the list-mode order is: time mark, its epoch marker, R-wave, verdict, R-wave
-class epoch marker.
+class epoch marker. An old-epoch coincidence keyed at or after that time that
+precedes the mark takes the R-wave, verdict and epoch marker ahead of itself
+and of the mark.
 
 List-mode
 ---------
@@ -1082,9 +1086,9 @@ including words that the DMA writer later dropped.
 
 The positions of STALE, RECOVER and LOSS words and of NULL fill depend on
 clock timing. So do the counts of an R-wave class EPOCH_COUNTS word whose
-marker is placed ahead of coincidences keyed before it (see Stream placement
-of beat records). Every other word, and its position relative to the other
-words of that kind, follows from the inputs by the rules of this document.
+record reaches the gate tagger late (see Stream placement of beat records).
+Every other word, and its position relative to the other words of that kind,
+follows from the inputs by the rules of this document.
 
 Host memory ring
 ----------------
@@ -1216,8 +1220,8 @@ that applies the commit is itself timed and classified with the old settings,
 and closes the previous beat under the old band. The beat that it starts takes
 its gate delay, gate count and reciprocal from the new settings. The R-wave
 class epoch marker follows the R-wave and verdict words, or follows the time
-mark T (and its own epoch marker, if any, but before the loss reports keyed at
-T) when no beat was open.
+mark T (and its own epoch marker, if any, but before the loss reports that follow
+it) when no beat was open.
 
 COMMIT_STATUS bit 1 clears at most RR_SETTLE clocks after the R-wave, close
 or time mark that applies the commit reaches the beat classifier (a time mark
@@ -1394,7 +1398,9 @@ Counter read while it counts                   The read returns the value before
 IRQ_STATUS write of 1 and a new event on the   The bit stays set.
 same bit in the same clock
 Commit, time mark and R-wave on one event time Time mark, its epoch marker, R-wave, verdict,
-                                               R-wave class epoch marker.
+                                               R-wave class epoch marker, unless an old-epoch
+                                               coincidence at or after that time precedes the
+                                               mark (see Stream placement of beat records).
 ============================================== ===================================================
 
 Errors and losses

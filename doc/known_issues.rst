@@ -106,16 +106,19 @@ Weaknesses
        separate bypass path, because that would need the write ports of the
        delay-line slots. An assertion checks that the state read for a
        record that needs it is final.
-   * - Beats kept by the gate tagger
-     - The tagger keeps the regions of the last 9 beats, so a coincidence
-       placed behind beat records gets its own beat only within them, as the
-       specification states. No bound in the specification limits how many
-       records can pass a coincidence when records are placed late, because
-       watermarks are not range-checked and a rejoin time can lead the
-       frontier by far. Past the 9 beats the coincidence gets the no-beat
-       code, and the assertion ``a_region_kept`` of ``pcp_gate_tagger`` fires.
-       A case of 8 queued records and a late R-wave made it fire in a scratch
-       run of the unit testbench, and no test of the suite reaches it.
+   * - Beat starts crowded at a flagged time mark
+     - Old-epoch coincidences ahead of a flagged mark M can place records
+       that start after ``M - 2048`` ahead of the new-epoch coincidences that
+       follow the mark. The tagger keeps 9 regions, so such a coincidence
+       gets its beat while at most eight regions start between ``M - 2048``
+       and the old-epoch keys, which reach ``M + D + W + 2047``. Beats of one
+       GATE_DELAY start at least one coarse unit apart, so by a reading of the
+       specification this span holds at most four region starts unless
+       R-wave class commits lower GATE_DELAY on several consecutive beats. A
+       sector that set LATE_COMMIT can give old-epoch keys past the span, so
+       more starts can then fall in it. Past eight the coincidence gets the
+       no-beat code and the assertion ``a_region_kept`` of
+       ``pcp_gate_tagger`` fires. No test reaches either case.
    * - Progress proof of the merge
      - ``make formal-progress`` (part of ``make formal``) proves the progress
        bound of 16 clocks at 4 sectors on stamps cut to 8 bits, and its

@@ -880,13 +880,26 @@ both queues, plus its own record still in flight, leaves room for it. A
 record with a commit is therefore never dropped, and the formatter's epoch
 number stays equal to the count of applied commits.
 
+The order stage moves the record at the head of the queue ahead of an item
+that is a coincidence keyed at or after its start or a time mark whose bound
+lies after it. The bound of a flagged mark, 2048 LSBs before its time, is
+formed where the items enter the tagger and kept with them in the input
+queue, so the order stage only compares. The largest coincidence key and the
+largest mark bound that have passed decide whether a record arrives late. A
+commit that applies at a mark compares with the largest mark time instead,
+so that it always follows its own mark. Stale and recovery markers and loss
+reports take no part in either.
+
 Each record opens a region, the keys from its start up to the start of the
 next record. An R-wave opens a beat, and a missed or lead-off close opens a gap
 with no beat. The tagger keeps the last 9 regions in registers, newest first,
 each with its start, beat number, reciprocal and gate count, and every region
-but the newest with the verdict that closed it. Nine is the queue depth plus
-the region open before the queued records, so every record that can wait in
-the queue when a recovery marker or flagged mark passes is kept.
+but the newest with the verdict that closed it. Coincidences keyed before the
+newest start reach the tagger only after a flagged mark M, behind records that
+old-epoch coincidences placed ahead of the mark, and those records start after
+``M - 2048`` and no later than the old-epoch keys. The 9 regions hold the beat
+of every such coincidence unless more than eight regions start in that span,
+which the known issues describe.
 
 A coincidence takes the newest region that starts at or before its key. The
 key is compared with every kept start in parallel (the starts are
@@ -894,14 +907,9 @@ registered), and one priority pick selects the region, which in lane 1
 includes the region that a record in lane 0 opens. A key before every kept
 start gets the no-beat code. A record whose start equals the newest start
 replaces that region instead of pushing it down, because it holds no key, so
-beats that start at one time after a shorter gate delay take one entry.
-
-Late R-waves also take entries, and no limit follows from the register
-ranges on how many records can pass a coincidence keyed before their start,
-because the rejoin time can lead the frontier by as much as a live sector's
-horizon does. A coincidence keyed at or after the first start and before every
-kept start would lose its beat, and the assertion ``a_region_kept`` fails on
-it in simulation.
+beats that start at one time after a shorter gate delay take one entry. The
+assertion ``a_region_kept`` fails in simulation on a coincidence keyed at or
+after the first start and before every kept start.
 
 The tagger's per-gate counts are kept in ``pcp_gate_counts``, fed by
 registered events, so every count reaches its register one clock after the
