@@ -1561,15 +1561,30 @@ package pcp_model_pkg;
       end
     endfunction
 
+    // The new-epoch coincidences behind a flagged mark can be keyed up to 2048 LSBs before
+    // it, so the bound of a flagged mark, and of the epoch word that follows it, is M - 2048.
+    function longint mark_bound(model_item_t item);
+      if (item.kind == ITEM_EPOCH_TM || item.word[48]) return longint'(item.key) - 2048;
+      return longint'(item.key);
+    endfunction
+
+    // Only a coincidence at or after the start, or a time mark bound after it, places a
+    // record. Stale and recovery markers never do, because their times can lie after
+    // coincidences that follow them.
+    function bit places_record(model_item_t item, longint start);
+      if (is_coincidence(item)) return longint'(item.key) >= start;
+      if (item.kind == ITEM_MARK || item.kind == ITEM_EPOCH_TM) return mark_bound(item) > start;
+      return 0;
+    endfunction
+
     // a record enters the stream before a later item, so one keyed after every item is
     // still waiting at the end: its beat is not closed and it counts nowhere yet
     function void hold_waiting_records();
       int next;
       next = 0;
       foreach (stream[i]) begin
-        while (next < records.size() &&
-               ((is_coincidence(stream[i]) && stream[i].key >= records[next].key) ||
-                (!is_coincidence(stream[i]) && stream[i].key > records[next].key))) next++;
+        while (next < records.size() && places_record(stream[i], longint'(records[next].key)))
+          next++;
       end
       for (int r = next; r < records.size(); r++) begin
         logic [63:0] verdict_word;
@@ -1614,11 +1629,7 @@ package pcp_model_pkg;
       foreach (stream[i]) begin
         model_item_t item;
         item = stream[i];
-        while (next < records.size() && ((is_coincidence(
-            item
-        ) && item.key >= records[next].key) || (!is_coincidence(
-            item
-        ) && item.key > records[next].key))) begin
+        while (next < records.size() && places_record(item, longint'(records[next].key))) begin
           if ((item.kind == ITEM_MARK || item.kind == ITEM_EPOCH_TM) && close_after_mark(
                   records[next], item.key
               )) begin
