@@ -207,10 +207,10 @@ task automatic rwave_at(longint edge_n, output longint trigger_edge, output long
   t_r = model.local_time(trigger_edge + 2);
 endtask
 
-// Records are placed before a RECOVER token whose rejoin time lies past their start, and so
-// ahead of a pair merged behind that token. In the first part the R-waves all start their
-// beats at X_1 and the pair lies before X_1, in no beat. In the second the pair lies inside
-// a beat and two later beats start past it.
+// Each part ends with a rejoin keyed past the starts of the queued records, which must not
+// move them. In the first part the R-waves all start their beats at X_1 and the pair lies
+// before X_1, in no beat, so the records follow the pair. In the second the pair lies inside
+// a beat, whose record goes ahead of it, and two later beats start past it.
 task automatic test_records_ahead(int ahead);
   longint trigger_edge;
   longint t_r[$];
@@ -220,10 +220,10 @@ task automatic test_records_ahead(int ahead);
   longint inside_key;
   longint inside_beat;
   longint recover_at;
+  longint pair_at;
   longint place;
   logic [63:0] pair_word;
   logic [63:0] inside_word;
-  logic [63:0] word;
   longint gate;
   bring_up(32'h0004_0000);
   set_time_step(32'hFFFF_FFFF);
@@ -308,32 +308,44 @@ task automatic test_records_ahead(int ahead);
         "model: %0d rejected prompts in gate %0d", model.gate_total[gate][GATE_COUNT_REJ_PROMPTS],
         gate));
 
-  // the records went ahead of each pair, behind a RECOVER word
-  place = 0;
+  // part 1: the RECOVER word, the pair, then every record
+  recover_at = ring_find(64'hFF00_0000_0000_0000, {WORD_RECOVER, 4'd0, 56'd0}, 0);
+  pair_at = ring_find(64'hFFFF_FFFF_C000_0000, prompt_of(2, 10, 3, 20), 0);
+  $display("part 1: RECOVER and the pair at ring words %0d, %0d", recover_at, pair_at);
+  check(recover_at >= 0 && pair_at > recover_at, "part 1: RECOVER, then the pair");
+  place = pair_at;
   for (int n = 0; n < ahead; n++) begin
-    place = ring_find(64'hF000_FFFF_FFFF_FFFF, {WORD_RWAVE, 12'd0, 48'(t_r[n])}, int'(place));
-    check(place >= 0, $sformatf("RWAVE word of R-wave %0d written", n + 1));
+    longint found;
+    found = ring_find(64'hF000_FFFF_FFFF_FFFF, {WORD_RWAVE, 12'd0, 48'(t_r[n])}, 0);
+    check(found > place, $sformatf("part 1: RWAVE word of R-wave %0d at ring word %0d, after %0d",
+                                   n + 1, found, place));
+    if (found > place) place = found;
   end
-  recover_at = ring_find(64'hFF00_0000_0000_0000, {WORD_RECOVER, 4'd0, 56'd0}, int'(place));
-  place = ring_find(64'hFFFF_FFFF_C000_0000, prompt_of(2, 10, 3, 20), int'(recover_at));
-  $display("part 1: RWAVE of beat %0d, RECOVER and the pair at ring words %0d, %0d, %0d", ahead,
-           ring_find(64'hF000_FFFF_FFFF_FFFF, {WORD_RWAVE, 12'd0, 48'(t_r[ahead-1])}, 0),
-           recover_at, place);
-  check(recover_at >= 0 && place > recover_at, "part 1: records, RECOVER, then the pair");
 
-  place = ring_find(64'hF000_FFFF_FFFF_FFFF, {WORD_RWAVE, 12'd0, 48'(t_r[ahead+2])}, 0);
-  check(place >= 0 && ring_find(64'hF000_FFFF_FFFF_FFFF, {WORD_RWAVE, 12'd0, 48'(t_r[ahead+1])}, 0)
-        < place, "part 2: RWAVE words of the two later beats written in order");
-  recover_at = ring_find(64'hFF00_0000_0000_0000, {WORD_RECOVER, 4'd0, 56'd0}, int'(place));
-  place = ring_find(64'hFFFF_FFFF_C000_0000, prompt_of(2, 30, 3, 40), int'(recover_at));
-  $display("part 2: RECOVER and the pair at ring words %0d, %0d", recover_at, place);
-  check(recover_at >= 0 && place > recover_at, "part 2: records, RECOVER, then the pair");
-  foreach (ring_words[k]) begin
-    word = ring_words[k];
-    if ((word & 64'hFFFF_FFFF_C000_0000) == prompt_of(2, 10, 3, 20) ||
-        (word & 64'hFFFF_FFFF_C000_0000) == prompt_of(2, 30, 3, 40))
-      $display("written: %s", word_text(word));
+  // part 2: the next RECOVER word, the record of the pair's beat, the pair, then the two
+  // later records
+  if (recover_at >= 0)
+    recover_at = ring_find(64'hFF00_0000_0000_0000, {WORD_RECOVER, 4'd0, 56'd0}, int'(recover_at + 1));
+  pair_at = ring_find(64'hFFFF_FFFF_C000_0000, prompt_of(2, 30, 3, 40), 0);
+  place = ring_find(64'hF000_FFFF_FFFF_FFFF, {WORD_RWAVE, 12'd0, 48'(t_r[ahead])}, 0);
+  $display("part 2: RECOVER, RWAVE of beat %0d and the pair at ring words %0d, %0d, %0d",
+           inside_beat, recover_at, place, pair_at);
+  check(recover_at >= 0 && place > recover_at && pair_at > place,
+        "part 2: RECOVER, the record of the pair's beat, then the pair");
+  for (int n = ahead + 1; n < ahead + 3; n++) begin
+    longint found;
+    found = ring_find(64'hF000_FFFF_FFFF_FFFF, {WORD_RWAVE, 12'd0, 48'(t_r[n])}, 0);
+    check(found > pair_at && found > place, $sformatf(
+          "part 2: RWAVE word of R-wave %0d at ring word %0d, after the pair and the one before",
+          n + 1, found));
+    if (found > place) place = found;
   end
+
+  // the tags that the design wrote
+  place = ring_find(64'hFFFF_FFFF_C000_0000, prompt_of(2, 10, 3, 20), 0);
+  check(place >= 0 && ring_words[place] == pair_word, "part 1: pair written with gate 63 and beat 0");
+  check(pair_at >= 0 && ring_words[pair_at] == inside_word, $sformatf(
+        "part 2: pair written as %s wanted", word_text(inside_word)));
 endtask
 
 initial begin : run_records_ahead
