@@ -197,6 +197,8 @@ package pcp_model_pkg;
     logic [47:0] rejoin_time[MAX_SECTORS][$];
     bit stale_at_end[MAX_SECTORS];
     longint end_edge;
+    // beats whose R-wave records find the tagger's queue full
+    bit dropped_rwave[longint];
     // stale and recovery markers with the number of merge items the design wrote before each
     logic [63:0] marker_word[$];
     int marker_place[$];
@@ -266,6 +268,7 @@ package pcp_model_pkg;
       rtrig.delete();
       ecg_events.delete();
       design_rwave.delete();
+      dropped_rwave.delete();
       step_edge.delete();
       step_value.delete();
       marker_word.delete();
@@ -320,6 +323,12 @@ package pcp_model_pkg;
     // R-wave times the design wrote, for trigger arrivals next to RR_SETTLE
     function void add_design_rwave(logic [47:0] stamp);
       design_rwave[stamp] = 1;
+    endfunction
+
+    // The queue fills only while the merge output waits, which depends on clock timing, so
+    // the test names the beats whose records find it full.
+    function void add_dropped_rwave(longint beat_number);
+      dropped_rwave[beat_number] = 1;
     endfunction
 
     function void add_rejoin_beat(int sector, int beat_index);
@@ -1583,8 +1592,8 @@ package pcp_model_pkg;
       int next;
       next = 0;
       foreach (stream[i]) begin
-        while (next < records.size() && places_record(stream[i], longint'(records[next].key)))
-          next++;
+        while (next < records.size() &&
+               places_record(stream[i], longint'(records[next].key))) next++;
       end
       for (int r = next; r < records.size(); r++) begin
         logic [63:0] verdict_word;
@@ -1608,6 +1617,47 @@ package pcp_model_pkg;
     endfunction
 
     int records_waiting;
+    int records_dropped;
+    longint dropped_from[$];
+    longint dropped_until[$];
+
+    // A dropped record takes its words and counts with it, and the verdict that it carries
+    // never reaches the gate totals. A coincidence keyed from its start to the next record
+    // kept has no beat that the specification fixes.
+    function void drop_records();
+      model_record_t kept[$];
+      records_dropped = 0;
+      dropped_from.delete();
+      dropped_until.delete();
+      foreach (records[r]) begin
+        longint beat;
+        beat = longint'(records[r].word0[58:48]);
+        if (records[r].word0[63:60] != WORD_RWAVE || !dropped_rwave.exists(beat)) begin
+          if (dropped_until.size() > 0 && dropped_until[dropped_until.size()-1] == NEVER)
+            dropped_until[dropped_until.size()-1] = records[r].key;
+          kept.push_back(records[r]);
+          continue;
+        end
+        if (records[r].commit) note($sformatf("record of beat %0d carries a commit", beat));
+        records_dropped++;
+        beat_count[BEAT_COUNT_BEATS]--;
+        if (records[r].has_word1) begin
+          int closed_beat;
+          closed_beat = int'(records[r].word1[31:0]);
+          if (records[r].word1[59:58] == VERDICT_ACCEPTED) beat_count[BEAT_COUNT_ACCEPTED]--;
+          else beat_count[BEAT_COUNT_REJECTED]--;
+          if (closed_beat >= 1 && closed_beat <= spans.size()) spans[closed_beat-1].closed = 0;
+        end
+        if (dropped_until.size() == 0 || dropped_until[dropped_until.size()-1] != NEVER) begin
+          dropped_from.push_back(records[r].key);
+          dropped_until.push_back(NEVER);
+        end
+      end
+      if (records_dropped != dropped_rwave.size())
+        note($sformatf(
+             "%0d R-wave records dropped, %0d named", records_dropped, dropped_rwave.size()));
+      records = kept;
+    endfunction
 
     // the tagger places records and r-wave class markers into the stream
     function void push_record(ref model_item_t placed[$], input model_record_t record);
@@ -1629,7 +1679,9 @@ package pcp_model_pkg;
       foreach (stream[i]) begin
         model_item_t item;
         item = stream[i];
-        while (next < records.size() && places_record(item, longint'(records[next].key))) begin
+        while (next < records.size() && places_record(
+            item, longint'(records[next].key)
+        )) begin
           if ((item.kind == ITEM_MARK || item.kind == ITEM_EPOCH_TM) && close_after_mark(
                   records[next], item.key
               )) begin
@@ -1644,6 +1696,13 @@ package pcp_model_pkg;
           logic [10:0] beat;
           int span_index;
           gate_of(longint'(item.key), gate, beat, span_index);
+          foreach (dropped_from[j])
+          if (longint'(item.key) >= dropped_from[j] && longint'(item.key) < dropped_until[j])
+            note($sformatf(
+                 "coincidence keyed %0d after the start %0d of a dropped record",
+                 item.key,
+                 dropped_from[j]
+                 ));
           item.word = {
             (item.kind == ITEM_P) ? WORD_PROMPT : WORD_DELAYED,
             item.crystal_a,
@@ -1758,6 +1817,7 @@ package pcp_model_pkg;
       build_stream(coincidences);
       place_markers();
       run_beats();
+      drop_records();
       hold_waiting_records();
       place_records();
       finish_words();
