@@ -365,3 +365,330 @@ initial begin : run_records_ahead_three
     test_done = 1;
   end
 end
+
+// rejoins while a live sector holds the frontier
+localparam longint COARSE = 64'd65536;
+localparam int REJOIN_GATE_DELAY = 100;
+
+// the trigger is first sampled high at the given edge
+task automatic rise_at(longint edge_n, output longint trigger_edge, output longint t_r);
+  while (edge_now() < edge_n - 2) @(posedge clk);
+  rwave_pulse(trigger_edge);
+  t_r = model.local_time(trigger_edge + 2);
+endtask
+
+// An entry that is never sent keeps traffic.watermark() of the sector at the given value.
+task automatic hold_watermark(int sector, longint watermark);
+  tb_pending_t entry;
+  entry.send = NEVER;
+  entry.stamp = watermark + 1;
+  entry.data = idle_beat(watermark);
+  entry.single = 1;
+  traffic.pending[sector].push_back(entry);
+endtask
+
+task automatic release_watermark(int sector);
+  for (int i = traffic.pending[sector].size() - 1; i >= 0; i--)
+  if (traffic.pending[sector][i].send == NEVER) traffic.pending[sector].delete(i);
+endtask
+
+task automatic setup_rejoin_case(int gates);
+  bring_up(32'h0004_0000);
+  set_time_step(32'hFFFF_FFFF);
+  traffic_off();
+  traffic.disorder = 0;
+  traffic.follow_margin = 30 * COARSE;
+  links.idle_percent = 100;
+  reg_write(REG_STALE_TIMEOUT, 64);
+  reg_write(REG_BEAT_SOURCE, 0);
+  reg_write(REG_TRIGGER_LATENCY, 0);
+  reg_write(REG_GATE_DELAY, REJOIN_GATE_DELAY);
+  reg_write(REG_DETECT_LATENCY, 100);
+  reg_write(REG_REFRACTORY, 100);
+  reg_write(REG_MISSED_LIMIT, 100_000);
+  reg_write(REG_RR_LOW, 100);
+  reg_write(REG_RR_HIGH, 100_000);
+  reg_write(REG_BAND_MODE, 0);
+  reg_write(REG_RR_NOMINAL, RR_NOMINAL_MIN);
+  reg_write(REG_GATE_COUNT, gates);
+  commit(2'b11);
+  start_links();
+  wait_commit_idle(2'b11, 4000);
+  links.stale_timeout = 64;
+endtask
+
+function automatic longint gate_at(longint offset, int gates);
+  return ((offset >>> 16) * ((longint'(gates) << GATE_RECIP_SHIFT) / RR_NOMINAL_MIN)) >>>
+      GATE_RECIP_SHIFT;
+endfunction
+
+// finish_and_check with the R-wave drops that the model expects
+task automatic finish_with_dropped_records();
+  longint dropped_p;
+  longint dropped_d;
+  longint dropped_other;
+  longint value;
+  int merge_items;
+
+  // model inputs
+  foreach (loss_sum[c, s]) loss_sum[c][s] = 0;
+  merge_items = 0;
+  foreach (ring_words[k]) begin
+    logic [63:0] word;
+    word = ring_words[k];
+    if (word[63:60] == WORD_STALE || word[63:60] == WORD_RECOVER)
+      model.add_marker_place(word, merge_items);
+    if (is_coincidence_word(word) || word[63:60] == WORD_TIME_MARK ||
+        (word[63:60] == WORD_EPOCH && word[59:58] == EPOCH_CLASS_TIME_MARK))
+      merge_items++;
+    if (word[63:60] == WORD_RECOVER) model.add_rejoin_time(int'(word[59:56]), word[47:0]);
+    if (word[63:60] == WORD_LOSS) loss_sum[word[59:56]][word[55:52]] += longint'(word[31:0]);
+    if (word[63:60] == WORD_RWAVE) model.add_design_rwave(word[47:0]);
+  end
+  for (int s = 0; s < N_SECTORS; s++) model.stale_at_end[s] = links.stale[s];
+  check(links.ambiguous_silences == 0, "no silence ended next to the stale timeout");
+  model.end_edge = edge_now();
+  model.run();
+  check_markers();
+  check(model.errors == 0, "model inputs complete");
+  if ($test$plusargs("show_expected"))
+    foreach (model.expected[k]) $display("  expected %0d: %s", k, word_text(model.expected[k]));
+  compare_words(dropped_p, dropped_d, dropped_other);
+
+  // counters against the model
+  for (int s = 0; s < N_SECTORS; s++) begin
+    for (int c = 0; c < SECTOR_COUNTS; c++) begin
+      read_counter(REG_SECTOR_COUNT_BASE + 18'(SECTOR_COUNT_STRIDE * s + 4 * c), value);
+      check(value == model.sector_count[s][c], $sformatf(
+            "sector %0d counter %0d: %0d, model %0d", s, c, value, model.sector_count[s][c]));
+    end
+  end
+  read_counter(REG_COINC_COUNT_BASE + 4 * COINC_COUNT_PROMPTS, value);
+  check(value == model.prompts, $sformatf(
+        "coincidence PROMPTS %0d, model %0d", value, model.prompts));
+  read_counter(REG_OUTPUT_COUNT_BASE + 4 * OUTPUT_COUNT_PROMPTS, value);
+  check(value == model.prompts, $sformatf("formatted PROMPTS %0d, model %0d", value, model.prompts
+        ));
+  for (int c = BEAT_COUNT_NOBEAT_PROMPTS; c < BEAT_COUNTS; c++) begin
+    read_counter(REG_BEAT_COUNT_BASE + 18'(4 * c), value);
+    check(value == model.beat_count[c], $sformatf(
+          "beat counter %0d: %0d, model %0d", c, value, model.beat_count[c]));
+  end
+  read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_LATE_RWAVE, value);
+  check(value == 0, $sformatf("LATE_RWAVE %0d", value));
+  read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_RWAVE_DROPPED, value);
+  check(value == model.records_dropped, $sformatf(
+        "RWAVE_DROPPED %0d, model %0d", value, model.records_dropped));
+  check(loss_sum[LOSS_RWAVE_QUEUE][0] == model.records_dropped, $sformatf(
+        "LOSS words of the R-wave queue add up to %0d, model %0d", loss_sum[LOSS_RWAVE_QUEUE][0],
+        model.records_dropped));
+  for (int g = 0; g < MAX_GATES; g++) begin
+    for (int c = 0; c < GATE_COUNTS; c++) begin
+      read_counter(REG_GATE_COUNT_BASE + 18'(GATE_COUNT_STRIDE * g + 4 * c), value);
+      check(value == model.gate_total[g][c], $sformatf(
+            "gate %0d counter %0d: %0d, model %0d", g, c, value, model.gate_total[g][c]));
+    end
+  end
+  begin
+    logic [31:0] data;
+    reg_read(REG_EPOCH, data);
+    check(longint'(data) == model.epoch_final, $sformatf(
+          "EPOCH %0d, model %0d", data, model.epoch_final));
+  end
+  check(memory.violations == 0, "AXI rules kept");
+  check(apb.violations == 0, "APB timing kept");
+  counters_done = 1;
+endtask
+
+// Sector 1 holds the frontier before X_1 while twelve R-waves arrive and sector 0 rejoins
+// twice, each RECOVER keyed past the starts of the records queued by then. A pair inside
+// beat 1 waits behind sector 1. The queue keeps seven records and drops the other five.
+task automatic test_records_rejoins(int gates);
+  longint trigger_edge;
+  longint first_edge;
+  longint t_r[$];
+  longint starts[$];
+  longint pair_key;
+  longint gate;
+  longint watermark;
+  longint recover_at[$];
+  longint pair_at;
+  longint value;
+  int queued;
+  setup_rejoin_case(gates);
+  silence_sector_zero();
+  watermark = local_now() - 30 * COARSE;
+  hold_watermark(1, watermark);
+  clocks(50);
+
+  for (int n = 1; n <= 12; n++) begin
+    longint t;
+    if (n == 1) rise_at(edge_now() + 8, trigger_edge, t);
+    else rise_at(first_edge + 4200 + 600 * (n - 2), trigger_edge, t);
+    if (n == 1) first_edge = trigger_edge;
+    t_r.push_back(t);
+    starts.push_back(t + REJOIN_GATE_DELAY * COARSE);
+    if (n == 1) begin
+      pair_key = starts[0] + 334 * COARSE;
+      traffic.push_single(2, 10, 1600, pair_key - 100);
+      traffic.push_single(3, 20, 1600, pair_key);
+    end
+
+    // a rejoin 300 clocks after the seventh and the twelfth rise
+    if (n == 7 || n == 12) begin
+      while (edge_now() < trigger_edge + 300) @(posedge clk);
+      links.silence_until[0] = edge_now() + 1;
+      clocks(30);
+      check(!links.stale[0], $sformatf("sector 0 rejoined after R-wave %0d", n));
+      if (n == 7) silence_sector_zero();
+    end
+  end
+  $display("watermark %0d, X_1 %0d, pair keyed %0d, X_12 %0d", watermark, starts[0], pair_key,
+           starts[11]);
+
+  // nothing leaves the merge past the watermark, so the queue keeps records 1 to 7
+  queued = 7;
+  for (int n = queued + 1; n <= 12; n++) model.add_dropped_rwave(n);
+  clocks(100);
+  release_watermark(1);
+  drain(flush_timeout * 4);
+  finish_with_dropped_records();
+
+  // the RECOVER words are keyed past the records queued before them
+  foreach (ring_words[k]) if (ring_words[k][63:60] == WORD_RECOVER) recover_at.push_back(k);
+  check(recover_at.size() == 2, $sformatf("%0d RECOVER words", recover_at.size()));
+  if (recover_at.size() == 2) begin
+    check(longint'(ring_words[recover_at[0]][47:0]) > starts[6] &&
+            longint'(ring_words[recover_at[1]][47:0]) > starts[11], $sformatf(
+          "RECOVER words keyed %0d and %0d, after X_7 %0d and X_12 %0d",
+          ring_words[recover_at[0]][47:0], ring_words[recover_at[1]][47:0], starts[6], starts[11]));
+  end
+
+  // the pair in beat 1, behind both RECOVER words and no record that starts after it
+  gate = gate_at(pair_key - starts[0], gates);
+  pair_at = ring_find(64'hFFFF_FFFF_C000_0000, prompt_of(2, 10, 3, 20), 0);
+  check(pair_at >= 0, "pair written");
+  if (pair_at >= 0) begin
+    check(ring_words[pair_at][16:11] == 6'(gate) && ring_words[pair_at][10:0] == 11'd1,
+          $sformatf("pair written as %s, gate %0d beat 1 wanted", word_text(ring_words[pair_at]),
+                    gate));
+    check(recover_at.size() == 2 && pair_at > recover_at[1], "pair after both RECOVER words");
+    if (recover_at.size() > 0)
+      for (int k = int'(recover_at[0]); k < pair_at; k++) begin
+        if (ring_words[k][63:60] != WORD_RWAVE) continue;
+        check(longint'(ring_words[k][47:0]) + REJOIN_GATE_DELAY * COARSE <= pair_key, $sformatf(
+              "ring word %0d between the RECOVER words and the pair: %s starts after the pair",
+              k, word_text(ring_words[k])));
+      end
+  end
+
+  // counts from the queue and the verdicts of beats 1 to 6
+  check(count_words(WORD_RWAVE) == queued, $sformatf(
+        "%0d RWAVE words, %0d wanted", count_words(WORD_RWAVE), queued));
+  read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_RWAVE_DROPPED, value);
+  check(value == 12 - queued, $sformatf("RWAVE_DROPPED %0d, %0d wanted", value, 12 - queued));
+  read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_BEATS, value);
+  check(value == queued, $sformatf("BEATS %0d, %0d wanted", value, queued));
+  read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_ACCEPTED, value);
+  check(value == queued - 1, $sformatf("ACCEPTED %0d, %0d wanted", value, queued - 1));
+  read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_NOBEAT_PROMPTS, value);
+  check(value == 0, $sformatf("NOBEAT_PROMPTS %0d", value));
+  read_counter(REG_GATE_COUNT_BASE + 18'(GATE_COUNT_STRIDE * gate + 4 * GATE_COUNT_ACC_PROMPTS),
+               value);
+  check(value == 1, $sformatf("accepted prompts of gate %0d: %0d, 1 wanted", gate, value));
+endtask
+
+// One rejoin while sector 3's watermark leads the frontier past every beat start, so the
+// RECOVER word is keyed after all of them. The R-waves after it are not late, and a pair in
+// beat 2 keeps its beat.
+task automatic test_records_rejoin_late(int gates);
+  longint trigger_edge;
+  longint first_edge;
+  longint t_r[$];
+  longint starts[$];
+  longint pair_key;
+  longint lead;
+  longint gate;
+  longint late_before;
+  longint value;
+  longint recover_at;
+  longint pair_at;
+  setup_rejoin_case(gates);
+  silence_sector_zero();
+  hold_watermark(1, local_now() - 30 * COARSE);
+  clocks(50);
+
+  for (int n = 1; n <= 6; n++) begin
+    longint t;
+    if (n == 1) rise_at(edge_now() + 8, trigger_edge, t);
+    else rise_at(first_edge + 600 * (n - 1), trigger_edge, t);
+    if (n == 1) first_edge = trigger_edge;
+    t_r.push_back(t);
+    starts.push_back(t + REJOIN_GATE_DELAY * COARSE);
+    if (n == 2) begin
+      pair_key = starts[1] + 334 * COARSE;
+      traffic.push_single(2, 10, 1600, pair_key - 100);
+      traffic.push_single(3, 20, 1600, pair_key);
+    end
+
+    // the pair is sent, then sector 3 promises past every start and sector 0 rejoins
+    if (n == 3) begin
+      while (local_now() < pair_key + 50 * COARSE) @(posedge clk);
+      lead = local_now() + 4000 * COARSE;
+      traffic.push_beat(3, local_now(), idle_beat(lead), 0);
+      while (edge_now() < trigger_edge + 300) @(posedge clk);
+      read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_LATE_RWAVE, late_before);
+      links.silence_until[0] = edge_now() + 1;
+      clocks(30);
+      check(!links.stale[0], "sector 0 rejoined");
+    end
+  end
+  $display("X_1 %0d, pair keyed %0d, X_6 %0d, sector 3 watermark %0d", starts[0], pair_key,
+           starts[5], lead);
+  clocks(300);
+  release_watermark(1);
+  drain(flush_timeout * 4);
+  finish_and_check();
+
+  recover_at = ring_find(64'hF000_0000_0000_0000, {WORD_RECOVER, 60'd0}, 0);
+  check(recover_at >= 0 && longint'(ring_words[recover_at][47:0]) > starts[5], $sformatf(
+        "RECOVER word keyed after X_6 %0d", starts[5]));
+
+  // the R-waves after the rejoin are on time
+  read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_LATE_RWAVE, value);
+  check(value == late_before, $sformatf("LATE_RWAVE %0d, %0d before the rejoin", value,
+                                        late_before));
+  for (int n = 3; n < 6; n++) begin
+    longint found;
+    found = ring_find(64'hF000_FFFF_FFFF_FFFF, {WORD_RWAVE, 12'd0, 48'(t_r[n])}, 0);
+    check(found >= 0 && ring_words[found][59] == 1'b0, $sformatf(
+          "RWAVE word of R-wave %0d written without the late bit", n + 1));
+  end
+
+  // the pair in beat 2
+  gate = gate_at(pair_key - starts[1], gates);
+  pair_at = ring_find(64'hFFFF_FFFF_C000_0000, prompt_of(2, 10, 3, 20), 0);
+  check(pair_at >= 0 && ring_words[pair_at][16:11] == 6'(gate) && ring_words[pair_at][10:0] == 11'd2,
+        $sformatf("pair written with gate %0d beat 2", gate));
+  read_counter(REG_GATE_COUNT_BASE + 18'(GATE_COUNT_STRIDE * gate + 4 * GATE_COUNT_ACC_PROMPTS),
+               value);
+  check(value == 1, $sformatf("accepted prompts of gate %0d: %0d, 1 wanted", gate, value));
+endtask
+
+initial begin : run_records_rejoins
+  wait (test_started);
+  if (test_name == "top_records_rejoins") begin
+    test_found = 1;
+    test_records_rejoins(16);
+    test_done = 1;
+  end
+end
+
+initial begin : run_records_rejoin_late
+  wait (test_started);
+  if (test_name == "top_records_rejoin_late") begin
+    test_found = 1;
+    test_records_rejoin_late(16);
+    test_done = 1;
+  end
+end

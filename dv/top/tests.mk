@@ -345,6 +345,18 @@ top_records_ahead_three_TOP := tb_top
 top_records_ahead_three_SEED := 1
 top_records_ahead_three_ARGS := +test=top_records_ahead_three $(TOP_SMALL) +max_cycles=100000 +beat_counters
 
+TESTS += top_records_rejoins
+top_records_rejoins_FILES := $(TOP_DV)/tb_top.f
+top_records_rejoins_TOP := tb_top
+top_records_rejoins_SEED := 1
+top_records_rejoins_ARGS := +test=top_records_rejoins $(TOP_SMALL) +max_cycles=100000 +beat_counters
+
+TESTS += top_records_rejoin_late
+top_records_rejoin_late_FILES := $(TOP_DV)/tb_top.f
+top_records_rejoin_late_TOP := tb_top
+top_records_rejoin_late_SEED := 1
+top_records_rejoin_late_ARGS := +test=top_records_rejoin_late $(TOP_SMALL) +max_cycles=100000 +beat_counters
+
 # DMA loss markers against write errors and block ends, ring registers while
 # disabled, and a reset of one clock
 TESTS += top_dma_marker_lost
