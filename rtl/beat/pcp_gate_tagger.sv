@@ -24,7 +24,7 @@ module pcp_gate_tagger
 );
 
   localparam int ITEM_W = $bits(item_t);
-  localparam int PAIR_W = 2 * ITEM_W + 1;
+  localparam int PAIR_W = 2 * ITEM_W + 2 * TIME_W + 1;
   localparam int PAIR_DEPTH = 4;
   localparam int EVENT_W = $bits(beat_event_t);
   localparam int INSERT_DEPTH = 3;
@@ -49,6 +49,8 @@ module pcp_gate_tagger
   logic [$clog2(PAIR_DEPTH+1)-1:0] pair_count;
   item_t pair_item0;
   item_t pair_item1;
+  time_t pair_bound0;
+  time_t pair_bound1;
   logic pair_valid1;
   logic lane_ptr_r, lane_ptr_nxt;
 
@@ -78,11 +80,14 @@ module pcp_gate_tagger
   logic [INSERT_CW-1:0] build_count;
   logic coinc_seen_r, coinc_seen_nxt;
   time_t coinc_max_r, coinc_max_nxt;
-  logic token_seen_r, token_seen_nxt;
-  time_t token_max_r, token_max_nxt;
+  logic mark_seen_r, mark_seen_nxt;
+  time_t mark_max_r, mark_max_nxt;
+  time_t bound_max_r, bound_max_nxt;
   count_t drop_pending_r, drop_pending_nxt;
   item_t a_item;
   item_t b_item;
+  time_t a_bound;
+  time_t b_bound;
   logic a_avail;
   logic b_avail;
   logic head_late;
@@ -203,11 +208,22 @@ module pcp_gate_tagger
     return lane;
   endfunction
 
-  function automatic logic record_due(beat_event_t record, item_t item);
-    if (kind_is_coinc(item.kind)) begin
-      return earlier_or_equal(record.start, item.stamp);
+  // The bound of a flagged mark lies OFFSET_SPAN before its time, because the
+  // new-epoch coincidences after it can be keyed that much earlier. It is
+  // formed as the items enter, so no subtraction precedes the compares here.
+  function automatic time_t placement_bound(item_t item);
+    if ((item.kind == ITEM_TIME_MARK) && item.flag) begin
+      return item.stamp - time_t'(OFFSET_SPAN);
     end
-    return kind_is_token(item.kind) && earlier(record.start, item.stamp);
+    return item.stamp;
+  endfunction
+
+  // markers and loss reports never make a record due
+  function automatic logic record_due(beat_event_t record, item_t item, time_t bound);
+    if (kind_is_coinc(item.kind)) begin
+      return earlier_or_equal(record.start, bound);
+    end
+    return (item.kind == ITEM_TIME_MARK) && earlier(record.start, bound);
   endfunction
 
   // running maximum of the keys seen, over two new items at once
@@ -234,7 +250,9 @@ module pcp_gate_tagger
 
   // input pairs
   assign pair_push = i_valid[0] && !pair_full;
-  assign pair_data_in = {i_valid[1], i_items[1], i_items[0]};
+  assign pair_data_in = {
+    i_valid[1], placement_bound(i_items[1]), placement_bound(i_items[0]), i_items[1], i_items[0]
+  };
 
   pcp_fifo #(
       .WIDTH(PAIR_W),
@@ -254,7 +272,9 @@ module pcp_gate_tagger
   assign o_ready = !pair_full;
   assign pair_item0 = pair_data[ITEM_W-1:0];
   assign pair_item1 = pair_data[2*ITEM_W-1:ITEM_W];
-  assign pair_valid1 = pair_data[2*ITEM_W];
+  assign pair_bound0 = pair_data[2*ITEM_W+:TIME_W];
+  assign pair_bound1 = pair_data[2*ITEM_W+TIME_W+:TIME_W];
+  assign pair_valid1 = pair_data[PAIR_W-1];
 
   // beat record queues
   // The last entry is kept for a record that carries a commit, and the
@@ -306,15 +326,16 @@ module pcp_gate_tagger
   assign advance = i_ready || !valid_r[STAGES-1][0];
   assign a_item = lane_ptr_r ? pair_item1 : pair_item0;
   assign b_item = pair_item1;
+  assign a_bound = lane_ptr_r ? pair_bound1 : pair_bound0;
+  assign b_bound = pair_bound1;
   assign a_avail = !pair_empty;
   assign b_avail = !pair_empty && !lane_ptr_r && pair_valid1;
   assign head_late = !event_empty &&
       ((coinc_seen_r && earlier_or_equal(head.start, coinc_max_r)) ||
-       (token_seen_r && earlier(head.start, token_max_r)));
-  assign commit_late = !commit_empty && token_seen_r &&
-      earlier_or_equal(commit_start, token_max_r);
-  assign a_due = !event_empty && record_due(head, a_item);
-  assign b_due = !event_empty && record_due(head, b_item);
+       (mark_seen_r && earlier(head.start, bound_max_r)));
+  assign commit_late = !commit_empty && mark_seen_r && earlier_or_equal(commit_start, mark_max_r);
+  assign a_due = !event_empty && record_due(head, a_item, a_bound);
+  assign b_due = !event_empty && record_due(head, b_item, b_bound);
   assign take_mark_commit = !commit_empty && (a_item.kind == ITEM_TIME_MARK) &&
       (commit_start == a_item.stamp);
 
@@ -470,22 +491,22 @@ module pcp_gate_tagger
     end
   end
 
-  // keys seen so far decide whether a record is late
+  // keys and mark bounds seen so far decide whether a record is late
+  // A commit at a mark is late only past a mark at or after its time, so the
+  // mark times are kept apart from the bounds. Marks pass only in lane a.
   always_comb begin
     logic a_coinc;
     logic b_coinc;
-    logic a_token;
-    logic b_token;
+    logic a_mark;
     a_coinc = take_a && kind_is_coinc(a_item.kind);
     b_coinc = take_b && kind_is_coinc(b_item.kind);
-    a_token = take_a && kind_is_token(a_item.kind);
-    b_token = take_b && kind_is_token(b_item.kind);
+    a_mark = take_a && (a_item.kind == ITEM_TIME_MARK);
     coinc_seen_nxt = coinc_seen_r || a_coinc || b_coinc;
-    token_seen_nxt = token_seen_r || a_token || b_token;
+    mark_seen_nxt = mark_seen_r || a_mark;
     coinc_max_nxt =
         key_max(coinc_seen_r, coinc_max_r, a_coinc, a_item.stamp, b_coinc, b_item.stamp);
-    token_max_nxt =
-        key_max(token_seen_r, token_max_r, a_token, a_item.stamp, b_token, b_item.stamp);
+    mark_max_nxt = key_max(mark_seen_r, mark_max_r, a_mark, a_item.stamp, 1'b0, '0);
+    bound_max_nxt = key_max(mark_seen_r, bound_max_r, a_mark, a_bound, 1'b0, '0);
   end
 
   // region of each lane
@@ -638,8 +659,9 @@ module pcp_gate_tagger
       end
       coinc_seen_r <= 1'b0;
       coinc_max_r <= '0;
-      token_seen_r <= 1'b0;
-      token_max_r <= '0;
+      mark_seen_r <= 1'b0;
+      mark_max_r <= '0;
+      bound_max_r <= '0;
       drop_pending_r <= '0;
       event_drop_r <= 1'b0;
       s0_valid_r <= '0;
@@ -665,8 +687,9 @@ module pcp_gate_tagger
       insert_count_r <= insert_count_nxt;
       coinc_seen_r <= coinc_seen_nxt;
       coinc_max_r <= coinc_max_nxt;
-      token_seen_r <= token_seen_nxt;
-      token_max_r <= token_max_nxt;
+      mark_seen_r <= mark_seen_nxt;
+      mark_max_r <= mark_max_nxt;
+      bound_max_r <= bound_max_nxt;
       drop_pending_r <= drop_pending_nxt;
       event_drop_r <= event_drop;
       gate_events_r <= gate_events;

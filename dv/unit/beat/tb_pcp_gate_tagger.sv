@@ -13,6 +13,7 @@ module tb_pcp_gate_tagger #(
 
   localparam longint unsigned MARK = 250_000_000;
   localparam longint unsigned COARSE = 65536;
+  localparam time_t FLAGGED_SPAN = 2048;
 
   logic clk, clk_rst_n, rst_n, tb_rst_n;
   item_t in_items[LANES];
@@ -80,7 +81,8 @@ module tb_pcp_gate_tagger #(
   beat_event_t queue[$];
   beat_event_t mark_commits[$];
   time_t hist_coinc[$];
-  time_t hist_token[$];
+  time_t hist_mark[$];
+  time_t hist_bound[$];
   // every region opened since reset, oldest first
   region_t regions[$];
   longint unsigned m_counts[BEAT_COUNTS];
@@ -94,7 +96,8 @@ module tb_pcp_gate_tagger #(
     queue.delete();
     mark_commits.delete();
     hist_coinc.delete();
-    hist_token.delete();
+    hist_mark.delete();
+    hist_bound.delete();
     regions.delete();
     drops_pending = 0;
     foreach (m_counts[c]) m_counts[c] = 0;
@@ -106,30 +109,26 @@ module tb_pcp_gate_tagger #(
     return it.kind == ITEM_PROMPT || it.kind == ITEM_DELAYED;
   endfunction
 
-  function automatic bit is_token(item_t it);
-    return it.kind == ITEM_TIME_MARK || it.kind == ITEM_STALE || it.kind == ITEM_RECOVER ||
-        it.kind == ITEM_LOSS;
+  // a flagged mark bounds records 2048 before its time
+  function automatic time_t mark_bound(item_t it);
+    return it.flag ? it.stamp - FLAGGED_SPAN : it.stamp;
   endfunction
 
-  // the record should have come before an item already passed
+  // the record should have come before an item already passed; a commit at a
+  // mark only before a mark at or after its time
   function automatic bit is_late(beat_event_t e);
-    foreach (hist_token[i]) begin
-      if (e.kind == BEAT_EVENT_COMMIT ? time_at_or_before(
-              e.start, hist_token[i]
-          ) : time_before(
-              e.start, hist_token[i]
-          ))
-        return 1;
+    if (e.kind == BEAT_EVENT_COMMIT) begin
+      foreach (hist_mark[i]) if (time_at_or_before(e.start, hist_mark[i])) return 1;
+      return 0;
     end
-    if (e.kind != BEAT_EVENT_COMMIT) begin
-      foreach (hist_coinc[i]) if (time_at_or_before(e.start, hist_coinc[i])) return 1;
-    end
+    foreach (hist_bound[i]) if (time_before(e.start, hist_bound[i])) return 1;
+    foreach (hist_coinc[i]) if (time_at_or_before(e.start, hist_coinc[i])) return 1;
     return 0;
   endfunction
 
   function automatic bit is_due(beat_event_t e, item_t it);
-    if (is_coinc(it)) return e.kind != BEAT_EVENT_COMMIT && time_at_or_before(e.start, it.stamp);
-    if (is_token(it)) return time_before(e.start, it.stamp);
+    if (is_coinc(it)) return time_at_or_before(e.start, it.stamp);
+    if (it.kind == ITEM_TIME_MARK) return time_before(e.start, mark_bound(it));
     return 0;
   endfunction
 
@@ -278,9 +277,10 @@ module tb_pcp_gate_tagger #(
       end
       hist_coinc.push_back(it.stamp);
     end
-    if (is_token(it)) hist_token.push_back(it.stamp);
     expected.push_back(out);
     if (it.kind == ITEM_TIME_MARK) begin
+      hist_mark.push_back(it.stamp);
+      hist_bound.push_back(mark_bound(it));
       if (it.flag) expected.push_back(epoch_item(1));
       if (mark_commits.size() != 0 && mark_commits[0].start == it.stamp) begin
         void'(mark_commits.pop_front());
@@ -302,6 +302,8 @@ module tb_pcp_gate_tagger #(
   // output check
   int unsigned ready_percent;
   logic checking;
+  // every item taken from the tagger, for the checks of single scenarios
+  item_t observed[$];
 
   always @(posedge clk) begin
     out_ready <= ($urandom_range(99) < ready_percent);
@@ -312,6 +314,7 @@ module tb_pcp_gate_tagger #(
       check(!(out_valid[1] && !out_valid[0]), "lane 1 without lane 0");
       for (int lane = 0; lane < LANES; lane++) begin
         if (out_valid[lane]) begin
+          observed.push_back(out_items[lane]);
           if (expected.size() == 0) begin
             check(0, $sformatf(
                   "unexpected item kind %0d stamp %h", out_items[lane].kind, out_items[lane].stamp
@@ -343,6 +346,17 @@ module tb_pcp_gate_tagger #(
       end
     end
   end
+
+  // place of a coincidence in the output from base on, -1 when it never came
+  function automatic int find_coinc(int unsigned base, item_t it);
+    for (int i = base; i < observed.size(); i++) begin
+      if (observed[i].kind == it.kind && observed[i].stamp == it.stamp &&
+          observed[i].crystal_a == it.crystal_a && observed[i].crystal_b == it.crystal_b) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
 
   task automatic check_counters();
     for (int c = 0; c < BEAT_COUNTS; c++) begin
@@ -547,6 +561,8 @@ module tb_pcp_gate_tagger #(
 
   initial begin
     time_t t, x;
+    int unsigned base;
+    int place;
     tb_rst_n = 1'b1;
     in_valid = '0;
     in_items[0] = '0;
@@ -688,24 +704,39 @@ module tb_pcp_gate_tagger #(
       end
       6: begin
         time_t starts[8];
-        // beats 1 and 2 start at one time and go ahead of a recovery marker;
-        // the pair behind it is keyed before every start
-        x = cursor + time_t'(1000 * COARSE);
+        item_t probe;
+        // beats 1 and 2 start at one time, just after a flagged mark; a
+        // recovery marker keyed after them moves neither, an old-epoch
+        // coincidence at their start places both ahead of the mark, and the
+        // new-epoch pair behind the mark is keyed before every start
+        t = time_t'(MARK);
+        x = t + time_t'(500);
+        traffic_to(t - time_t'(100 * COARSE));
         push_event(rwave_event(x, 0, VERDICT_ACCEPTED));
         push_event(rwave_event(x, 1, VERDICT_REJECTED, 1));
+        base = observed.size();
         pending_items.push_back(token(ITEM_RECOVER, x + time_t'(5_000_000)));
-        pending_items.push_back(coinc(x - time_t'(1000), 0));
-        pending_items.push_back(coinc(x - time_t'(900), 1));
+        pending_items.push_back(coinc(x - time_t'(1000), 1));
         pending_items.push_back(coinc(x + time_t'(10), 0));
+        pending_items.push_back(token(ITEM_TIME_MARK, t, 1));
+        pending_items.push_back(coinc(x - time_t'(1000), 0, 1));
+        pending_items.push_back(coinc(x - time_t'(900), 1, 1));
+        pending_items.push_back(coinc(x + time_t'(10), 0, 1));
         cursor = x + time_t'(10);
         send();
+        drain();
+        check(observed[base].kind == ITEM_RECOVER, "records went ahead of a recovery marker");
         beat_open = 1;
-        traffic_to(x + time_t'(100 * COARSE));
 
-        // a full queue of records, a miss among them, goes ahead of a
-        // recovery marker, and each region behind it gets one coincidence
+        // a full queue of records, a miss among them, waits behind a recovery
+        // marker keyed after every start and goes ahead of the next flagged
+        // mark with an old-epoch coincidence keyed after the last start; behind
+        // the mark a coincidence keyed before every start finds beat 2 in the
+        // oldest region kept, and each region gets one more
+        t = time_t'(2 * MARK);
+        traffic_to(t - time_t'(100 * COARSE));
         for (int i = 0; i < 8; i++) begin
-          starts[i] = cursor + time_t'((i + 1) * 25 * COARSE);
+          starts[i] = t + time_t'((i + 1) * 25 * COARSE);
         end
         push_event(rwave_event(starts[0], 1, VERDICT_ACCEPTED));
         push_event(missed_event(starts[1]));
@@ -715,17 +746,28 @@ module tb_pcp_gate_tagger #(
                                  i == 7));
         end
         check(record_count == 4'd8, "eight records not queued");
+        base  = observed.size();
+        probe = coinc(t + time_t'(5 * COARSE), 0, 1);
         pending_items.push_back(token(ITEM_RECOVER, starts[7] + time_t'(20 * COARSE)));
-        pending_items.push_back(coinc(cursor + time_t'(5 * COARSE), 0));
+        pending_items.push_back(coinc(t - time_t'(3 * COARSE), 1));
+        pending_items.push_back(coinc(starts[7] + time_t'(10 * COARSE), 0));
+        pending_items.push_back(token(ITEM_TIME_MARK, t, 1));
+        pending_items.push_back(probe);
         for (int i = 0; i < 8; i++) begin
-          pending_items.push_back(coinc(starts[i] + time_t'(5 * COARSE), i % 2 == 1));
+          pending_items.push_back(coinc(starts[i] + time_t'(5 * COARSE), i % 2 == 1, 1));
         end
-        cursor = starts[7] + time_t'(5 * COARSE);
+        cursor = starts[7] + time_t'(10 * COARSE);
         send();
+        drain();
+        check(observed[base].kind == ITEM_RECOVER && observed[base+1].kind == ITEM_DELAYED,
+              "records went ahead of a recovery marker");
+        place = find_coinc(base, probe);
+        check(place >= 0 && observed[place].beat == 2 && observed[place].gate < GATE_OVERTIME,
+              "coincidence behind a full queue lost beat 2");
 
         // two records go ahead of a flagged mark, and new-epoch keys before
         // their starts follow it
-        t = time_t'(MARK);
+        t = time_t'(3 * MARK);
         traffic_to(t - time_t'(100 * COARSE));
         push_event(rwave_event(t + time_t'(2 * COARSE), 1, VERDICT_ACCEPTED));
         push_event(rwave_event(t + time_t'(4 * COARSE), 1, VERDICT_REJECTED));

@@ -162,8 +162,8 @@ beat_mark_commit_order_SEED := 1
 beat_mark_commit_order_ARGS := -G SCENARIO=5
 beat_mark_commit_order_RANDINIT :=
 
-# records placed ahead of a recovery marker or a flagged mark, with
-# coincidences behind it keyed before their starts
+# records placed ahead of a flagged mark by old-epoch coincidences, with
+# new-epoch coincidences behind it keyed before their starts
 TESTS += beat_records_ahead
 beat_records_ahead_FILES := $(UB)/tagger.f
 beat_records_ahead_TOP := tb_pcp_gate_tagger
