@@ -3,7 +3,9 @@ module tb_pcp_gate_tagger #(
     // start, 2 order at one event time, 3 late records, 4 queue overflow and
     // the entry kept for a commit record, 5 commit at a mark before a missed
     // close queued ahead of it, 6 records placed ahead of coincidences keyed
-    // before their start
+    // before their start, 7 records held behind recovery markers, 8 markers
+    // and loss reports that move no record, 9 records at flagged and plain
+    // marks, 10 commit at a mark after a recovery marker keyed past it
     parameter int unsigned SCENARIO = 0,
     parameter int unsigned N_BEATS  = 30
 );
@@ -347,6 +349,37 @@ module tb_pcp_gate_tagger #(
     end
   end
 
+  // output order from base on, against a list written in the scenario; gates
+  // and payloads are left to the model
+  function automatic bit same_place(item_t got, item_t want);
+    return got.kind == want.kind && got.stamp == want.stamp && got.beat == want.beat &&
+        got.flag == want.flag && got.code == want.code;
+  endfunction
+
+  task automatic check_sequence(int unsigned base, item_t want[$], string what);
+    check(observed.size() == base + want.size(), $sformatf(
+          "%s: %0d items out, %0d expected", what, observed.size() - base, want.size()));
+    foreach (want[i]) begin
+      if (base + i < observed.size()) begin
+        check(same_place(observed[base+i], want[i]), $sformatf(
+              "%s: item %0d is kind %0d stamp %h beat %0d flag %0d code %0d, expected kind %0d stamp %h beat %0d flag %0d code %0d",
+              what,
+              i,
+              observed[base+i].kind,
+              observed[base+i].stamp,
+              observed[base+i].beat,
+              observed[base+i].flag,
+              observed[base+i].code,
+              want[i].kind,
+              want[i].stamp,
+              want[i].beat,
+              want[i].flag,
+              want[i].code
+              ));
+      end
+    end
+  endtask
+
   // place of a coincidence in the output from base on, -1 when it never came
   function automatic int find_coinc(int unsigned base, item_t it);
     for (int i = base; i < observed.size(); i++) begin
@@ -357,6 +390,55 @@ module tb_pcp_gate_tagger #(
     end
     return -1;
   endfunction
+
+  function automatic item_t with_beat(item_t it, int unsigned beat);
+    item_t out;
+    out = it;
+    out.beat = beat;
+    return out;
+  endfunction
+
+  function automatic item_t rwave_item(beat_event_t e, bit late = 0);
+    item_t it;
+    it = '0;
+    it.kind = ITEM_RWAVE;
+    it.stamp = e.r_time;
+    it.beat = e.beat;
+    it.flag = late;
+    return it;
+  endfunction
+
+  function automatic item_t verdict_item(beat_event_t e);
+    item_t it;
+    it = '0;
+    it.kind = ITEM_VERDICT;
+    it.beat = e.closed_beat;
+    it.code = 4'(e.verdict);
+    return it;
+  endfunction
+
+  // every run of record items from base on ends at a coincidence or a time mark
+  task automatic check_records_placed(int unsigned base, string what);
+    int unsigned i;
+    i = base;
+    while (i < observed.size()) begin
+      if (observed[i].kind == ITEM_RWAVE || observed[i].kind == ITEM_VERDICT) begin
+        while (i < observed.size() && (observed[i].kind == ITEM_RWAVE ||
+                                       observed[i].kind == ITEM_VERDICT ||
+                                       observed[i].kind == ITEM_EPOCH)) begin
+          i++;
+        end
+        check(i < observed.size() && (is_coinc(observed[i]) || observed[i].kind == ITEM_TIME_MARK),
+              $sformatf(
+              "%s: record placed before item %0d of kind %0d",
+              what,
+              i - base,
+              i < observed.size() ? observed[i].kind : 0
+              ));
+      end
+      i++;
+    end
+  endtask
 
   task automatic check_counters();
     for (int c = 0; c < BEAT_COUNTS; c++) begin
@@ -451,13 +533,14 @@ module tb_pcp_gate_tagger #(
           "record count %0d, model %0d", record_count, records_queued()));
   endtask
 
+  // gate count and expected rr are random unless given
   function automatic beat_event_t rwave_event(time_t x, bit close, verdict_e verdict,
-                                              bit commit_flag = 0);
+                                              bit commit_flag = 0, int unsigned gates = 0,
+                                              int unsigned nominal = 0);
     beat_event_t e;
-    int unsigned gates, nominal;
     e = '0;
-    gates = $urandom_range(1, 32);
-    nominal = $urandom_range(4096, 9000);
+    if (gates == 0) gates = $urandom_range(1, 32);
+    if (nominal == 0) nominal = $urandom_range(4096, 9000);
     beat_num++;
     gate_nominal[beat_num] = nominal;
     e.kind = BEAT_EVENT_RWAVE;
@@ -563,6 +646,7 @@ module tb_pcp_gate_tagger #(
     time_t t, x;
     int unsigned base;
     int place;
+    item_t want[$];
     tb_rst_n = 1'b1;
     in_valid = '0;
     in_items[0] = '0;
@@ -782,6 +866,336 @@ module tb_pcp_gate_tagger #(
         send();
         drain();
         check_counters();
+        random_beats(N_BEATS / 3);
+      end
+      7: begin
+        time_t starts[12];
+        beat_event_t records[12];
+        item_t rejoin[2];
+        item_t prompt;
+        item_t next;
+        int unsigned first_gates;
+        int unsigned gate;
+        logic [31:0] nobeat;
+        logic [31:0] dropped;
+        logic [31:0] accepted[MAX_GATES];
+        // twelve beats 4,200 coarse units apart reach the tagger while the
+        // merge waits on a live sector, and only recovery markers keyed after
+        // the newest start pass, one after the seventh record and one after the
+        // twelfth; seven records fit the queue and the other five are dropped
+        first_gates = 32;
+        x = cursor + time_t'(100 * COARSE);
+        for (int i = 0; i < 12; i++) begin
+          starts[i] = x + time_t'(i * 4200 * COARSE);
+        end
+        drain();
+        nobeat = counts[BEAT_COUNT_NOBEAT_PROMPTS];
+        dropped = counts[BEAT_COUNT_RWAVE_DROPPED];
+        base = observed.size();
+        for (int i = 0; i < 12; i++) begin
+          if (i == 0) begin
+            records[i] = rwave_event(starts[i], 0, VERDICT_ACCEPTED, 0, first_gates, 4096);
+          end else begin
+            records[i] = rwave_event(starts[i], 1, VERDICT_ACCEPTED);
+          end
+          push_event(records[i]);
+          if (i == 6 || i == 11) begin
+            rejoin[i/11] = token(ITEM_RECOVER, starts[i] + time_t'(30 * COARSE));
+            pending_items.push_back(rejoin[i/11]);
+            send();
+          end
+        end
+        drain();
+        check(record_count == 4'd7, $sformatf("%0d records held, expected 7", record_count));
+        check(counts[BEAT_COUNT_RWAVE_DROPPED] == dropped + 5, $sformatf(
+              "%0d records dropped, expected 5", counts[BEAT_COUNT_RWAVE_DROPPED] - dropped));
+
+        // a prompt in beat 1, then a coincidence at X_2 that passes beat 1's verdict
+        foreach (accepted[g]) accepted[g] = gate_counts[g][GATE_COUNT_ACC_PROMPTS];
+        gate   = (334 * first_gates) / 4096;
+        prompt = coinc(starts[0] + time_t'(334 * COARSE), 0);
+        next   = coinc(starts[1], 1);
+        pending_items.push_back(prompt);
+        pending_items.push_back(next);
+        cursor = next.stamp;
+        send();
+        drain();
+        want = {
+          rejoin[0],
+          rejoin[1],
+          rwave_item(records[0]),
+          with_beat(prompt, 1),
+          rwave_item(records[1]),
+          verdict_item(records[1]),
+          with_beat(next, 2)
+        };
+        check_sequence(base, want, "records behind recovery markers");
+        place = find_coinc(base, prompt);
+        check(place >= 0 && observed[place].beat == 1 && observed[place].gate == 6'(gate),
+              $sformatf(
+              "prompt in beat %0d gate %0d, expected beat 1 gate %0d",
+              place >= 0 ? observed[place].beat : 0,
+              place >= 0 ? observed[place].gate : 0,
+              gate
+              ));
+        check(counts[BEAT_COUNT_NOBEAT_PROMPTS] == nobeat, "prompt counted without a beat");
+        foreach (accepted[g]) begin
+          check(gate_counts[g][GATE_COUNT_ACC_PROMPTS] == accepted[g] + (g == gate), $sformatf(
+                "gate %0d: %0d accepted prompts, expected %0d",
+                g,
+                gate_counts[g][GATE_COUNT_ACC_PROMPTS],
+                accepted[g] + (g == gate)
+                ));
+        end
+
+        // the held records come out at their own coincidences, and the drops
+        // are reported after the next mark
+        traffic_to(starts[6] + time_t'(1000 * COARSE));
+        drain();
+        check_records_placed(base, "records behind recovery markers");
+        check_counters();
+        random_beats(N_BEATS / 3);
+      end
+      8: begin
+        beat_event_t record;
+        item_t stale;
+        item_t loss;
+        item_t rejoin;
+        item_t early;
+        item_t onset;
+        logic [31:0] late;
+        push_event(rwave_event(cursor + time_t'(100 * COARSE), 0, VERDICT_ACCEPTED));
+        beat_open = 1;
+        traffic_to(cursor + time_t'(1000 * COARSE));
+        late = counts[BEAT_COUNT_LATE_RWAVE];
+
+        // a stale marker and a loss report keyed after X move no record
+        x = cursor + time_t'(200 * COARSE);
+        record = rwave_event(x, 1, VERDICT_ACCEPTED);
+        push_event(record);
+        base = observed.size();
+        stale = token(ITEM_STALE, x + time_t'(50 * COARSE));
+        loss = token(ITEM_LOSS, x + time_t'(60 * COARSE));
+        early = coinc(x - time_t'(5 * COARSE), 0);
+        onset = coinc(x + time_t'(5 * COARSE), 1);
+        pending_items = {stale, loss, early, onset};
+        cursor = onset.stamp;
+        send();
+        drain();
+        want = {
+          stale,
+          loss,
+          with_beat(early, 1),
+          rwave_item(record),
+          verdict_item(record),
+          with_beat(onset, 2)
+        };
+        check_sequence(base, want, "stale marker and loss report");
+
+        // an r-wave that arrives after a recovery marker keyed after its start
+        // is not late, and waits for a coincidence keyed at its start
+        traffic_to(cursor + time_t'(500 * COARSE));
+        x = cursor + time_t'(100 * COARSE);
+        rejoin = token(ITEM_RECOVER, x + time_t'(300 * COARSE));
+        pending_items.push_back(rejoin);
+        send();
+        drain();
+        base   = observed.size();
+        record = rwave_event(x, 1, VERDICT_REJECTED);
+        push_event(record);
+        check(record_count == 4'd1, "r-wave after a recovery marker not held");
+        early = coinc(x - time_t'(2 * COARSE), 1);
+        onset = coinc(x, 0);
+        pending_items = {early, onset};
+        cursor = x;
+        send();
+        drain();
+        want = {with_beat(early, 2), rwave_item(record), verdict_item(record), with_beat(onset, 3)};
+        check_sequence(base, want, "r-wave after a recovery marker");
+        check(counts[BEAT_COUNT_LATE_RWAVE] == late, "r-wave after a recovery marker counted late");
+
+        // the same for a missed close after a stale marker and a loss report
+        traffic_to(cursor + time_t'(500 * COARSE));
+        x = cursor + time_t'(100 * COARSE);
+        stale = token(ITEM_STALE, x + time_t'(200 * COARSE));
+        loss = token(ITEM_LOSS, x + time_t'(250 * COARSE));
+        pending_items = {stale, loss};
+        send();
+        drain();
+        base   = observed.size();
+        record = missed_event(x);
+        push_event(record);
+        beat_open = 0;
+        early = coinc(x - time_t'(1 * COARSE), 0);
+        onset = coinc(x, 1);
+        pending_items = {early, onset};
+        cursor = x;
+        send();
+        drain();
+        want = {with_beat(early, 3), verdict_item(record), with_beat(onset, 0)};
+        check_sequence(base, want, "missed close after a stale marker");
+        check(counts[BEAT_COUNT_LATE_RWAVE] == late, "LATE_RWAVE changed");
+        random_beats(N_BEATS / 3);
+      end
+      9: begin
+        beat_event_t record;
+        item_t mark;
+        item_t old_key;
+        item_t bound_key;
+        item_t start_key;
+        item_t last_key;
+        push_event(rwave_event(cursor + time_t'(100 * COARSE), 0, VERDICT_ACCEPTED));
+        beat_open = 1;
+
+        // X just after the bound of a flagged mark: the record follows the mark,
+        // and a new-epoch coincidence keyed at the bound keeps beat 1
+        t = time_t'(MARK);
+        traffic_to(t - time_t'(100 * COARSE));
+        x = t - FLAGGED_SPAN + 1;
+        record = rwave_event(x, 1, VERDICT_ACCEPTED);
+        push_event(record);
+        base = observed.size();
+        old_key = coinc(t - time_t'(3000), 0);
+        mark = token(ITEM_TIME_MARK, t, 1);
+        bound_key = coinc(t - FLAGGED_SPAN, 1, 1);
+        start_key = coinc(x, 0, 1);
+        last_key = coinc(t + time_t'(3 * COARSE), 1, 1);
+        pending_items = {old_key, mark, bound_key, start_key, last_key};
+        cursor = last_key.stamp;
+        send();
+        drain();
+        want = {
+          with_beat(old_key, 1),
+          mark,
+          epoch_item(1),
+          with_beat(bound_key, 1),
+          rwave_item(record),
+          verdict_item(record),
+          with_beat(start_key, 2),
+          with_beat(last_key, 2)
+        };
+        check_sequence(base, want, "start after the bound of a flagged mark");
+
+        // X before the bound: the flagged mark itself places the record
+        t = time_t'(2 * MARK);
+        traffic_to(t - time_t'(100 * COARSE));
+        x = t - FLAGGED_SPAN - 1;
+        record = rwave_event(x, 1, VERDICT_REJECTED);
+        push_event(record);
+        base = observed.size();
+        old_key = coinc(t - time_t'(3000), 1);
+        mark = token(ITEM_TIME_MARK, t, 1);
+        bound_key = coinc(t - FLAGGED_SPAN, 0, 1);
+        last_key = coinc(t + time_t'(3 * COARSE), 1, 1);
+        pending_items = {old_key, mark, bound_key, last_key};
+        cursor = last_key.stamp;
+        send();
+        drain();
+        want = {
+          with_beat(old_key, 2),
+          rwave_item(record),
+          verdict_item(record),
+          mark,
+          epoch_item(1),
+          with_beat(bound_key, 3),
+          with_beat(last_key, 3)
+        };
+        check_sequence(base, want, "start before the bound of a flagged mark");
+
+        // X at the bound: the bound is not after X, so the record follows the
+        // mark and goes ahead of the coincidence keyed at the bound
+        t = time_t'(3 * MARK);
+        traffic_to(t - time_t'(100 * COARSE));
+        x = t - FLAGGED_SPAN;
+        record = rwave_event(x, 1, VERDICT_ACCEPTED);
+        push_event(record);
+        base = observed.size();
+        old_key = coinc(t - time_t'(3000), 0);
+        mark = token(ITEM_TIME_MARK, t, 1);
+        bound_key = coinc(t - FLAGGED_SPAN, 1, 1);
+        last_key = coinc(t + time_t'(3 * COARSE), 0, 1);
+        pending_items = {old_key, mark, bound_key, last_key};
+        cursor = last_key.stamp;
+        send();
+        drain();
+        want = {
+          with_beat(old_key, 3),
+          mark,
+          epoch_item(1),
+          rwave_item(record),
+          verdict_item(record),
+          with_beat(bound_key, 4),
+          with_beat(last_key, 4)
+        };
+        check_sequence(base, want, "start at the bound of a flagged mark");
+
+        // a plain mark is its own bound
+        t = time_t'(4 * MARK);
+        traffic_to(t - time_t'(100 * COARSE));
+        x = t - 1;
+        record = rwave_event(x, 1, VERDICT_ACCEPTED);
+        push_event(record);
+        base = observed.size();
+        old_key = coinc(t - time_t'(3000), 1);
+        mark = token(ITEM_TIME_MARK, t, 0);
+        last_key = coinc(t, 0);
+        pending_items = {old_key, mark, last_key};
+        cursor = last_key.stamp;
+        send();
+        drain();
+        want = {
+          with_beat(old_key, 4),
+          rwave_item(record),
+          verdict_item(record),
+          mark,
+          with_beat(last_key, 5)
+        };
+        check_sequence(base, want, "start before a plain mark");
+        random_beats(N_BEATS / 3);
+      end
+      10: begin
+        item_t mark;
+        item_t rejoin;
+        item_t stale;
+        item_t loss;
+        item_t first;
+        item_t second;
+        item_t last;
+        // no beat open: a commit applies at a flagged mark T, and a recovery
+        // marker keyed after T reaches the tagger first
+        t = time_t'(MARK);
+        traffic_to(t - time_t'(200 * COARSE));
+        push_event(commit_event(t));
+        base = observed.size();
+        first = coinc(t - time_t'(100 * COARSE), 0);
+        rejoin = token(ITEM_RECOVER, t + time_t'(50 * COARSE));
+        second = coinc(t - time_t'(10 * COARSE), 1);
+        mark = token(ITEM_TIME_MARK, t, 1);
+        loss = token(ITEM_LOSS, t);
+        last = coinc(t + time_t'(1 * COARSE), 0, 1);
+        pending_items = {first, rejoin, second, mark, loss, last};
+        cursor = last.stamp;
+        send();
+        drain();
+        want = {first, rejoin, second, mark, epoch_item(1), epoch_item(2), loss, last};
+        check_sequence(base, want, "commit at a flagged mark after a recovery marker");
+
+        // the same at a plain mark, after a stale and a recovery marker
+        t = time_t'(2 * MARK);
+        traffic_to(t - time_t'(200 * COARSE));
+        push_event(commit_event(t));
+        base = observed.size();
+        first = coinc(t - time_t'(100 * COARSE), 1);
+        stale = token(ITEM_STALE, t + time_t'(70 * COARSE));
+        rejoin = token(ITEM_RECOVER, t + time_t'(80 * COARSE));
+        mark = token(ITEM_TIME_MARK, t, 0);
+        last = coinc(t + time_t'(2 * COARSE), 0);
+        pending_items = {first, stale, rejoin, mark, last};
+        cursor = last.stamp;
+        send();
+        drain();
+        want = {first, stale, rejoin, mark, epoch_item(2), last};
+        check_sequence(base, want, "commit at a plain mark after markers");
         random_beats(N_BEATS / 3);
       end
       default: begin

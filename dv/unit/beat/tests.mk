@@ -171,6 +171,40 @@ beat_records_ahead_SEED := 1
 beat_records_ahead_ARGS := -G SCENARIO=6
 beat_records_ahead_RANDINIT :=
 
+# twelve records while only recovery markers keyed after them pass, then a
+# prompt in beat 1
+TESTS += beat_records_rejoins
+beat_records_rejoins_FILES := $(UB)/tagger.f
+beat_records_rejoins_TOP := tb_pcp_gate_tagger
+beat_records_rejoins_SEED := 1
+beat_records_rejoins_ARGS := -G SCENARIO=7
+beat_records_rejoins_RANDINIT :=
+
+# stale markers, recovery markers and loss reports keyed after a start
+TESTS += beat_marker_tokens
+beat_marker_tokens_FILES := $(UB)/tagger.f
+beat_marker_tokens_TOP := tb_pcp_gate_tagger
+beat_marker_tokens_SEED := 1
+beat_marker_tokens_ARGS := -G SCENARIO=8
+beat_marker_tokens_RANDINIT :=
+
+# starts around the bound of a flagged mark, and before a plain mark
+TESTS += beat_flagged_bound
+beat_flagged_bound_FILES := $(UB)/tagger.f
+beat_flagged_bound_TOP := tb_pcp_gate_tagger
+beat_flagged_bound_SEED := 1
+beat_flagged_bound_ARGS := -G SCENARIO=9
+beat_flagged_bound_RANDINIT :=
+
+# a commit with no beat open applies at its mark after a recovery marker keyed
+# after that mark
+TESTS += beat_mark_commit_recover
+beat_mark_commit_recover_FILES := $(UB)/tagger.f
+beat_mark_commit_recover_TOP := tb_pcp_gate_tagger
+beat_mark_commit_recover_SEED := 1
+beat_mark_commit_recover_ARGS := -G SCENARIO=10
+beat_mark_commit_recover_RANDINIT :=
+
 # list-mode formatter
 TESTS += fmt_words
 fmt_words_FILES := $(UB)/fmt.f
