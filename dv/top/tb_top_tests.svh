@@ -2543,3 +2543,6 @@ end
 
 // tests of stream order: stale markers and beat records placed ahead of coincidences
 `include "tb_top_stream_tests.svh"
+
+// tests of beat records and R-wave class markers around flagged marks and rejoins
+`include "tb_top_mark_tests.svh"

@@ -376,3 +376,23 @@ top_reset_one_clock_full_FILES := $(TOP_DV)/tb_top.f
 top_reset_one_clock_full_TOP := tb_top
 top_reset_one_clock_full_SEED := 1
 top_reset_one_clock_full_ARGS := +test=top_reset_one_clock_full $(TOP_FULL) +max_cycles=100000
+
+# beat records next to a flagged time mark, an R-wave class commit at a mark while a
+# RECOVER word leaves first, and an R-wave in time behind a RECOVER word
+TESTS += top_flagged_bound
+top_flagged_bound_FILES := $(TOP_DV)/tb_top.f
+top_flagged_bound_TOP := tb_top
+top_flagged_bound_SEED := 1
+top_flagged_bound_ARGS := +test=top_flagged_bound $(TOP_SMALL) +max_cycles=200000 +beat_counters
+
+TESTS += top_mark_commit_recover
+top_mark_commit_recover_FILES := $(TOP_DV)/tb_top.f
+top_mark_commit_recover_TOP := tb_top
+top_mark_commit_recover_SEED := 1
+top_mark_commit_recover_ARGS := +test=top_mark_commit_recover $(TOP_SMALL) +max_cycles=200000
+
+TESTS += top_recover_late_flag
+top_recover_late_flag_FILES := $(TOP_DV)/tb_top.f
+top_recover_late_flag_TOP := tb_top
+top_recover_late_flag_SEED := 1
+top_recover_late_flag_ARGS := +test=top_recover_late_flag $(TOP_SMALL) +max_cycles=200000 +beat_counters
