@@ -417,12 +417,13 @@ Stream order
 ------------
 
 Stale and recovery markers must leave the merge in the order in which they
-were placed, and a coincidence behind beat records placed ahead of it must
+were placed, beat records must move only ahead of coincidences keyed at or
+after their start and of time marks bound after it, and a coincidence must
 keep the beat whose interval holds its key (``doc/interface.rst``, Merge and
 Stream placement of beat records). The positions of STALE and RECOVER words
 depend on clock timing, so the model takes the place of each from the
 list-mode, as the number of coincidences, time marks and time-mark epoch
-words written before it, and places beat records ahead of it by key. Both
+words written before it, and moves no beat record by it. Both
 checks run on the list-mode and the counters, with the list-mode equal to the
 model word for word.
 
@@ -450,16 +451,54 @@ model word for word.
        first R-wave starts beat 1 at X_1 and a GATE_DELAY commit of 100
        applied by the next R-wave starts beat 2 at X_1 too. A pair keyed
        before X_1 is merged behind the RECOVER token of sector 0, whose
-       rejoin time lies past X_1 because of a watermark on sector 1, so both
-       records go ahead of it, and it must get gate 63 and beat 0. In a
-       second part a pair inside beat 3 is merged behind a RECOVER token past
-       the starts of beats 4 and 5 and must keep beat 3 and its gate. The
-       test checks in the list-mode that the records, the RECOVER word and
-       the pair come in that order, that the model gives these tags, and
-       reads NOBEAT_PROMPTS and the gate counters against the model.
+       rejoin time lies past X_1 because of a watermark on sector 1, and it
+       must get gate 63 and beat 0. In a second part a pair inside beat 3 is
+       merged behind a RECOVER token past the starts of beats 4 and 5 and
+       must keep beat 3 and its gate. The test checks in the list-mode that
+       the RECOVER word comes first, then the pair and the records of part 1,
+       and in part 2 the records of beat 3 before the pair and those of beats
+       4 and 5 after it. It checks the tags against the model and reads
+       NOBEAT_PROMPTS and the gate counters against the model.
    * - top_records_ahead_three
-     - The same with three R-waves starting their beats at X_1, so three
-       records go ahead of the first pair.
+     - The same with three R-waves starting their beats at X_1.
+   * - top_records_rejoins
+     - Sector 1 holds the frontier with one watermark while twelve R-waves
+       start beats 4,200 and then 600 coarse units apart, and sector 0
+       rejoins after the seventh and after the twelfth, each RECOVER word
+       keyed past every start so far. A pair keyed 334 coarse units after
+       X_1 leaves the merge last. It must get beat 1 and gate
+       ``floor(334 * 16 / 4096)``, and count as an accepted prompt of that
+       gate with NOBEAT_PROMPTS unchanged. No record may come between the
+       RECOVER words and the pair, and the five records that find the queue
+       full must be counted as RWAVE_DROPPED.
+   * - top_records_rejoin_late
+     - One rejoin while a live sector's watermark leads the frontier, so its
+       RECOVER word is keyed after every queued start. The R-waves that reach
+       the tagger after it must carry no late flag and leave LATE_RWAVE at 0,
+       and a coincidence keyed in an early beat keeps that beat.
+   * - top_flagged_bound
+     - Two time-mark commits with calibration offsets of -2048 on the
+       crystals of the new-epoch prompts. At T1 a beat that starts before
+       ``T1 - 2048`` must come before the flagged mark. At T2 a prompt keyed
+       ``T2 - 2008`` and a beat that starts at ``T2 - 827`` must both follow
+       the flagged mark and its epoch words, the prompt first, in the beat
+       before.
+   * - top_mark_commit_recover
+     - An R-wave class commit with no beat open applies at a mark while the
+       frontier is held below it, and sector 0 rejoins at a rejoin time after
+       the mark. The RECOVER word leaves first, and the R-wave class EPOCH
+       and EPOCH_COUNTS words must still follow the mark.
+   * - top_recover_late_flag
+     - A beat starts before the rejoin time of a RECOVER word that has
+       already left the merge, and no coincidence keyed at or after the start
+       and no mark after it has passed. The RWAVE word must carry no late
+       flag, LATE_RWAVE must stay at 0, and the word must follow a prompt
+       keyed before the start.
+
+Each of the five new tests and the two changed ones failed on the design
+before the change that placed records only by coincidence keys and mark
+bounds. On that design the pair of top_records_rejoins was written with gate
+63 and beat 0 and the assertion ``a_region_kept`` fired.
 
 DMA writer and short resets
 ---------------------------
