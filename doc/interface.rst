@@ -986,15 +986,17 @@ coincidence unit) have an opener with raw timestamp at or after M and a
 calibration offset of at least -2048, so they are keyed at or after
 ``M - 2048``. Stale and recovery markers and loss reports never move a record.
 A recovery marker's rejoin time can lie far after coincidences that follow
-it, and a stale marker or a loss report can be followed by the new-epoch
-coincidences of a flagged mark keyed before it. Records therefore wait in the
+it, and a stale marker or a loss report can be followed by new-epoch
+coincidences of a flagged mark keyed before the marker's frontier or the
+mark's time. Records therefore wait in the
 tagger's queue while the merge output waits on a live sector.
 
 Within an epoch, coincidences follow the merge order of their anchors, so
 their keys never decrease, and every time mark comes after the coincidences
 keyed before it. Every coincidence that follows a record placed by this rule
 is therefore keyed at or after the record's start. The one exception is next
-to a flagged time mark M. Old-epoch coincidences that precede the mark are
+to a flagged time mark M, where the two epochs meet. Old-epoch coincidences
+that precede the mark are
 keyed up to ``D + W + 2047`` LSBs after M, with the D and W of the old epoch
 (their singles are raw before M, except in a sector that set LATE_COMMIT). They
 can place records that start after ``M - 2048`` ahead of the new-epoch
@@ -1025,8 +1027,8 @@ lead-off close that found no room.
 When a time-mark commit, a time mark and an R-wave fall on the same event time,
 the list-mode order is: time mark, its epoch marker, R-wave, verdict, R-wave
 class epoch marker. An old-epoch coincidence keyed at or after that time that
-precedes the mark takes the R-wave, verdict and epoch marker ahead of itself
-and of the mark.
+precedes the mark places the R-wave, verdict and R-wave class epoch marker
+ahead of itself, and so ahead of the mark.
 
 List-mode
 ---------
@@ -1085,8 +1087,9 @@ words that the formatter produced in the epoch that the marker closes,
 including words that the DMA writer later dropped.
 
 The positions of STALE, RECOVER and LOSS words and of NULL fill depend on
-clock timing. So do the counts of an R-wave class EPOCH_COUNTS word whose
-record reaches the gate tagger late (see Stream placement of beat records).
+clock timing. So does whether a beat record finds the gate tagger's queue
+full, and so do the counts of an R-wave class EPOCH_COUNTS word whose record
+reaches the tagger late (see Stream placement of beat records).
 Every other word, and its position relative to the other words of that kind,
 follows from the inputs by the rules of this document.
 

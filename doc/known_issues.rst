@@ -110,15 +110,17 @@ Weaknesses
      - Old-epoch coincidences ahead of a flagged mark M can place records
        that start after ``M - 2048`` ahead of the new-epoch coincidences that
        follow the mark. The tagger keeps 9 regions, so such a coincidence
-       gets its beat while at most eight regions start between ``M - 2048``
-       and the old-epoch keys, which reach ``M + D + W + 2047``. Beats of one
-       GATE_DELAY start at least one coarse unit apart, so by a reading of the
-       specification this span holds at most four region starts unless
-       R-wave class commits lower GATE_DELAY on several consecutive beats. A
-       sector that set LATE_COMMIT can give old-epoch keys past the span, so
-       more starts can then fall in it. Past eight the coincidence gets the
-       no-beat code and the assertion ``a_region_kept`` of
-       ``pcp_gate_tagger`` fires. No test reaches either case.
+       gets its beat as the Gates rule gives only while at most eight regions
+       start between ``M - 2048`` and the old-epoch keys, which reach
+       ``M + D + W + 2047``. That span is less than two coarse units long.
+       Beats of one GATE_DELAY start at least one coarse unit apart, so at
+       most two beats start in it and at most three closes fall in it, and
+       more starts take R-wave class commits that lower GATE_DELAY on
+       consecutive beats. A sector that set LATE_COMMIT can give old-epoch
+       keys past the span, so more starts can then fall in it. With more
+       than eight region starts in the span the coincidence gets the no-beat
+       code and the assertion ``a_region_kept`` of ``pcp_gate_tagger``
+       fires. No test has more than eight.
    * - Progress proof of the merge
      - ``make formal-progress`` (part of ``make formal``) proves the progress
        bound of 16 clocks at 4 sectors on stamps cut to 8 bits, and its
@@ -351,10 +353,9 @@ Weaknesses
        RECOVER of its sector, which must follow the rejoin. Frontiers never
        move backward and a rejoin time is never before an earlier frontier,
        but neither value is predicted. top_stale_order also checks that every
-       coincidence after a STALE word is keyed after its frontier. To place
-       beat records ahead of a marker by key, the model takes the place of
-       each STALE and RECOVER word from the list-mode, so a marker in the
-       wrong place is caught only by these rules. A loss report must follow a time mark,
+       coincidence after a STALE word is keyed after its frontier. The model
+       takes the place of each STALE and RECOVER word from the list-mode, so
+       a marker in the wrong place is caught only by these rules. A loss report must follow a time mark,
        once per cause and sector before the next mark, with a nonzero count
        that never takes the running total past the drops that the model made
        before the word was written. Words between a mark and its loss reports

@@ -888,7 +888,7 @@ queue, so the order stage only compares. The largest coincidence key and the
 largest mark bound that have passed decide whether a record arrives late. A
 commit that applies at a mark compares with the largest mark time instead,
 so that it always follows its own mark. Stale and recovery markers and loss
-reports take no part in either.
+reports neither move a record nor make one late.
 
 Each record opens a region, the keys from its start up to the start of the
 next record. An R-wave opens a beat, and a missed or lead-off close opens a gap

@@ -423,7 +423,7 @@ keep the beat whose interval holds its key (``doc/interface.rst``, Merge and
 Stream placement of beat records). The positions of STALE and RECOVER words
 depend on clock timing, so the model takes the place of each from the
 list-mode, as the number of coincidences, time marks and time-mark epoch
-words written before it, and moves no beat record by it. Both
+words written before it, and moves no beat record by it. These
 checks run on the list-mode and the counters, with the list-mode equal to the
 model word for word.
 
@@ -450,22 +450,22 @@ model word for word.
      - TIME_STEP 0xFFFFFFFF and the trigger source. With sector 0 stale, the
        first R-wave starts beat 1 at X_1 and a GATE_DELAY commit of 100
        applied by the next R-wave starts beat 2 at X_1 too. A pair keyed
-       before X_1 is merged behind the RECOVER token of sector 0, whose
+       before X_1 is merged behind the recovery marker of sector 0, whose
        rejoin time lies past X_1 because of a watermark on sector 1, and it
        must get gate 63 and beat 0. In a second part a pair inside beat 3 is
-       merged behind a RECOVER token past the starts of beats 4 and 5 and
-       must keep beat 3 and its gate. The test checks in the list-mode that
-       the RECOVER word comes first, then the pair and the records of part 1,
-       and in part 2 the records of beat 3 before the pair and those of beats
-       4 and 5 after it. It checks the tags against the model and reads
-       NOBEAT_PROMPTS and the gate counters against the model.
+       merged behind a recovery marker whose rejoin time lies past the starts
+       of beats 4 and 5 and must keep beat 3 and its gate. The test checks in
+       the list-mode that the RECOVER word comes first, then the pair and the
+       records of part 1, and in part 2 the records of beat 3 before the pair
+       and those of beats 4 and 5 after it. It checks the tags against the
+       model and reads NOBEAT_PROMPTS and the gate counters against the model.
    * - top_records_ahead_three
      - The same with three R-waves starting their beats at X_1.
    * - top_records_rejoins
      - Sector 1 holds the frontier with one watermark while twelve R-waves
-       start beats 4,200 and then 600 coarse units apart, and sector 0
-       rejoins after the seventh and after the twelfth, each RECOVER word
-       keyed past every start so far. A pair keyed 334 coarse units after
+       start beats, the first two 4,200 coarse units apart and the rest 600,
+       and sector 0 rejoins after the seventh and after the twelfth, each
+       with a rejoin time after every start so far. A pair keyed 334 coarse units after
        X_1 leaves the merge last. It must get beat 1 and gate
        ``floor(334 * 16 / 4096)``, and count as an accepted prompt of that
        gate with NOBEAT_PROMPTS unchanged. No record may come between the
@@ -473,7 +473,7 @@ model word for word.
        full must be counted as RWAVE_DROPPED.
    * - top_records_rejoin_late
      - One rejoin while a live sector's watermark leads the frontier, so its
-       RECOVER word is keyed after every queued start. The R-waves that reach
+       rejoin time is after every queued start. The R-waves that reach
        the tagger after it must carry no late flag and leave LATE_RWAVE at 0,
        and a coincidence keyed in an early beat keeps that beat.
    * - top_flagged_bound
@@ -495,10 +495,9 @@ model word for word.
        flag, LATE_RWAVE must stay at 0, and the word must follow a prompt
        keyed before the start.
 
-Each of the five new tests and the two changed ones failed on the design
-before the change that placed records only by coincidence keys and mark
-bounds. On that design the pair of top_records_rejoins was written with gate
-63 and beat 0 and the assertion ``a_region_kept`` fired.
+The five new tests and the two changed ones each failed on the design in
+which markers moved beat records, where the pair of top_records_rejoins was
+written with gate 63 and beat 0 and the assertion ``a_region_kept`` fired.
 
 DMA writer and short resets
 ---------------------------
@@ -552,8 +551,12 @@ lie in the last 16 bytes before a boundary that a marker starts at.
 The same cases are driven at the units, where the failing clock is easier to
 see: dma_marker_lost, dma_marker_split, dma_fill_undefined and dma_reset_short
 in the DMA writer's testbench, merge_marker_order and merge_reset_short in the
-merge's, beat_records_ahead in the gate tagger's (with a queue of 8 records
-placed ahead of a RECOVER token and two ahead of a flagged mark), and
+merge's, beat_records_ahead in the gate tagger's (records placed ahead of a
+flagged mark by old-epoch coincidences, with new-epoch coincidences keyed
+before their starts behind it), beat_records_rejoins, beat_marker_tokens,
+beat_flagged_bound and beat_mark_commit_recover in the same testbench (the
+cases of top_records_rejoins, top_recover_late_flag, top_flagged_bound and
+top_mark_commit_recover, with stale markers and loss reports too), and
 ecg_line_race, ecg_line_stop and ecg_reset_short in the ECG front end's, which
 check the start of every DATA frame against the frame start rule while fit
 lines arrive, a stop while an index waits, and a reset of one clock. Each of
