@@ -112,6 +112,7 @@ package pcp_model_pkg;
     logic [23:0] gate_delay;
     logic [1:0]  verdict;
     logic        closed;
+    logic        dropped;
   } model_beat_span_t;
 
   typedef struct packed {
@@ -1552,6 +1553,7 @@ package pcp_model_pkg;
       beat = 0;
       span_index = -1;
       for (int i = spans.size() - 1; i >= 0; i--) begin
+        if (spans[i].dropped) continue;
         if (key >= spans[i].start) begin
           if (key < spans[i].stop) begin
             longint d;
@@ -1618,40 +1620,63 @@ package pcp_model_pkg;
 
     int records_waiting;
     int records_dropped;
-    longint dropped_from[$];
-    longint dropped_until[$];
+    // span whose verdict takes the gate counts of each span, -1 for none
+    int span_tally[];
 
-    // A dropped record takes its words and counts with it, and the verdict that it carries
-    // never reaches the gate totals. A coincidence keyed from its start to the next record
-    // kept has no beat that the specification fixes.
+    // A dropped R-wave record opens no region and its own verdict never reaches the totals.
+    // The region before it runs on to the next record placed, and its counts go to the
+    // totals with the verdict that record carries, which closes a later beat.
     function void drop_records();
       model_record_t kept[$];
+      bit in_run;
+      int region;
       records_dropped = 0;
-      dropped_from.delete();
-      dropped_until.delete();
+      span_tally = new[spans.size()];
+      foreach (span_tally[i]) span_tally[i] = i;
+      in_run = 0;
+      region = -1;
       foreach (records[r]) begin
         longint beat;
         beat = longint'(records[r].word0[58:48]);
+
+        // the next record placed ends the run
         if (records[r].word0[63:60] != WORD_RWAVE || !dropped_rwave.exists(beat)) begin
-          if (dropped_until.size() > 0 && dropped_until[dropped_until.size()-1] == NEVER)
-            dropped_until[dropped_until.size()-1] = records[r].key;
+          if (in_run && region >= 0) begin
+            logic [63:0] verdict_word;
+            spans[region].stop = records[r].key;
+            verdict_word = records[r].has_word1 ? records[r].word1 : records[r].word0;
+            if (records[r].has_word1 || records[r].word0[63:60] == WORD_VERDICT)
+              span_tally[region] = int'(verdict_word[31:0]) - 1;
+            else begin
+              span_tally[region] = -1;
+              note($sformatf("record keyed %0d after dropped records carries no verdict",
+                             records[r].key));
+            end
+          end
+          in_run = 0;
           kept.push_back(records[r]);
           continue;
         end
+
+        // a dropped record and its counts
         if (records[r].commit) note($sformatf("record of beat %0d carries a commit", beat));
         records_dropped++;
         beat_count[BEAT_COUNT_BEATS]--;
         if (records[r].has_word1) begin
-          int closed_beat;
-          closed_beat = int'(records[r].word1[31:0]);
           if (records[r].word1[59:58] == VERDICT_ACCEPTED) beat_count[BEAT_COUNT_ACCEPTED]--;
           else beat_count[BEAT_COUNT_REJECTED]--;
-          if (closed_beat >= 1 && closed_beat <= spans.size()) spans[closed_beat-1].closed = 0;
         end
-        if (dropped_until.size() == 0 || dropped_until[dropped_until.size()-1] != NEVER) begin
-          dropped_from.push_back(records[r].key);
-          dropped_until.push_back(NEVER);
+        if (!in_run) begin
+          in_run = 1;
+          region = records[r].has_word1 ? int'(records[r].word1[31:0]) - 1 : -1;
         end
+        if (beat >= 1 && beat <= spans.size()) spans[beat-1].dropped = 1;
+      end
+
+      // no record placed after the last run
+      if (in_run && region >= 0) begin
+        spans[region].stop = NEVER;
+        span_tally[region] = -1;
       end
       if (records_dropped != dropped_rwave.size())
         note($sformatf(
@@ -1696,13 +1721,6 @@ package pcp_model_pkg;
           logic [10:0] beat;
           int span_index;
           gate_of(longint'(item.key), gate, beat, span_index);
-          foreach (dropped_from[j])
-          if (longint'(item.key) >= dropped_from[j] && longint'(item.key) < dropped_until[j])
-            note($sformatf(
-                 "coincidence keyed %0d after the start %0d of a dropped record",
-                 item.key,
-                 dropped_from[j]
-                 ));
           item.word = {
             (item.kind == ITEM_P) ? WORD_PROMPT : WORD_DELAYED,
             item.crystal_a,
@@ -1748,9 +1766,9 @@ package pcp_model_pkg;
       end else if (gate == GATE_OVERTIME) begin
         if (prompt) beat_count[BEAT_COUNT_OVERTIME_PROMPTS]++;
         else beat_count[BEAT_COUNT_OVERTIME_DELAYEDS]++;
-      end else if (spans[span_index].closed) begin
+      end else if (span_tally[span_index] >= 0 && spans[span_tally[span_index]].closed) begin
         bit accepted;
-        accepted = spans[span_index].verdict == VERDICT_ACCEPTED;
+        accepted = spans[span_tally[span_index]].verdict == VERDICT_ACCEPTED;
         if (accepted && prompt) gate_total[gate][GATE_COUNT_ACC_PROMPTS]++;
         if (accepted && !prompt) gate_total[gate][GATE_COUNT_ACC_DELAYEDS]++;
         if (!accepted && prompt) gate_total[gate][GATE_COUNT_REJ_PROMPTS]++;

@@ -536,6 +536,93 @@ module tb_model_selftest;
       expect_value("commit after a decided miss: commits applied", model.r_commits_applied, 3);
     end
 
+    // Dropped R-wave records: beats 1, 3 and 4 are dropped. Pair A in beat 1 has no region
+    // before it and gets 63. Beat 2 runs on to X_5, so C, D and E take beat 2 with gates
+    // from X_2 (d = 45,000, 85,000 and 110,000 units of gate width 25,000, E past 4 gates).
+    // The verdict of beat 2 went with record 3, so beat 2 counts with the rejected verdict
+    // of beat 4 that record 5 carries. F in beat 5 counts with its own accepted verdict,
+    // and G in beat 6 waits for one.
+    begin
+      longint t[6];
+      longint x[6];
+      longint keys[$];
+      logic [63:0] coincidences[$];
+      localparam longint UNIT = 65536;
+      model = new(4, 512);
+      model.add_apb_write(1, REG_BEAT_SOURCE, 1, 0);
+      model.add_apb_write(2, REG_GATE_DELAY, 1000, 0);
+      model.add_apb_write(3, REG_RR_LOW, 20000, 0);
+      model.add_apb_write(4, REG_RR_HIGH, 50000, 0);
+      model.add_apb_write(5, REG_REFRACTORY, 1000, 0);
+      model.add_apb_write(6, REG_GATE_COUNT, 4, 0);
+      model.add_apb_write(7, REG_RR_NOMINAL, 100000, 0);
+      model.add_apb_write(8, REG_COMMIT, 2, 0);
+      t[0] = 300_000_000;
+      t[1] = t[0] + 40000 * UNIT;
+      t[2] = t[1] + 40000 * UNIT;
+      t[3] = t[2] + 40000 * UNIT;
+      t[4] = t[3] + 60000 * UNIT;
+      t[5] = t[4] + 40000 * UNIT;
+      foreach (t[n]) begin
+        x[n] = t[n] + 1000 * UNIT;
+        model.add_ecg_rwave(1000 * (n + 1), t[n]);
+      end
+      keys = '{x[0] + 15000 * UNIT, x[1] + 5000 * UNIT, x[2] + 5000 * UNIT, x[3] + 5000 * UNIT,
+               x[3] + 30000 * UNIT, x[4] + 5000 * UNIT, x[5] + 5000 * UNIT};
+      foreach (keys[k]) begin
+        model.add_beat(0, 10 + 2 * k, single(10 + k, 1000, keys[k] - 100));
+        model.add_beat(2, 11 + 2 * k, single(20 + k, 1000, keys[k]));
+      end
+      idles(model, 4, 40, 30_000_000_000);
+      model.add_dropped_rwave(1);
+      model.add_dropped_rwave(3);
+      model.add_dropped_rwave(4);
+      model.end_edge = 7000;
+      model.run();
+      words = '{
+          rclass_epoch(1),
+          rwave(2, t[1]),
+          verdict(VERDICT_ACCEPTED, 40000, 1),
+          rwave(5, t[4]),
+          verdict(VERDICT_REJECTED, 60000, 4),
+          rwave(6, t[5]),
+          verdict(VERDICT_ACCEPTED, 40000, 5)
+      };
+      expect_beat_words("dropped records", model, words);
+      foreach (model.expected[i])
+        if (model.expected[i][63:60] == WORD_PROMPT) coincidences.push_back(model.expected[i]);
+      words = '{
+          coincidence(1, 10, 4116, 100, 63, 0),
+          coincidence(1, 11, 4117, 100, 0, 2),
+          coincidence(1, 12, 4118, 100, 1, 2),
+          coincidence(1, 13, 4119, 100, 3, 2),
+          coincidence(1, 14, 4120, 100, 62, 2),
+          coincidence(1, 15, 4121, 100, 0, 5),
+          coincidence(1, 16, 4122, 100, 0, 6)
+      };
+      checks++;
+      if (coincidences != words) begin
+        failures++;
+        foreach (coincidences[i]) $display("dropped records: prompt %0d is %s", i,
+                                           word_text(coincidences[i]));
+      end
+      expect_value("dropped records: RWAVE_DROPPED", model.records_dropped, 3);
+      expect_value("dropped records: BEATS", model.beat_count[BEAT_COUNT_BEATS], 3);
+      expect_value("dropped records: ACCEPTED", model.beat_count[BEAT_COUNT_ACCEPTED], 2);
+      expect_value("dropped records: REJECTED", model.beat_count[BEAT_COUNT_REJECTED], 1);
+      expect_value("dropped records: NOBEAT_PROMPTS", model.beat_count[BEAT_COUNT_NOBEAT_PROMPTS],
+                   1);
+      expect_value("dropped records: OVERTIME_PROMPTS",
+                   model.beat_count[BEAT_COUNT_OVERTIME_PROMPTS], 1);
+      for (int g = 0; g < 4; g++) begin
+        expect_value($sformatf("dropped records: accepted prompts of gate %0d", g),
+                     model.gate_total[g][GATE_COUNT_ACC_PROMPTS], g == 0);
+        expect_value($sformatf("dropped records: rejected prompts of gate %0d", g),
+                     model.gate_total[g][GATE_COUNT_REJ_PROMPTS], g != 2);
+      end
+      expect_value("dropped records: model notes", model.errors, 0);
+    end
+
     // refractory: a trigger 300 clocks after the last is inside RR_SETTLE, one 1,000
     // clocks after it (about 60 units) is inside REFRACTORY = 100, one 2,000 clocks after
     // it is taken
