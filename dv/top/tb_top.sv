@@ -212,6 +212,7 @@ module tb_top #(
   int dma_gaps;
   bit ring_full_gaps = 0;
   int hold_closed_expected;
+  int rwave_dropped_expected;
   int flush_timeout = 64;
   bit beat_counters = $test$plusargs("beat_counters");
   logic [31:0] ring_watermark = 0;
@@ -984,8 +985,11 @@ module tb_top #(
     read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_LATE_RWAVE, value);
     check(value == 0, $sformatf("LATE_RWAVE %0d", value));
     read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_RWAVE_DROPPED, value);
-    check(value == loss_sum[LOSS_RWAVE_QUEUE][0], "RWAVE_DROPPED equals its LOSS words");
-    check(value == 0, $sformatf("RWAVE_DROPPED %0d", value));
+    check(value == loss_sum[LOSS_RWAVE_QUEUE][0], $sformatf(
+          "RWAVE_DROPPED %0d equals its LOSS words, %0d", value, loss_sum[LOSS_RWAVE_QUEUE][0]));
+    check(value == rwave_dropped_expected && model.records_dropped == rwave_dropped_expected,
+          $sformatf("RWAVE_DROPPED %0d, model %0d, %0d expected", value, model.records_dropped,
+                    rwave_dropped_expected));
     for (int g = 0; g < MAX_GATES; g++) begin
       for (int c = 0; c < GATE_COUNTS; c++) begin
         read_counter(REG_GATE_COUNT_BASE + 18'(GATE_COUNT_STRIDE * g + 4 * c), value);
@@ -1147,6 +1151,7 @@ module tb_top #(
     drop_mode = DROP_NONE;
     dma_gaps = 0;
     hold_closed_expected = 0;
+    rwave_dropped_expected = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_smoke";
     if ($value$plusargs("gate_count=%d", gate_count_arg))
       $display("gate count %0d", gate_count_arg);

@@ -422,84 +422,6 @@ function automatic longint gate_at(longint offset, int gates);
       GATE_RECIP_SHIFT;
 endfunction
 
-// finish_and_check with the R-wave drops that the model expects
-task automatic finish_with_dropped_records();
-  longint dropped_p;
-  longint dropped_d;
-  longint dropped_other;
-  longint value;
-  int merge_items;
-
-  // model inputs
-  foreach (loss_sum[c, s]) loss_sum[c][s] = 0;
-  merge_items = 0;
-  foreach (ring_words[k]) begin
-    logic [63:0] word;
-    word = ring_words[k];
-    if (word[63:60] == WORD_STALE || word[63:60] == WORD_RECOVER)
-      model.add_marker_place(word, merge_items);
-    if (is_coincidence_word(word) || word[63:60] == WORD_TIME_MARK ||
-        (word[63:60] == WORD_EPOCH && word[59:58] == EPOCH_CLASS_TIME_MARK))
-      merge_items++;
-    if (word[63:60] == WORD_RECOVER) model.add_rejoin_time(int'(word[59:56]), word[47:0]);
-    if (word[63:60] == WORD_LOSS) loss_sum[word[59:56]][word[55:52]] += longint'(word[31:0]);
-    if (word[63:60] == WORD_RWAVE) model.add_design_rwave(word[47:0]);
-  end
-  for (int s = 0; s < N_SECTORS; s++) model.stale_at_end[s] = links.stale[s];
-  check(links.ambiguous_silences == 0, "no silence ended next to the stale timeout");
-  model.end_edge = edge_now();
-  model.run();
-  check_markers();
-  check(model.errors == 0, "model inputs complete");
-  if ($test$plusargs("show_expected"))
-    foreach (model.expected[k]) $display("  expected %0d: %s", k, word_text(model.expected[k]));
-  compare_words(dropped_p, dropped_d, dropped_other);
-
-  // counters against the model
-  for (int s = 0; s < N_SECTORS; s++) begin
-    for (int c = 0; c < SECTOR_COUNTS; c++) begin
-      read_counter(REG_SECTOR_COUNT_BASE + 18'(SECTOR_COUNT_STRIDE * s + 4 * c), value);
-      check(value == model.sector_count[s][c], $sformatf(
-            "sector %0d counter %0d: %0d, model %0d", s, c, value, model.sector_count[s][c]));
-    end
-  end
-  read_counter(REG_COINC_COUNT_BASE + 4 * COINC_COUNT_PROMPTS, value);
-  check(value == model.prompts, $sformatf(
-        "coincidence PROMPTS %0d, model %0d", value, model.prompts));
-  read_counter(REG_OUTPUT_COUNT_BASE + 4 * OUTPUT_COUNT_PROMPTS, value);
-  check(value == model.prompts, $sformatf("formatted PROMPTS %0d, model %0d", value, model.prompts
-        ));
-  for (int c = BEAT_COUNT_NOBEAT_PROMPTS; c < BEAT_COUNTS; c++) begin
-    read_counter(REG_BEAT_COUNT_BASE + 18'(4 * c), value);
-    check(value == model.beat_count[c], $sformatf(
-          "beat counter %0d: %0d, model %0d", c, value, model.beat_count[c]));
-  end
-  read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_LATE_RWAVE, value);
-  check(value == 0, $sformatf("LATE_RWAVE %0d", value));
-  read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_RWAVE_DROPPED, value);
-  check(value == model.records_dropped, $sformatf(
-        "RWAVE_DROPPED %0d, model %0d", value, model.records_dropped));
-  check(loss_sum[LOSS_RWAVE_QUEUE][0] == model.records_dropped, $sformatf(
-        "LOSS words of the R-wave queue add up to %0d, model %0d", loss_sum[LOSS_RWAVE_QUEUE][0],
-        model.records_dropped));
-  for (int g = 0; g < MAX_GATES; g++) begin
-    for (int c = 0; c < GATE_COUNTS; c++) begin
-      read_counter(REG_GATE_COUNT_BASE + 18'(GATE_COUNT_STRIDE * g + 4 * c), value);
-      check(value == model.gate_total[g][c], $sformatf(
-            "gate %0d counter %0d: %0d, model %0d", g, c, value, model.gate_total[g][c]));
-    end
-  end
-  begin
-    logic [31:0] data;
-    reg_read(REG_EPOCH, data);
-    check(longint'(data) == model.epoch_final, $sformatf(
-          "EPOCH %0d, model %0d", data, model.epoch_final));
-  end
-  check(memory.violations == 0, "AXI rules kept");
-  check(apb.violations == 0, "APB timing kept");
-  counters_done = 1;
-endtask
-
 // Sector 1 holds the frontier before X_1 while twelve R-waves arrive and sector 0 rejoins
 // twice, each RECOVER keyed past the starts of the records queued by then. A pair inside
 // beat 1 waits behind sector 1. The queue keeps seven records and drops the other five.
@@ -549,10 +471,11 @@ task automatic test_records_rejoins(int gates);
   // nothing leaves the merge past the watermark, so the queue keeps records 1 to 7
   queued = 7;
   for (int n = queued + 1; n <= 12; n++) model.add_dropped_rwave(n);
+  rwave_dropped_expected = 12 - queued;
   clocks(100);
   release_watermark(1);
   drain(flush_timeout * 4);
-  finish_with_dropped_records();
+  finish_and_check();
 
   // the RECOVER words are keyed past the records queued before them
   foreach (ring_words[k]) if (ring_words[k][63:60] == WORD_RECOVER) recover_at.push_back(k);
