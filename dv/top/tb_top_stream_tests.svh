@@ -392,7 +392,8 @@ task automatic release_watermark(int sector);
   if (traffic.pending[sector][i].send == NEVER) traffic.pending[sector].delete(i);
 endtask
 
-task automatic setup_rejoin_case(int gates);
+task automatic setup_rejoin_case(int gates, int rr_low = 100, int rr_high = 100_000,
+                                 int missed_limit = 100_000);
   bring_up(32'h0004_0000);
   set_time_step(32'hFFFF_FFFF);
   traffic_off();
@@ -405,9 +406,9 @@ task automatic setup_rejoin_case(int gates);
   reg_write(REG_GATE_DELAY, REJOIN_GATE_DELAY);
   reg_write(REG_DETECT_LATENCY, 100);
   reg_write(REG_REFRACTORY, 100);
-  reg_write(REG_MISSED_LIMIT, 100_000);
-  reg_write(REG_RR_LOW, 100);
-  reg_write(REG_RR_HIGH, 100_000);
+  reg_write(REG_MISSED_LIMIT, missed_limit);
+  reg_write(REG_RR_LOW, rr_low);
+  reg_write(REG_RR_HIGH, rr_high);
   reg_write(REG_BAND_MODE, 0);
   reg_write(REG_RR_NOMINAL, RR_NOMINAL_MIN);
   reg_write(REG_GATE_COUNT, gates);
@@ -612,6 +613,184 @@ initial begin : run_records_rejoin_late
   if (test_name == "top_records_rejoin_late") begin
     test_found = 1;
     test_records_rejoin_late(16);
+    test_done = 1;
+  end
+end
+
+// pairs of top_records_dropped and the tags and totals that the beat rules give them
+localparam int TALLY_NONE = 0;
+localparam int TALLY_ACCEPTED = 1;
+localparam int TALLY_REJECTED = 2;
+
+longint dropped_pair_key[$];
+longint dropped_pair_start[$];
+int dropped_pair_beat[$];
+int dropped_pair_tally[$];
+
+// A pair keyed at the given offset after X, tagged from the start of its region and counted
+// with the verdict that reaches the totals for that region. Beat 0 stands for no region.
+task automatic pair_after(longint x, longint offset, longint region_start, int region_beat,
+                          int tally);
+  int index;
+  index = dropped_pair_key.size();
+  dropped_pair_key.push_back(x + offset * COARSE);
+  dropped_pair_start.push_back(region_start);
+  dropped_pair_beat.push_back(region_beat);
+  dropped_pair_tally.push_back(tally);
+  traffic.push_single(2, 40 + index, 1600, x + offset * COARSE - 100);
+  traffic.push_single(3, 60 + index, 1600, x + offset * COARSE);
+endtask
+
+// Two holds of the frontier by sector 1. In the first, R-waves 1 to 7 fill the queue and
+// 8 to 10 are dropped, so beat 7 runs on to X_11 and its counts take the rejected verdict
+// of beat 10 that record 11 carries, not the accepted verdict of beat 7 that went with
+// record 8. In the second, beat 18 is missed and its close is the seventh record queued,
+// so the beats of R-waves 19 and 20 are dropped with no region before them.
+task automatic test_records_dropped(int gates);
+  localparam int RR = 1200;
+  longint trigger_edge;
+  longint rise[$];
+  longint t_r[$];
+  longint starts[$];
+  longint miss_close;
+  longint value;
+  longint accepted[MAX_GATES];
+  longint rejected[MAX_GATES];
+  int overtime;
+  int nobeat;
+  setup_rejoin_case(gates, 1000, 2000, 2200);
+  dropped_pair_key.delete();
+  dropped_pair_start.delete();
+  dropped_pair_beat.delete();
+  dropped_pair_tally.delete();
+
+  // rises of the R-trigger, in clocks
+  rise.push_back(0);
+  for (int n = 2; n <= 10; n++) rise.push_back(rise[n-2] + RR);
+  rise.push_back(rise[9] + 700);
+  for (int n = 12; n <= 18; n++) rise.push_back(rise[n-2] + RR);
+  rise.push_back(rise[17] + 2600);
+  for (int n = 20; n <= 21; n++) rise.push_back(rise[n-2] + RR);
+
+  // first hold
+  hold_watermark(1, local_now() - 30 * COARSE);
+  clocks(50);
+  for (int n = 1; n <= 12; n++) begin
+    longint t;
+    if (n == 1) begin
+      rise_at(edge_now() + 8, trigger_edge, t);
+      foreach (rise[k]) rise[k] += trigger_edge;
+    end else begin
+      rise_at(rise[n-1], trigger_edge, t);
+    end
+    t_r.push_back(t);
+    starts.push_back(t + REJOIN_GATE_DELAY * COARSE);
+    case (n)
+      6: pair_after(starts[5], 100, starts[5], 6, TALLY_ACCEPTED);
+      7: pair_after(starts[6], 300, starts[6], 7, TALLY_REJECTED);
+      8, 9: pair_after(starts[n-1], 300, starts[6], 7, TALLY_REJECTED);
+      10: begin
+        pair_after(starts[9], 300, starts[6], 7, TALLY_REJECTED);
+        pair_after(starts[9], 600, starts[6], 7, TALLY_REJECTED);
+        clocks(100);
+        release_watermark(1);
+      end
+      11: pair_after(starts[10], 600, starts[10], 11, TALLY_ACCEPTED);
+      12: pair_after(starts[11], 300, starts[11], 12, TALLY_ACCEPTED);
+      default: ;
+    endcase
+  end
+
+  // second hold, once the pair of beat 12 has placed record 12
+  while (local_now() < starts[11] + 500 * COARSE) @(posedge clk);
+  hold_watermark(1, local_now() - 30 * COARSE);
+  for (int n = 13; n <= 21; n++) begin
+    longint t;
+    rise_at(rise[n-1], trigger_edge, t);
+    t_r.push_back(t);
+    starts.push_back(t + REJOIN_GATE_DELAY * COARSE);
+    case (n)
+      18: pair_after(starts[17], 1800, starts[17], 18, TALLY_REJECTED);
+      19: pair_after(starts[18], 300, 0, 0, TALLY_NONE);
+      20: begin
+        pair_after(starts[19], 300, 0, 0, TALLY_NONE);
+        clocks(100);
+        release_watermark(1);
+      end
+      21: pair_after(starts[20], 300, starts[20], 21, TALLY_NONE);
+      default: ;
+    endcase
+  end
+  miss_close = starts[17] + 2200 * COARSE;
+  $display("X_7 %0d, X_11 %0d, X_18 %0d, close of beat 18 %0d, X_19 %0d, X_21 %0d", starts[6],
+           starts[10], starts[17], miss_close, starts[18], starts[20]);
+
+  // the queue keeps records 1 to 7, then 13 to 18 and the close of beat 18
+  foreach (model.rtrig[k]) if (k + 1 inside {8, 9, 10, 19, 20}) model.add_dropped_rwave(k + 1);
+  rwave_dropped_expected = 5;
+  while (local_now() < starts[20] + 500 * COARSE) @(posedge clk);
+  drain(flush_timeout * 4);
+  finish_and_check();
+
+  // tags of the pairs from the region before each dropped record
+  foreach (accepted[g]) begin
+    accepted[g] = 0;
+    rejected[g] = 0;
+  end
+  overtime = 0;
+  nobeat = 0;
+  foreach (dropped_pair_key[i]) begin
+    longint at;
+    longint gate;
+    longint beat;
+    beat = dropped_pair_beat[i];
+    gate = beat == 0 ? GATE_NONE : gate_at(dropped_pair_key[i] - dropped_pair_start[i], gates);
+    if (beat != 0 && gate >= gates) gate = GATE_OVERTIME;
+    if (gate == GATE_NONE) nobeat++;
+    else if (gate == GATE_OVERTIME) overtime++;
+    else if (dropped_pair_tally[i] == TALLY_ACCEPTED) accepted[gate]++;
+    else if (dropped_pair_tally[i] == TALLY_REJECTED) rejected[gate]++;
+    at = ring_find(64'hFFFF_FFFF_C000_0000, prompt_of(2, 40 + i, 3, 60 + i), 0);
+    check(at >= 0 && ring_words[at][16:11] == 6'(gate) && ring_words[at][10:0] == 11'(beat),
+          $sformatf("pair %0d keyed %0d written as %s, gate %0d beat %0d wanted", i,
+                    dropped_pair_key[i], at >= 0 ? word_text(ring_words[at]) : "nothing", gate,
+                    beat));
+  end
+  check(overtime == 1 && nobeat == 2, $sformatf("%0d overtime and %0d no-beat pairs planned",
+                                                 overtime, nobeat));
+
+  // beat and gate counters
+  read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_RWAVE_DROPPED, value);
+  check(value == 5, $sformatf("RWAVE_DROPPED %0d, 5 wanted", value));
+  read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_BEATS, value);
+  check(value == 16, $sformatf("BEATS %0d, 16 wanted", value));
+  read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_ACCEPTED, value);
+  check(value == 14, $sformatf("ACCEPTED %0d, 14 wanted", value));
+  read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_REJECTED, value);
+  check(value == 1, $sformatf("REJECTED %0d, 1 wanted", value));
+  read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_MISSED, value);
+  check(value == 1, $sformatf("MISSED %0d, 1 wanted", value));
+  read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_OVERTIME_PROMPTS, value);
+  check(value == overtime, $sformatf("OVERTIME_PROMPTS %0d, %0d wanted", value, overtime));
+  read_counter(REG_BEAT_COUNT_BASE + 4 * BEAT_COUNT_NOBEAT_PROMPTS, value);
+  check(value == nobeat, $sformatf("NOBEAT_PROMPTS %0d, %0d wanted", value, nobeat));
+  for (int g = 0; g < MAX_GATES; g++) begin
+    read_counter(REG_GATE_COUNT_BASE + 18'(GATE_COUNT_STRIDE * g + 4 * GATE_COUNT_ACC_PROMPTS),
+                 value);
+    check(value == accepted[g], $sformatf("accepted prompts of gate %0d: %0d, %0d wanted", g,
+                                          value, accepted[g]));
+    read_counter(REG_GATE_COUNT_BASE + 18'(GATE_COUNT_STRIDE * g + 4 * GATE_COUNT_REJ_PROMPTS),
+                 value);
+    check(value == rejected[g], $sformatf("rejected prompts of gate %0d: %0d, %0d wanted", g,
+                                          value, rejected[g]));
+  end
+endtask
+
+initial begin : run_records_dropped
+  wait (test_started);
+  if (test_name == "top_records_dropped") begin
+    test_found = 1;
+    test_records_dropped(16);
     test_done = 1;
   end
 end

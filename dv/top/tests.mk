@@ -351,6 +351,12 @@ top_records_rejoins_TOP := tb_top
 top_records_rejoins_SEED := 1
 top_records_rejoins_ARGS := +test=top_records_rejoins $(TOP_SMALL) +max_cycles=100000 +beat_counters
 
+TESTS += top_records_dropped
+top_records_dropped_FILES := $(TOP_DV)/tb_top.f
+top_records_dropped_TOP := tb_top
+top_records_dropped_SEED := 1
+top_records_dropped_ARGS := +test=top_records_dropped $(TOP_SMALL) +max_cycles=100000 +beat_counters
+
 TESTS += top_records_rejoin_late
 top_records_rejoin_late_FILES := $(TOP_DV)/tb_top.f
 top_records_rejoin_late_TOP := tb_top
