@@ -351,6 +351,13 @@ top_records_rejoins_TOP := tb_top
 top_records_rejoins_SEED := 1
 top_records_rejoins_ARGS := +test=top_records_rejoins $(TOP_SMALL) +max_cycles=100000 +beat_counters
 
+# top_records_rejoins on the default build, 30 processor seconds
+TESTS += top_records_rejoins_full
+top_records_rejoins_full_FILES := $(TOP_DV)/tb_top.f
+top_records_rejoins_full_TOP := tb_top
+top_records_rejoins_full_SEED := 1
+top_records_rejoins_full_ARGS := +test=top_records_rejoins $(TOP_FULL) +max_cycles=100000 +beat_counters
+
 TESTS += top_records_dropped
 top_records_dropped_FILES := $(TOP_DV)/tb_top.f
 top_records_dropped_TOP := tb_top
