@@ -464,13 +464,25 @@ model word for word.
    * - top_records_rejoins
      - Sector 1 holds the frontier with one watermark while twelve R-waves
        start beats, the first two 4,200 coarse units apart and the rest 600,
-       and sector 0 rejoins after the seventh and after the twelfth, each
-       with a rejoin time after every start so far. A pair keyed 334 coarse units after
-       X_1 leaves the merge last. It must get beat 1 and gate
+       and sector 0 rejoins after the seventh and after the twelfth, each with
+       a rejoin time after every start so far. A pair keyed 334 coarse units
+       after X_1 leaves the merge last. It must get beat 1 and gate
        ``floor(334 * 16 / 4096)``, and count as an accepted prompt of that
        gate with NOBEAT_PROMPTS unchanged. No record may come between the
        RECOVER words and the pair, and the five records that find the queue
        full must be counted as RWAVE_DROPPED.
+   * - top_records_rejoins_full
+     - The same case on the default build.
+   * - top_records_dropped
+     - Sector 1 holds the frontier twice while more than seven records wait.
+       In the first hold beats 8 to 10 are dropped, so pairs keyed after X_8
+       must get beat 7 and gates counted from X_7 (one of them overtime), and
+       beat 7's counts must move into the rejected totals by the verdict of
+       beat 10. In the second hold a missed close is the seventh record
+       queued and beats 19 and 20 are dropped, so their pairs must get gate
+       63 and beat 0. The list-mode must equal the model, and the test reads
+       every gate counter, the overtime, no-beat, beat, verdict and
+       RWAVE_DROPPED counters against it.
    * - top_records_rejoin_late
      - One rejoin while a live sector's watermark leads the frontier, so its
        rejoin time is after every queued start. The R-waves that reach
@@ -495,9 +507,11 @@ model word for word.
        flag, LATE_RWAVE must stay at 0, and the word must follow a prompt
        keyed before the start.
 
-The five new tests and the two changed ones each failed on the design in
-which markers moved beat records, where the pair of top_records_rejoins was
-written with gate 63 and beat 0 and the assertion ``a_region_kept`` fired.
+top_records_rejoins, top_records_rejoin_late, top_flagged_bound,
+top_mark_commit_recover, top_recover_late_flag and the two changed tests each
+failed on the design in which markers moved beat records, where the pair of
+top_records_rejoins was written with gate 63 and beat 0 and the assertion
+``a_region_kept`` fired.
 
 DMA writer and short resets
 ---------------------------
