@@ -345,7 +345,10 @@ Weaknesses
        old-epoch delayed windows that it leaves open when the hold fills,
        with no single inside them, so that no pair is lost. A hold that
        closes windows holding live singles is run only in the unit
-       (coinc_epoch_hold).
+       (coinc_epoch_hold). Tests that drop beat records name the dropped
+       R-waves to the model, which then tags and counts as the specification
+       gives. A dropped missed or lead-off close cannot be named, so the
+       tests keep closes out of a full queue.
    * - Stale, recovery and loss words
      - Their positions depend on clock timing, so the top-level scoreboard
        checks them by rule rather than word by word. A STALE word must follow

@@ -468,9 +468,9 @@ model word for word.
        a rejoin time after every start so far. A pair keyed 334 coarse units
        after X_1 leaves the merge last. It must get beat 1 and gate
        ``floor(334 * 16 / 4096)``, and count as an accepted prompt of that
-       gate with NOBEAT_PROMPTS unchanged. No record may come between the
-       RECOVER words and the pair, and the five records that find the queue
-       full must be counted as RWAVE_DROPPED.
+       gate with NOBEAT_PROMPTS unchanged. No record that starts after the
+       pair's key may come before it, and the five records that find the
+       queue full must be counted as RWAVE_DROPPED.
    * - top_records_rejoins_full
      - The same case on the default build.
    * - top_records_dropped
