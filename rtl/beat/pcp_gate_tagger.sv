@@ -24,7 +24,9 @@ module pcp_gate_tagger
 );
 
   localparam int ITEM_W = $bits(item_t);
-  localparam int PAIR_W = 2 * ITEM_W + 2 * TIME_W + 1;
+  localparam int PAIR_W = 2 * ITEM_W + 1;
+  localparam int SPAN_SHIFT = $clog2(OFFSET_SPAN);
+  localparam int SPAN_HIGH_W = TIME_W - SPAN_SHIFT;
   localparam int PAIR_DEPTH = 4;
   localparam int EVENT_W = $bits(beat_event_t);
   localparam int INSERT_DEPTH = 3;
@@ -49,8 +51,6 @@ module pcp_gate_tagger
   logic [$clog2(PAIR_DEPTH+1)-1:0] pair_count;
   item_t pair_item0;
   item_t pair_item1;
-  time_t pair_bound0;
-  time_t pair_bound1;
   logic pair_valid1;
   logic lane_ptr_r, lane_ptr_nxt;
 
@@ -209,13 +209,28 @@ module pcp_gate_tagger
   endfunction
 
   // The bound of a flagged mark lies OFFSET_SPAN before its time, because the
-  // new-epoch coincidences after it can be keyed that much earlier. It is
-  // formed as the items enter, so no subtraction precedes the compares here.
+  // new-epoch coincidences after it can be keyed that much earlier. The
+  // borrow of the decrement is a prefix tree, since a ripple chain in front of
+  // the compares would take most of the clock.
   function automatic time_t placement_bound(item_t item);
-    if ((item.kind == ITEM_TIME_MARK) && item.flag) begin
-      return item.stamp - time_t'(OFFSET_SPAN);
+    logic [SPAN_HIGH_W-1:0] high;
+    logic [SPAN_HIGH_W-1:0] zeros;
+    time_t bound;
+    high  = item.stamp[TIME_W-1:SPAN_SHIFT];
+    zeros = ~high;
+    for (int distance = 1; distance < SPAN_HIGH_W; distance = distance * 2) begin
+      for (int i = SPAN_HIGH_W - 1; i >= distance; i--) begin
+        zeros[i] = zeros[i] && zeros[i-distance];
+      end
     end
-    return item.stamp;
+    bound = item.stamp;
+    if ((item.kind == ITEM_TIME_MARK) && item.flag) begin
+      bound[SPAN_SHIFT] = !high[0];
+      for (int i = 1; i < SPAN_HIGH_W; i++) begin
+        bound[SPAN_SHIFT+i] = high[i] ^ zeros[i-1];
+      end
+    end
+    return bound;
   endfunction
 
   // markers and loss reports never make a record due
@@ -250,9 +265,7 @@ module pcp_gate_tagger
 
   // input pairs
   assign pair_push = i_valid[0] && !pair_full;
-  assign pair_data_in = {
-    i_valid[1], placement_bound(i_items[1]), placement_bound(i_items[0]), i_items[1], i_items[0]
-  };
+  assign pair_data_in = {i_valid[1], i_items[1], i_items[0]};
 
   pcp_fifo #(
       .WIDTH(PAIR_W),
@@ -272,9 +285,7 @@ module pcp_gate_tagger
   assign o_ready = !pair_full;
   assign pair_item0 = pair_data[ITEM_W-1:0];
   assign pair_item1 = pair_data[2*ITEM_W-1:ITEM_W];
-  assign pair_bound0 = pair_data[2*ITEM_W+:TIME_W];
-  assign pair_bound1 = pair_data[2*ITEM_W+TIME_W+:TIME_W];
-  assign pair_valid1 = pair_data[PAIR_W-1];
+  assign pair_valid1 = pair_data[2*ITEM_W];
 
   // beat record queues
   // The last entry is kept for a record that carries a commit, and the
@@ -326,8 +337,9 @@ module pcp_gate_tagger
   assign advance = i_ready || !valid_r[STAGES-1][0];
   assign a_item = lane_ptr_r ? pair_item1 : pair_item0;
   assign b_item = pair_item1;
-  assign a_bound = lane_ptr_r ? pair_bound1 : pair_bound0;
-  assign b_bound = pair_bound1;
+  // lane b never takes a time mark, so its bound is its key
+  assign a_bound = placement_bound(a_item);
+  assign b_bound = b_item.stamp;
   assign a_avail = !pair_empty;
   assign b_avail = !pair_empty && !lane_ptr_r && pair_valid1;
   assign head_late = !event_empty &&
@@ -812,6 +824,12 @@ module pcp_gate_tagger
   a_region_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) advance |-> region_lost == '0)
   else $error("pcp_gate_tagger: coincidence keyed in a region no longer kept");
+
+  a_mark_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   a_avail && (a_item.kind == ITEM_TIME_MARK) |->
+                   a_bound == (a_item.flag ? a_item.stamp - time_t'(OFFSET_SPAN) : a_item.stamp))
+  else $error("pcp_gate_tagger: wrong bound of a time mark");
 
   a_commit_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_pop |-> !commit_empty)
