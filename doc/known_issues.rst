@@ -29,10 +29,9 @@ Failing tests and unmet targets
    * - Test or target
      - Reason
    * - Margin of the R-wave detector
-     - Outside the coincidence unit the R-wave detector has the least margin
-       in ``make synth BUILDS=small`` (+0.53 ns on the present RTL). In the
-       default build it has +0.66 ns, behind the DMA writer (+0.28 ns) and
-       the ECG front end's deadline compare (+0.55 ns). In an earlier
+     - The R-wave detector has +0.52 ns in ``make synth BUILDS=small`` on the
+       present RTL, behind only the configuration's APB write (+0.41 ns), and
+       +0.91 ns in the default build. In an earlier
        run with the hand-over queue that was not kept it missed by 0.0002 ns
        on one endpoint (the held window to the refinement's scaled entries,
        ``u_refine.point_r``). Its worst path moves from run to run, because
@@ -83,16 +82,15 @@ Weaknesses
        sums (208 bits). doc/microarchitecture.rst gives every array.
    * - Timing margin of both builds
      - ``make synth`` met the clock on the present RTL with no failing
-       endpoint, but by only +0.2778 ns in the default build (the DMA
-       writer's room excess) and +0.0055 ns in the small build (the count of
-       the coincidence unit's partner buffer). The coincidence unit alone
+       endpoint, but by only +0.2965 ns in the default build (the coincidence
+       unit's delay-line queue writes) and +0.4137 ns in the small build (the
+       APB write of the time-mark candidate). The coincidence unit alone
        meets it by +0.88 ns (``make synth-units SYNTH_UNITS=pcp_coinc
        BUILDS=small``). Slack moves by some tenths of a nanosecond between
-       runs as synthesis recovers area elsewhere. In another run of the
-       default build with the same coincidence unit and an earlier form of
-       the DMA writer's returned counts, six of the coincidence unit's
-       delay-line queue writes missed by 0.0186 ns, so a later run can miss
-       there without a change to that unit.
+       runs as synthesis recovers area elsewhere. In an earlier run of the
+       default build with the same coincidence unit, six of its delay-line
+       queue writes missed by 0.0186 ns, so a later run can miss there
+       without a change to that unit.
    * - Horizon of the coincidence unit testbench
      - Before it drives a stream, ``tb_pcp_coinc`` sets the horizon to the
        end of the stream less 1,000,000 LSBs. On a stream longer than that
