@@ -883,8 +883,9 @@ number stays equal to the count of applied commits.
 The order stage moves the record at the head of the queue ahead of an item
 that is a coincidence keyed at or after its start or a time mark whose bound
 lies after it. The bound of a flagged mark, 2048 LSBs before its time, is
-formed where the items enter the tagger and kept with them in the input
-queue, so the order stage only compares. The largest coincidence key and the
+formed at the input queue's output with a prefix-tree borrow. Formed at the
+queue's input it lay on a path from the coincidence unit's output queue and
+missed the clock in both builds. The largest coincidence key and the
 largest mark bound that have passed decide whether a record arrives late. A
 commit that applies at a mark compares with the largest mark time instead,
 so that it always follows its own mark. Stale and recovery markers and loss
