@@ -150,8 +150,9 @@ test fails on the fault by the check named below.
        IRQ_ENABLE is written, and IRQ_STATUS reads unknown (588 failed
        checks).
 
-The results below are of the present RTL. Processor times are those of the
-simulation alone, the netlist already synthesized and prepared.
+The results below are of the present RTL, run beside other jobs. Processor
+times are those of the simulation alone, the netlist already synthesized and
+prepared.
 
 .. list-table::
    :header-rows: 1
@@ -162,28 +163,28 @@ simulation alone, the netlist already synthesized and prepared.
      - Processor time
    * - ``make netlist-smoke``
      - Passed: 10 list-mode words equal to the model, 422 checks
-     - 10 s
+     - 14 s
    * - ``make netlist-reset``
      - Passed: 4,845 checks over the clocks of reset and 600 after it
      - 4 s
    * - ``make netlist-test-top_random``
      - Passed: 5,571 list-mode words equal to the model, 1,340 checks
-     - 165 s
+     - 187 s
    * - ``make netlist-test-top_reset_mid``
      - Passed: 1,329 list-mode words equal to the model, 516 checks
-     - 71 s
+     - 99 s
    * - ``make netlist-test-top_reset_one_clock``
      - Passed: 289 list-mode words equal to the model, 489 checks
-     - 64 s
+     - 74 s
    * - ``make netlist-test-top_registers``
      - Passed: 703 checks
-     - 28 s
+     - 33 s
    * - ``make netlist-smoke-fault``
      - Caught
-     - 8 s
+     - 13 s
    * - ``make netlist-reset-fault``
      - Caught
-     - 3 s
+     - 5 s
 
 The first runs found the clock fit's slot macros with an unknown memory
 enable at the first clock edge of reset, which the macro model's
