@@ -217,11 +217,10 @@ Weaknesses
    * - Time of ``make ci``
      - The aim is under 30 minutes on 8 cores and under 90 on 2, about 150
        processor minutes in all, with no job over 25 minutes. The last run of
-       ``.ci/run`` on a clean clone of the present design passed in 19 min
-       15 s and 106.0 processor minutes (test 34.7, mutants 27.5, formal
-       19.3, coverage 11.9, test-verilator 10.8, lint 1.6, elab 0.2) on an
-       8-core machine, and one on the same RTL a little earlier in 15 min 1 s
-       and 83.4 processor minutes. A run of the previous revision took 166.3
+       ``.ci/run`` on a clean clone of the present design passed in 15 min
+       42 s and 88.0 processor minutes (test 29.7, mutants 20.9, formal
+       15.3, coverage 10.9, test-verilator 9.7, lint 1.4, elab 0.2) on an
+       8-core machine. An earlier revision's run took 166.3
        processor minutes on a machine that other runs shared, so the figure
        depends on the machine and its load. No run on 2 cores has been made. The largest parts
        are the pairing proof of the coincidence unit, the merge's progress

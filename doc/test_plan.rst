@@ -26,9 +26,9 @@ hour or more only guards against a hung simulator. The processor minutes are
 those of one ``make long`` run with two jobs, on an 8-core machine that other
 jobs kept at a load of about 30, on the design before the ECG front end's
 deadline compares were registered a clock ahead and before the last change of
-the delayed match. On the present design ``make long NPROC=6`` passed as a
-whole, 30 of 30 tests, in 60.9 processor minutes and 18 minutes of wall
-time.
+the delayed match. On the present RTL ``make long NPROC=4`` passed as a
+whole, 30 of 30 tests, in 73.0 processor minutes and 18 minutes of wall
+time beside other runs.
 
 .. list-table::
    :header-rows: 1
