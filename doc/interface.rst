@@ -994,21 +994,44 @@ tagger's queue while the merge output waits on a live sector.
 Within an epoch, coincidences follow the merge order of their anchors, so
 their keys never decrease, and every time mark comes after the coincidences
 keyed before it. Every coincidence that follows a record placed by this rule
-is therefore keyed at or after the record's start. The one exception is next
-to a flagged time mark M, where the two epochs meet. Old-epoch coincidences
-that precede the mark are
-keyed up to ``D + W + 2047`` LSBs after M, with the D and W of the old epoch
-(their singles are raw before M, except in a sector that set LATE_COMMIT). They
-can place records that start after ``M - 2048`` ahead of the new-epoch
-coincidences that follow the mark. Such a coincidence still gets the beat
-whose interval holds its key, as stated under Gates.
+is therefore keyed at or after the record's start.
 
-An R-wave that reaches the tagger after an item that the record should have
-preceded is inserted at once, with the late flag set in its R-wave word, and
-counted as LATE_RWAVE. A missed-beat or lead-off close that arrives late is
-inserted at once without a flag or a count. A missed close can arrive late
-when watermarks take the frontier past the next mark before local time reaches
-the miss decision, because the decision waits for DETECT_LATENCY.
+Records at a flagged time mark. Next to a flagged time mark M the two epochs
+meet: old-epoch coincidences that precede the mark are keyed up to
+``D + W + 2047`` LSBs after M, with the D and W of the old epoch (their
+singles are raw before M, except in a sector that set LATE_COMMIT), and the
+new-epoch coincidences that follow it are keyed from ``M - 2048``. So from the
+clock at which a time-mark class commit finds its time T (at most 20 clocks
+after the request) until the flagged mark at T has passed the gate tagger, a
+record that starts after ``T - 2048`` waits in the tagger's queue, and so do
+the records behind it. Such a record moves no item, whether or not it is
+late, and no time mark makes it due. A coincidence that passes meanwhile and
+is keyed at or after the start of a waiting record belongs to the region of
+the newest waiting record that starts at or before its key, and gets its beat
+and gate from it as stated under Gates. After the flagged mark, its epoch
+marker and the items that follow the mark under Gates and Epoch markers, the
+waiting records are placed by the rule above among the items that come after
+the mark. No record that starts after ``T - 2048`` is therefore placed ahead of
+the mark unless it was placed before T was found, and every new-epoch
+coincidence is keyed at or after the start of every record placed ahead of
+it except those. A record placed before T was found can start after
+``T - 2048`` only when coincidences keyed after ``T - 2048`` have passed the
+tagger before the request, which takes sector times running at least
+``COMMIT_GUARD - 4096`` LSBs ahead of local time.
+
+A record is late when a coincidence keyed at or after its start, or a time
+mark whose bound is after its start, has passed the tagger without it: for a
+record that waits for a flagged mark, a coincidence that passed before the
+record reached the tagger's queue, and for any other record, one that passed
+before the record reached the head of the queue. A late record carries the
+late flag in its R-wave word and counts as LATE_RWAVE. It is inserted at once
+when it is late by an item of the epoch that the tagger is in; the tagger
+enters the new epoch when a flagged mark passes it, and the keys of old-epoch
+coincidences then stop counting for this. Any other late record is placed by
+the rules above. A missed-beat or lead-off close that arrives late is inserted
+at once without a flag or a count. A missed close can arrive late when
+watermarks take the frontier past the next mark before local time reaches the
+miss decision, because the decision waits for DETECT_LATENCY.
 
 The tagger queues up to 8 beat records, and the last entry is kept for a
 record that carries an R-wave class commit. Any other record that finds 7
@@ -1026,9 +1049,7 @@ lead-off close that found no room.
 
 When a time-mark commit, a time mark and an R-wave fall on the same event time,
 the list-mode order is: time mark, its epoch marker, R-wave, verdict, R-wave
-class epoch marker. An old-epoch coincidence keyed at or after that time that
-precedes the mark places the R-wave, verdict and R-wave class epoch marker
-ahead of itself, and so ahead of the mark.
+class epoch marker.
 
 List-mode
 ---------
@@ -1401,9 +1422,7 @@ Counter read while it counts                   The read returns the value before
 IRQ_STATUS write of 1 and a new event on the   The bit stays set.
 same bit in the same clock
 Commit, time mark and R-wave on one event time Time mark, its epoch marker, R-wave, verdict,
-                                               R-wave class epoch marker, unless an old-epoch
-                                               coincidence at or after that time precedes the
-                                               mark (see Stream placement of beat records).
+                                               R-wave class epoch marker.
 ============================================== ===================================================
 
 Errors and losses
@@ -1420,7 +1439,7 @@ Single with 8 earlier partners                      Coincidence    Drop from pai
 Later single inside a full prompt window            Coincidence    No pair with it, count once, loss report
 Delay line full, ninth or full delayed window       Coincidence    No delayed window, count, loss report
 Epoch hold full                                     Coincidence    Close old delayed windows, count, loss report
-Late R-wave                                         Gate tagger    Insert at once, late flag, count
+Late R-wave                                         Gate tagger    Insert (see Stream placement), late flag, count
 R-wave queue full                                   Gate tagger    Drop, count, loss report
 Ring full                                           DMA writer     Drop coincidences, count, DMA loss marker
 Write error response                                DMA writer     Stop, ERROR, interrupt, drop and count

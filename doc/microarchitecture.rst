@@ -854,6 +854,8 @@ has no room for the commit's record.
    i_event               in    beat_event_t
    i_event_valid         in    logic                             Pushed into an 8-entry queue
    o_record_count        out   logic [3:0]                       Records in both queues, to the classifier
+   i_tm_pending          in    logic                             A time-mark commit knows its T
+   i_tm_commit_time      in    time_t                            T, valid with ``i_tm_pending``
    o_items               out   item_t [LANES]
    o_valid               out   logic [1:0]
    i_ready               in    logic
