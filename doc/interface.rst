@@ -968,17 +968,21 @@ beat start or miss close. Its gate is computed from ``d = (k - X_n) >> 16``
 saturated, the coincidence gets the overtime code 62. A coincidence in no beat
 gets the no-beat code 63 and beat number 0.
 
-The gate tagger counts prompts and delayeds per gate for the current beat, and
-adds them to the accepted or rejected totals of each gate when the beat's
-verdict is known. Missed and lead-off beats count as rejected. Overtime and no-beat
-coincidences are counted separately.
+The gate tagger adds each coincidence of a beat to the accepted or rejected
+total of its gate and type, by the verdict that closes the beat. That verdict
+is carried by the next record that reaches the tagger's queue. Missed and
+lead-off verdicts, and a closing R-wave without a verdict, count as rejected.
+The counts reach the totals after that record has reached the tagger, at a
+clock that depends on timing. Overtime and no-beat coincidences count only in
+OVERTIME_* and NOBEAT_*.
 
 Stream placement of beat records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A beat record (an R-wave with its verdict, or a missed or lead-off close)
 with start X is inserted immediately before the first item that is either a
-coincidence with key at or after X or a time mark whose bound is after X.
+coincidence with key at or after X or a time mark whose bound is after X,
+unless it waits for a flagged time mark (below).
 The bound of a time mark is its time M, so an unflagged mark at X comes
 before the record. The bound of a flagged time mark is ``M - 2048``, because
 the new-epoch coincidences that follow it (step 3 under Output order of the
@@ -1001,34 +1005,48 @@ meet: old-epoch coincidences that precede the mark are keyed up to
 ``D + W + 2047`` LSBs after M, with the D and W of the old epoch (their
 singles are raw before M, except in a sector that set LATE_COMMIT), and the
 new-epoch coincidences that follow it are keyed from ``M - 2048``. So from the
-clock at which a time-mark class commit finds its time T (at most 20 clocks
-after the request) until the flagged mark at T has passed the gate tagger, a
+clock at which the gate tagger has the time T of a time-mark class commit (at
+most 22 clocks after the request) until the flagged mark at T has passed it, a
 record that starts after ``T - 2048`` waits in the tagger's queue, and so do
 the records behind it. Such a record moves no item, whether or not it is
 late, and no time mark makes it due. A coincidence that passes meanwhile and
 is keyed at or after the start of a waiting record belongs to the region of
 the newest waiting record that starts at or before its key, and gets its beat
-and gate from it as stated under Gates. After the flagged mark, its epoch
-marker and the items that follow the mark under Gates and Epoch markers, the
-waiting records are placed by the rule above among the items that come after
-the mark. No record that starts after ``T - 2048`` is therefore placed ahead of
-the mark unless it was placed before T was found, and every new-epoch
-coincidence is keyed at or after the start of every record placed ahead of
-it except those. A record placed before T was found can start after
-``T - 2048`` only when coincidences keyed after ``T - 2048`` have passed the
-tagger before the request, which takes sector times running at least
-``COMMIT_GUARD - 4096`` LSBs ahead of local time.
+and gate from it as stated under Gates. Such a coincidence precedes the
+flagged mark, and so precedes the RWAVE word of its beat, the VERDICT word of a
+close whose gap holds it and the R-wave class epoch marker of a commit that
+the record carries, whose gate count and reciprocal it already takes. After
+the flagged mark, its epoch marker, the R-wave class epoch marker of a commit
+applied at that mark and the loss report of dropped records, the waiting
+records are placed by the rule above among the items that come after the
+mark. After a flagged mark, items of either epoch leave the coincidence unit
+in the merge order of their anchors, so their keys never decrease.
+
+No record that starts after ``T - 2048`` is therefore placed ahead of the mark
+unless it was placed before the tagger had T, and every new-epoch coincidence
+is keyed at or after the start of every other record placed ahead of it. A
+record placed before the tagger has T can start after ``T - 2048`` only when
+a coincidence keyed after ``T - 2048`` has passed the tagger by then. Its
+opener has a raw timestamp after ``T - 4096`` and was accepted at a link
+before the request, so this takes sector times running at least
+``COMMIT_GUARD - 4096`` LSBs ahead of local time. A new-epoch coincidence
+keyed before the start of such a record gets its beat only while at most
+eight of them start after ``T - 2048``, and otherwise gets the no-beat code.
+
+The gate tagger takes a flagged time mark into its input queue only after
+the order stage has taken the previous flagged mark, so the tagger has each
+T before the next flagged mark can leave the coincidence unit.
 
 A record is late when a coincidence keyed at or after its start, or a time
-mark whose bound is after its start, has passed the tagger without it: for a
-record that waits for a flagged mark, a coincidence that passed before the
-record reached the tagger's queue, and for any other record, one that passed
-before the record reached the head of the queue. A late record carries the
-late flag in its R-wave word and counts as LATE_RWAVE. It is inserted at once
-when it is late by an item of the epoch that the tagger is in; the tagger
-enters the new epoch when a flagged mark passes it, and the keys of old-epoch
-coincidences then stop counting for this. Any other late record is placed by
-the rules above. A missed-beat or lead-off close that arrives late is inserted
+mark whose bound is after its start, has passed the tagger without it. For a
+record that starts after ``T - 2048`` and reaches the tagger's queue while the
+flagged mark at T is awaited, that means a coincidence that passed before it
+reached the queue, also after the mark has passed. For any other record it
+means one that passed before the record reached the head of the queue. A late
+record carries the late flag in its R-wave word and counts as LATE_RWAVE. It
+is inserted at once when it is late by a time mark or by a coincidence that
+passed after the last flagged mark, of either epoch. Any other late record is
+placed by the rules above. A missed-beat or lead-off close that arrives late is inserted
 at once without a flag or a count. A missed close can arrive late when
 watermarks take the frontier past the next mark before local time reaches the
 miss decision, because the decision waits for DETECT_LATENCY.
@@ -1036,10 +1054,10 @@ miss decision, because the decision waits for DETECT_LATENCY.
 The tagger queues up to 8 beat records, and the last entry is kept for a
 record that carries an R-wave class commit. Any other record that finds 7
 records queued is dropped and counted as RWAVE_DROPPED, and reported as a loss
-after the next time mark. A dropped record opens no region, so coincidences
-keyed after its start take the region before it until the next record that is
-placed, and that region's counts move into the totals of the verdict that the
-next placed record carries. A record that carries a commit is never dropped,
+after the next time mark. A dropped record opens no region, so the region
+before it runs on to the start of the next record that is queued. That
+region's counts move into the totals of the verdict that this record carries,
+or into the rejected totals when it carries none. A record that carries a commit is never dropped,
 because an R-wave class commit is applied only at a beat boundary whose record
 finds room in the queue. Otherwise the record goes without the commit and the
 commit stays pending. It then applies at the next R-wave, or, with no beat
@@ -1049,7 +1067,8 @@ lead-off close that found no room.
 
 When a time-mark commit, a time mark and an R-wave fall on the same event time,
 the list-mode order is: time mark, its epoch marker, R-wave, verdict, R-wave
-class epoch marker.
+class epoch marker, with loss reports and coincidences keyed before that time
+possibly between them.
 
 List-mode
 ---------
@@ -1110,7 +1129,10 @@ including words that the DMA writer later dropped.
 The positions of STALE, RECOVER and LOSS words and of NULL fill depend on
 clock timing. So does whether a beat record finds the gate tagger's queue
 full, and so do the counts of an R-wave class EPOCH_COUNTS word whose record
-reaches the tagger late (see Stream placement of beat records).
+reaches the tagger late and is inserted at once, the beat and gate fields of
+coincidences that pass the tagger before a late record, and the placement of
+records placed before the tagger has the time of a time-mark commit (see
+Stream placement of beat records).
 Every other word, and its position relative to the other words of that kind,
 follows from the inputs by the rules of this document.
 
@@ -1285,7 +1307,7 @@ and wrap.
    0x024   COMMIT_STATUS     RO   0                   Bit 0 time-mark class pending, bit 1 R-wave class pending
    0x028   COMMIT_TIME_LO    RO   0                   T of the last time-mark commit [31:0]
    0x02C   COMMIT_TIME_HI    RO   0                   T [47:32]
-   0x030   EPOCH             RO   0                   Epoch markers written so far; steps a few clocks after the commit stops pending
+   0x030   EPOCH             RO   0                   Epoch markers written so far, counted as the formatter writes each marker
    0x034   COMMIT_GUARD      RW   2500000             Guard between local time and T, scanner LSBs
    0x040   IRQ_STATUS        W1C  0                   Bit 0 WATERMARK, 1 DMA_ERROR, 2 LATE_COMMIT, 3 COMMIT_REFUSED, 4 TM_APPLIED, 5 R_APPLIED, 6 LEAD_OFF
    0x044   IRQ_ENABLE        RW   0                   Same bits
@@ -1422,7 +1444,9 @@ Counter read while it counts                   The read returns the value before
 IRQ_STATUS write of 1 and a new event on the   The bit stays set.
 same bit in the same clock
 Commit, time mark and R-wave on one event time Time mark, its epoch marker, R-wave, verdict,
-                                               R-wave class epoch marker.
+                                               R-wave class epoch marker, with loss reports
+                                               and coincidences keyed before that time
+                                               possibly between them.
 ============================================== ===================================================
 
 Errors and losses
