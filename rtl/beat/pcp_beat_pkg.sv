@@ -8,6 +8,7 @@ package pcp_beat_pkg;
   localparam int RECIP_NUM_W = GATE_COUNT_W + GATE_RECIP_SHIFT;
   localparam int EVENT_QUEUE_DEPTH = 8;
   localparam int RECORD_CW = $clog2(EVENT_QUEUE_DEPTH + 1);
+  localparam int SERIAL_W = 5;
   localparam int HALF_W = TIME_W / 2;
   localparam int TREE_W = 64;
   localparam int HIST_CW = $clog2(RR_HISTORY + 1);
@@ -30,6 +31,7 @@ package pcp_beat_pkg;
     logic [BEAT_NUM_W-1:0]   beat;
     logic [GATE_RECIP_W-1:0] recip;
     logic [GATE_COUNT_W-1:0] gate_count;
+    logic [SERIAL_W-1:0]     serial;
   } region_t;
 
   // item leaving the order stage, with the region a beat record opens

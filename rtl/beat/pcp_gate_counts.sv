@@ -59,10 +59,10 @@ module pcp_gate_counts
   assign unused_bits = ^{i_events[0].open_hit, i_events[0].closed_hit, i_events[1].open_hit,
                          i_events[1].closed_hit};
 
-  // A record in lane 0 comes before the item in lane 1, and one in lane 1
-  // after the item in lane 0. A flush moves the open count into the total of
-  // its verdict, and the one coincidence that can join it in that clock goes
-  // in as the carry of the same sum.
+  // A flush in a lane takes effect after the counts of the lanes before it and
+  // before the lane's own count, which starts the new open count. It moves the
+  // open count into the total of its verdict, and the one coincidence that can
+  // join it in that clock goes in as the carry of the same sum.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int g = 0; g < MAX_GATES; g++) begin
@@ -83,9 +83,9 @@ module pcp_gate_counts
           end
 
           if (i_flush.lane[0]) begin
-            open_r[g][t] <= count_t'(open_hit[1]);
+            open_r[g][t] <= count_t'(pair_sum(open_hit));
           end else if (i_flush.lane[1]) begin
-            open_r[g][t] <= '0;
+            open_r[g][t] <= count_t'(open_hit[1]);
           end else begin
             open_r[g][t] <= open_r[g][t] + count_t'(pair_sum(open_hit));
           end
@@ -129,6 +129,18 @@ module pcp_gate_counts
       i_flush.verdict
   ) && ((i_flush.lane != '0) == (i_flush.verdict != '0)))
   else $error("pcp_gate_counts: flush of two records or of no verdict");
+
+  // a lane that flushes counts open or is a record, so at most one count joins
+  logic [LANES-1:0] closed_lanes;
+  logic first_open;
+  assign closed_lanes = {|i_events[1].closed_hit, |i_events[0].closed_hit};
+  assign first_open   = |i_events[0].open_hit;
+
+  a_one_carry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_flush.lane != '0) |-> $onehot0(
+      {closed_lanes, i_flush.lane[1] && first_open}
+  ))
+  else $error("pcp_gate_counts: more than one count joins a flush");
 `endif
 
 endmodule

@@ -16,6 +16,8 @@ module pcp_gate_tagger
     input  beat_event_t                                          i_event,
     input  logic                                                 i_event_valid,
     output logic        [  RECORD_CW-1:0]                        o_record_count,
+    input  logic                                                 i_tm_pending,
+    input  time_t                                                i_tm_commit_time,
     output item_t                                                o_items       [LANES],
     output logic        [      LANES-1:0]                        o_valid,
     input  logic                                                 i_ready,
@@ -28,18 +30,29 @@ module pcp_gate_tagger
   localparam int SPAN_SHIFT = $clog2(OFFSET_SPAN);
   localparam int SPAN_HIGH_W = TIME_W - SPAN_SHIFT;
   localparam int PAIR_DEPTH = 4;
-  localparam int EVENT_W = $bits(beat_event_t);
   localparam int INSERT_DEPTH = 3;
   localparam int INSERT_CW = 2;
   localparam int STAGES = 6;
   localparam int HISTORY = EVENT_QUEUE_DEPTH + 1;
-  localparam int CANDIDATES = HISTORY + 1;
+  // candidates newest first: the queue from its tail, the region of a record
+  // in lane 0, then the history
+  localparam int LANE_REGION = EVENT_QUEUE_DEPTH;
+  localparam int FIRST_HISTORY = EVENT_QUEUE_DEPTH + 1;
+  localparam int CANDIDATES = FIRST_HISTORY + HISTORY;
 
   typedef logic [31:0] count_t;
+  typedef logic [SERIAL_W-1:0] serial_t;
 
   // regions by age, newest first
   typedef region_t [HISTORY-1:0] history_t;
   typedef region_t [CANDIDATES-1:0] candidates_t;
+
+  // queued beat record with the serial of its region
+  typedef struct packed {
+    beat_event_t record;
+    serial_t     serial;
+    logic        late;
+  } queue_entry_t;
 
   // input pairs
   logic pair_push;
@@ -56,13 +69,39 @@ module pcp_gate_tagger
 
   // beat record queue
   logic event_push;
-  logic event_full;
   logic event_pop;
   logic event_empty;
   beat_event_t head;
   logic [RECORD_CW-1:0] event_count;
   logic event_drop;
   logic is_mark_commit;
+  queue_entry_t queue_r[EVENT_QUEUE_DEPTH], queue_nxt[EVENT_QUEUE_DEPTH];
+  queue_entry_t queue_view[EVENT_QUEUE_DEPTH];
+  logic [RECORD_CW-1:0] queue_count_r, queue_count_nxt;
+  serial_t serial_r;
+  logic fresh_r;
+  time_t fresh_start_r;
+  logic fresh_late;
+  logic [EVENT_QUEUE_DEPTH-1:0] held;
+  logic [EVENT_QUEUE_DEPTH-1:0] tail;
+  logic tail_held;
+  region_t tail_region;
+  logic head_held;
+  logic head_marked_late;
+  verdict_e head_close_verdict;
+
+  // hold of the records behind a pending flagged mark
+  logic pending_r;
+  time_t commit_time_r;
+  logic hold_valid_r, hold_valid_nxt;
+  time_t hold_time_r, hold_time_nxt;
+  time_t hold_bound_r, hold_bound_nxt;
+  logic passed_valid_r, passed_valid_nxt;
+  time_t passed_time_r, passed_time_nxt;
+  logic mark_passes;
+  logic commit_new;
+  logic hold_capture;
+  item_t commit_mark;
 
   // commits applied at a time mark, queued apart from the beat records
   logic commit_push;
@@ -80,6 +119,10 @@ module pcp_gate_tagger
   logic [INSERT_CW-1:0] build_count;
   logic coinc_seen_r, coinc_seen_nxt;
   time_t coinc_max_r, coinc_max_nxt;
+  logic taken_seen_r, taken_seen_nxt;
+  time_t taken_max_r, taken_max_nxt;
+  logic located_seen_r, located_seen_nxt;
+  time_t located_max_r, located_max_nxt;
   logic mark_seen_r, mark_seen_nxt;
   time_t mark_max_r, mark_max_nxt;
   time_t bound_max_r, bound_max_nxt;
@@ -113,8 +156,18 @@ module pcp_gate_tagger
   item_t s5_r[LANES], s5_nxt[LANES];
   logic [STAGES-1:1][LANES-1:0] valid_r;
   history_t history_r, history_nxt;
+  logic [CANDIDATES-1:0] queue_present;
   candidates_t lane0_candidates;
   candidates_t lane1_candidates;
+  logic [CANDIDATES-1:0] lane0_usable;
+  logic [CANDIDATES-1:0] lane1_usable;
+  region_t open_region[LANES];
+  logic [LANES-1:0] open_valid;
+  logic [LANES-1:0] counts_open;
+  logic [2:0] owner_state[LANES];
+  logic owner_valid_r, owner_valid_nxt;
+  serial_t owner_serial_r, owner_serial_nxt;
+  logic [LANES-1:0] owner_lost;
   logic region_update;
   logic region_shift;
   region_t region_opened;
@@ -144,23 +197,41 @@ module pcp_gate_tagger
     return result;
   endfunction
 
+  function automatic verdict_e close_verdict_of(beat_event_t record);
+    if (record.kind == BEAT_EVENT_RWAVE) begin
+      return record.close_valid ? record.verdict : VERDICT_REJECTED;
+    end
+    return record.verdict;
+  endfunction
+
+  function automatic region_t queue_region(queue_entry_t entry);
+    region_t region;
+    region = '0;
+    region.has_start = 1'b1;
+    region.is_beat = (entry.record.kind == BEAT_EVENT_RWAVE);
+    region.start = entry.record.start;
+    region.beat = entry.record.beat;
+    region.recip = entry.record.gate_recip;
+    region.gate_count = entry.record.gate_count;
+    region.serial = entry.serial;
+    return region;
+  endfunction
+
   // region of an item and the low half of its distance from the region start
-  // Candidate 0 is the region that a record in lane 0 opens, valid only for
-  // lane 1. Starts never decrease with age, so the newest region that starts at
+  // Starts never decrease with age, so the newest usable region that starts at
   // or before the key holds it.
   function automatic gate_lane_t locate(order_lane_t lane, candidates_t candidates,
-                                        logic first_valid);
+                                        logic [CANDIDATES-1:0] usable);
     gate_lane_t result;
     logic [CANDIDATES-1:0] holds;
     logic [CANDIDATES-1:0] pick;
     logic [HALF_W:0] low[CANDIDATES];
     logic [HALF_W:0] low_pick;
     region_t region;
-    region_t newest;
     result = '0;
     result.item = lane.item;
     for (int i = 0; i < CANDIDATES; i++) begin
-      holds[i] = (i != 0 || first_valid) &&
+      holds[i] = usable[i] &&
           (!candidates[i].has_start || earlier_or_equal(candidates[i].start, lane.item.stamp));
       low[i] = {1'b0, lane.item.stamp[HALF_W-1:0]} - {1'b0, candidates[i].start[HALF_W-1:0]};
     end
@@ -187,10 +258,30 @@ module pcp_gate_tagger
     if (result.is_coinc) begin
       result.item.beat = result.in_beat ? region.beat : '0;
     end
-    newest = first_valid ? candidates[0] : candidates[1];
-    result.flush = lane.update && newest.has_start && newest.is_beat;
-    result.flush_accepted = (lane.close_verdict == VERDICT_ACCEPTED);
     return result;
+  endfunction
+
+  // verdict of the newest region with a serial, and whether it is closed
+  // A region dropped from the history can share a serial with a newer one.
+  function automatic logic [2:0] serial_verdict(serial_t serial, candidates_t candidates,
+                                                logic [CANDIDATES-1:0] usable);
+    logic [CANDIDATES-1:0] match;
+    logic [CANDIDATES-1:0] pick;
+    logic closed;
+    verdict_e verdict;
+    for (int i = 0; i < CANDIDATES; i++) begin
+      match[i] = usable[i] && candidates[i].has_start && (candidates[i].serial == serial);
+    end
+    closed  = 1'b0;
+    verdict = VERDICT_ACCEPTED;
+    for (int i = 0; i < CANDIDATES; i++) begin
+      pick[i] = match[i] && !(|(match & ((CANDIDATES'(1) << i) - CANDIDATES'(1))));
+      if (pick[i]) begin
+        closed  = candidates[i].closed;
+        verdict = candidates[i].verdict;
+      end
+    end
+    return {closed, verdict};
   endfunction
 
   function automatic order_lane_t plain_lane(item_t item);
@@ -261,7 +352,7 @@ module pcp_gate_tagger
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic unused_bits;
-  assign unused_bits = ^{pair_count, event_full, commit_full};
+  assign unused_bits = ^{pair_count, commit_full};
 
   // input pairs
   assign pair_push = i_valid[0] && !pair_full;
@@ -303,20 +394,69 @@ module pcp_gate_tagger
   assign event_drop = i_event_valid && !event_push && !commit_push;
   assign o_record_count = record_total;
 
-  pcp_fifo #(
-      .WIDTH(EVENT_W),
-      .DEPTH(EVENT_QUEUE_DEPTH)
-  ) u_events (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (event_push),
-      .i_data (i_event),
-      .o_full (event_full),
-      .i_pop  (event_pop),
-      .o_data (head),
-      .o_empty(event_empty),
-      .o_count(event_count)
-  );
+  // Every entry of the record queue is visible to the locate stage, so the
+  // queue shifts towards its head instead of keeping a read pointer.
+  assign event_count = queue_count_r;
+  assign event_empty = (queue_count_r == '0);
+  assign head = queue_r[0].record;
+  assign head_close_verdict = close_verdict_of(head);
+
+  // records held for a pending flagged mark, a suffix of the queue
+  always_comb begin
+    for (int j = 0; j < EVENT_QUEUE_DEPTH; j++) begin
+      held[j] = (RECORD_CW'(j) < queue_count_r) && hold_valid_r &&
+          earlier(hold_bound_r, queue_r[j].record.start);
+    end
+  end
+  assign head_held = held[0];
+
+  // the newest record queued
+  always_comb begin
+    tail_region = '0;
+    for (int j = 0; j < EVENT_QUEUE_DEPTH; j++) begin
+      tail[j] = (RECORD_CW'(j + 1) == queue_count_r);
+      tail_region = tail_region | ({$bits(region_t){tail[j]}} & queue_region(queue_r[j]));
+    end
+  end
+  assign tail_held = |(tail & held);
+
+  // late bit of the record that became visible in this clock, always the tail
+  always_comb begin
+    if (tail_held) begin
+      fresh_late = located_seen_r && earlier_or_equal(fresh_start_r, located_max_r);
+    end else begin
+      fresh_late = (taken_seen_r && earlier_or_equal(fresh_start_r, taken_max_r)) ||
+          (mark_seen_r && earlier(fresh_start_r, bound_max_r));
+    end
+  end
+
+  always_comb begin
+    queue_entry_t entered[EVENT_QUEUE_DEPTH];
+    queue_view = queue_r;
+    for (int j = 0; j < EVENT_QUEUE_DEPTH; j++) begin
+      if (fresh_r && tail[j]) begin
+        queue_view[j].late = queue_r[j].late || fresh_late;
+      end
+    end
+
+    // the push goes in behind the tail, the pop then shifts every entry
+    entered = queue_view;
+    for (int j = 0; j < EVENT_QUEUE_DEPTH; j++) begin
+      if (event_push && (RECORD_CW'(j) == queue_count_r)) begin
+        entered[j].record = i_event;
+        entered[j].serial = serial_r;
+        entered[j].late   = 1'b0;
+      end
+    end
+    queue_nxt = entered;
+    if (event_pop) begin
+      for (int j = 0; j < EVENT_QUEUE_DEPTH - 1; j++) begin
+        queue_nxt[j] = entered[j+1];
+      end
+    end
+    queue_count_nxt = queue_count_r + RECORD_CW'(event_push) - RECORD_CW'(event_pop);
+  end
+  assign head_marked_late = queue_view[0].late;
 
   pcp_fifo #(
       .WIDTH(TIME_W),
@@ -342,12 +482,13 @@ module pcp_gate_tagger
   assign b_bound = b_item.stamp;
   assign a_avail = !pair_empty;
   assign b_avail = !pair_empty && !lane_ptr_r && pair_valid1;
-  assign head_late = !event_empty &&
+  // a held head is neither late nor due
+  assign head_late = !event_empty && !head_held &&
       ((coinc_seen_r && earlier_or_equal(head.start, coinc_max_r)) ||
        (mark_seen_r && earlier(head.start, bound_max_r)));
   assign commit_late = !commit_empty && mark_seen_r && earlier_or_equal(commit_start, mark_max_r);
-  assign a_due = !event_empty && record_due(head, a_item, a_bound);
-  assign b_due = !event_empty && record_due(head, b_item, b_bound);
+  assign a_due = !event_empty && !head_held && record_due(head, a_item, a_bound);
+  assign b_due = !event_empty && !head_held && record_due(head, b_item, b_bound);
   assign take_mark_commit = !commit_empty && (a_item.kind == ITEM_TIME_MARK) &&
       (commit_start == a_item.stamp);
 
@@ -390,7 +531,7 @@ module pcp_gate_tagger
           build[0].item.kind = ITEM_RWAVE;
           build[0].item.stamp = head.r_time;
           build[0].item.beat = head.beat;
-          build[0].item.flag = head_late;
+          build[0].item.flag = head_late || head_marked_late;
           build[0].update = 1'b1;
           build[0].next.has_start = 1'b1;
           build[0].next.is_beat = 1'b1;
@@ -398,6 +539,7 @@ module pcp_gate_tagger
           build[0].next.beat = head.beat;
           build[0].next.recip = head.gate_recip;
           build[0].next.gate_count = head.gate_count;
+          build[0].next.serial = queue_r[0].serial;
           build[0].close_verdict = head.close_valid ? head.verdict : VERDICT_REJECTED;
           build_count = INSERT_CW'(1);
           if (head.close_valid) begin
@@ -408,7 +550,7 @@ module pcp_gate_tagger
             build_count = INSERT_CW'(2);
           end
           order_increments[BEAT_COUNT_BEATS] = 2'd1;
-          order_increments[BEAT_COUNT_LATE_RWAVE] = increment_t'(head_late);
+          order_increments[BEAT_COUNT_LATE_RWAVE] = increment_t'(head_late || head_marked_late);
           order_increments[BEAT_COUNT_ACCEPTED] =
               increment_t'(head.close_valid && (head.verdict == VERDICT_ACCEPTED));
           order_increments[BEAT_COUNT_REJECTED] =
@@ -422,6 +564,7 @@ module pcp_gate_tagger
           build[0].update = 1'b1;
           build[0].next.has_start = 1'b1;
           build[0].next.start = head.start;
+          build[0].next.serial = queue_r[0].serial;
           build[0].close_verdict = head.verdict;
           build_count = INSERT_CW'(1);
           order_increments[BEAT_COUNT_MISSED] = increment_t'(head.verdict != VERDICT_LEAD_OFF);
@@ -506,41 +649,152 @@ module pcp_gate_tagger
   // keys and mark bounds seen so far decide whether a record is late
   // A commit at a mark is late only past a mark at or after its time, so the
   // mark times are kept apart from the bounds. Marks pass only in lane a.
+  // Keys taken before a flagged mark stop counting for an insert at once when
+  // the mark passes, but still set the late bit of a record queued after them.
   always_comb begin
     logic a_coinc;
     logic b_coinc;
     logic a_mark;
+    logic [LANES-1:0] located;
     a_coinc = take_a && kind_is_coinc(a_item.kind);
     b_coinc = take_b && kind_is_coinc(b_item.kind);
     a_mark = take_a && (a_item.kind == ITEM_TIME_MARK);
-    coinc_seen_nxt = coinc_seen_r || a_coinc || b_coinc;
+    coinc_seen_nxt = (coinc_seen_r && !mark_passes) || a_coinc || b_coinc;
     mark_seen_nxt = mark_seen_r || a_mark;
     coinc_max_nxt =
         key_max(coinc_seen_r, coinc_max_r, a_coinc, a_item.stamp, b_coinc, b_item.stamp);
+    taken_seen_nxt = taken_seen_r || a_coinc || b_coinc;
+    taken_max_nxt =
+        key_max(taken_seen_r, taken_max_r, a_coinc, a_item.stamp, b_coinc, b_item.stamp);
     mark_max_nxt = key_max(mark_seen_r, mark_max_r, a_mark, a_item.stamp, 1'b0, '0);
     bound_max_nxt = key_max(mark_seen_r, bound_max_r, a_mark, a_bound, 1'b0, '0);
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      located[lane] = advance && s0_valid_r[lane] && kind_is_coinc(s0_r[lane].item.kind);
+    end
+    located_seen_nxt = located_seen_r || (|located);
+    located_max_nxt = key_max(located_seen_r, located_max_r, located[0], s0_r[0].item.stamp,
+                              located[1], s0_r[1].item.stamp);
+  end
+
+  // hold for a pending flagged mark
+  // A commit time that is still pending when its mark, or a later flagged
+  // mark, has passed does not arm the hold again. A hold for the next commit
+  // time is taken a clock after a flagged mark passes, when the mark's epoch
+  // marker is inserted and no record can be placed.
+  assign mark_passes = take_a && (a_item.kind == ITEM_TIME_MARK) && a_item.flag;
+  assign commit_new = pending_r && (!passed_valid_r || earlier(passed_time_r, commit_time_r));
+  assign hold_capture = commit_new && !hold_valid_r;
+
+  always_comb begin
+    commit_mark = '0;
+    commit_mark.kind = ITEM_TIME_MARK;
+    commit_mark.flag = 1'b1;
+    commit_mark.stamp = commit_time_r;
+  end
+
+  always_comb begin
+    hold_valid_nxt = (hold_capture || hold_valid_r) && !mark_passes;
+    hold_time_nxt = hold_time_r;
+    hold_bound_nxt = hold_bound_r;
+    if (hold_capture) begin
+      hold_time_nxt  = commit_time_r;
+      hold_bound_nxt = placement_bound(commit_mark);
+    end
+    passed_valid_nxt = passed_valid_r || mark_passes;
+    passed_time_nxt  = mark_passes ? a_item.stamp : passed_time_r;
   end
 
   // region of each lane
+  // A region is closed once a newer record is visible, in the queue or placed.
+  // Queued records are candidates only while held, because a coincidence that
+  // passes the order stage has already placed every other record it reaches.
   always_comb begin
-    lane0_candidates[0] = '0;
-    lane1_candidates[0] = s0_r[0].next;
-    for (int i = 0; i < HISTORY; i++) begin
-      lane0_candidates[i+1] = history_r[i];
-      lane1_candidates[i+1] = history_r[i];
+    lane0_candidates = '0;
+    lane0_usable = '0;
+    queue_present = '0;
+    for (int j = 0; j < EVENT_QUEUE_DEPTH; j++) begin
+      lane0_candidates[LANE_REGION-1-j] = queue_region(queue_r[j]);
+      lane0_usable[LANE_REGION-1-j] = held[j];
+      queue_present[LANE_REGION-1-j] = (RECORD_CW'(j) < queue_count_r);
     end
+    for (int j = 0; j < EVENT_QUEUE_DEPTH - 1; j++) begin
+      if (RECORD_CW'(j + 1) < queue_count_r) begin
+        lane0_candidates[LANE_REGION-1-j] =
+            close_region(queue_region(queue_r[j]), close_verdict_of(queue_r[j+1].record));
+      end
+    end
+    for (int i = 0; i < HISTORY; i++) begin
+      lane0_candidates[FIRST_HISTORY+i] = history_r[i];
+      lane0_usable[FIRST_HISTORY+i] = 1'b1;
+    end
+    if (!event_empty) begin
+      lane0_candidates[FIRST_HISTORY] = close_region(history_r[0], head_close_verdict);
+    end
+
+    lane1_candidates = lane0_candidates;
+    lane1_usable = lane0_usable;
+    lane1_candidates[LANE_REGION] = event_empty ? s0_r[0].next :
+        close_region(s0_r[0].next, head_close_verdict);
+    lane1_usable[LANE_REGION] = s0_r[0].update;
     if (s0_r[0].update) begin
-      lane1_candidates[1] = close_region(history_r[0], s0_r[0].close_verdict);
+      lane1_candidates[FIRST_HISTORY] = close_region(history_r[0], s0_r[0].close_verdict);
     end
   end
 
+  // owner of the open counts
+  // Only the newest visible region is open. A coincidence that counts open in
+  // another region first flushes the owner's counts with the verdict of the
+  // record behind it, and a record flushes them only when it closes the owner.
   always_comb begin
+    logic valid;
+    serial_t serial;
     s0_nxt = order_lane;
-    s1_nxt[0] = locate(s0_r[0], lane0_candidates, 1'b0);
-    s1_nxt[1] = locate(s0_r[1], lane1_candidates, s0_r[0].update);
-    if (!s0_valid_r[1]) begin
-      s1_nxt[1].flush = 1'b0;
+    s1_nxt[0] = locate(s0_r[0], lane0_candidates, lane0_usable);
+    s1_nxt[1] = locate(s0_r[1], lane1_candidates, lane1_usable);
+
+    // The open region is the newest usable one, so whether a lane counts open
+    // needs one compare with its start rather than the pick.
+    open_region[0] = tail_held ? tail_region : history_r[0];
+    open_valid[0] = tail_held || event_empty;
+    open_region[1] = open_region[0];
+    open_valid[1] = open_valid[0];
+    if (s0_r[0].update && !tail_held) begin
+      open_region[1] = s0_r[0].next;
     end
+    owner_state[0] = serial_verdict(owner_serial_r, lane0_candidates, lane0_usable | queue_present);
+    owner_state[1] = serial_verdict(owner_serial_r, lane1_candidates, lane1_usable | queue_present);
+    for (int lane = 0; lane < LANES; lane++) begin
+      counts_open[lane] = s0_valid_r[lane] && kind_is_coinc(s0_r[lane].item.kind) &&
+          open_valid[lane] && open_region[lane].has_start && open_region[lane].is_beat &&
+          earlier_or_equal(open_region[lane].start, s0_r[lane].item.stamp);
+    end
+
+    valid = owner_valid_r;
+    serial = owner_serial_r;
+    owner_lost = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      s1_nxt[lane].flush = 1'b0;
+      s1_nxt[lane].flush_accepted = 1'b0;
+      if (s0_valid_r[lane] && s0_r[lane].update) begin
+        if (valid && history_r[0].has_start && (history_r[0].serial == serial)) begin
+          s1_nxt[lane].flush = 1'b1;
+          s1_nxt[lane].flush_accepted = (s0_r[lane].close_verdict == VERDICT_ACCEPTED);
+          valid = 1'b0;
+        end
+      end else if (counts_open[lane]) begin
+        if (valid && (serial != open_region[lane].serial)) begin
+          s1_nxt[lane].flush = 1'b1;
+          s1_nxt[lane].flush_accepted =
+              (verdict_e'(owner_state[lane][1:0]) == VERDICT_ACCEPTED);
+          owner_lost[lane] = !owner_state[lane][2] || (serial != owner_serial_r);
+        end
+        valid  = 1'b1;
+        serial = open_region[lane].serial;
+      end
+    end
+    owner_valid_nxt  = valid;
+    owner_serial_nxt = serial;
 
     region_update  = 1'b0;
     region_opened  = s0_r[0].next;
@@ -671,6 +925,23 @@ module pcp_gate_tagger
       end
       coinc_seen_r <= 1'b0;
       coinc_max_r <= '0;
+      taken_seen_r <= 1'b0;
+      taken_max_r <= '0;
+      located_seen_r <= 1'b0;
+      located_max_r <= '0;
+      queue_count_r <= '0;
+      serial_r <= '0;
+      fresh_r <= 1'b0;
+      fresh_start_r <= '0;
+      pending_r <= 1'b0;
+      commit_time_r <= '0;
+      hold_valid_r <= 1'b0;
+      hold_time_r <= '0;
+      hold_bound_r <= '0;
+      passed_valid_r <= 1'b0;
+      passed_time_r <= '0;
+      owner_valid_r <= 1'b0;
+      owner_serial_r <= '0;
       mark_seen_r <= 1'b0;
       mark_max_r <= '0;
       bound_max_r <= '0;
@@ -699,6 +970,23 @@ module pcp_gate_tagger
       insert_count_r <= insert_count_nxt;
       coinc_seen_r <= coinc_seen_nxt;
       coinc_max_r <= coinc_max_nxt;
+      taken_seen_r <= taken_seen_nxt;
+      taken_max_r <= taken_max_nxt;
+      located_seen_r <= located_seen_nxt;
+      located_max_r <= located_max_nxt;
+      queue_count_r <= queue_count_nxt;
+      serial_r <= serial_r + serial_t'(event_push);
+      fresh_r <= event_push;
+      if (event_push) begin
+        fresh_start_r <= i_event.start;
+      end
+      pending_r <= i_tm_pending;
+      commit_time_r <= i_tm_commit_time;
+      hold_valid_r <= hold_valid_nxt;
+      hold_time_r <= hold_time_nxt;
+      hold_bound_r <= hold_bound_nxt;
+      passed_valid_r <= passed_valid_nxt;
+      passed_time_r <= passed_time_nxt;
       mark_seen_r <= mark_seen_nxt;
       mark_max_r <= mark_max_nxt;
       bound_max_r <= bound_max_nxt;
@@ -720,8 +1008,15 @@ module pcp_gate_tagger
         s5_r <= s5_nxt;
         valid_r <= {valid_r[STAGES-2:1], s0_valid_r};
         history_r <= history_nxt;
+        owner_valid_r <= owner_valid_nxt;
+        owner_serial_r <= owner_serial_nxt;
       end
     end
+  end
+
+  // queued records need no reset, since only entries below the count are read
+  always_ff @(posedge i_clk) begin
+    queue_r <= queue_nxt;
   end
 
   assign o_items = s5_r;
@@ -780,9 +1075,10 @@ module pcp_gate_tagger
 
   // Every coincidence keyed at or after the first beat start must find its
   // region among those kept.
-  function automatic logic region_kept(time_t key, candidates_t candidates, logic first_valid);
+  function automatic logic region_kept(time_t key, candidates_t candidates,
+                                       logic [CANDIDATES-1:0] usable);
     for (int i = 0; i < CANDIDATES; i++) begin
-      if ((i != 0 || first_valid) &&
+      if (usable[i] &&
           (!candidates[i].has_start || earlier_or_equal(candidates[i].start, key))) begin
         return 1'b1;
       end
@@ -816,9 +1112,10 @@ module pcp_gate_tagger
       region_lost[lane] = s0_valid_r[lane] && kind_is_coinc(s0_r[lane].item.kind) &&
           region_dropped_r && earlier_or_equal(first_start_r, s0_r[lane].item.stamp);
     end
-    region_lost[0] = region_lost[0] && !region_kept(s0_r[0].item.stamp, lane0_candidates, 1'b0);
+    region_lost[0] = region_lost[0] &&
+        !region_kept(s0_r[0].item.stamp, lane0_candidates, lane0_usable);
     region_lost[1] = region_lost[1] &&
-        !region_kept(s0_r[1].item.stamp, lane1_candidates, s0_r[0].update);
+        !region_kept(s0_r[1].item.stamp, lane1_candidates, lane1_usable);
   end
 
   a_region_kept :
@@ -834,6 +1131,42 @@ module pcp_gate_tagger
   a_commit_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_pop |-> !commit_empty)
   else $error("pcp_gate_tagger: commit taken from an empty queue");
+
+  a_held_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) event_pop |-> !head_held)
+  else $error("pcp_gate_tagger: record taken while held for a flagged mark");
+
+  a_hold_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   mark_passes && hold_valid_r |-> a_item.stamp == hold_time_r)
+  else $error("pcp_gate_tagger: flagged mark at another time than the pending commit");
+
+  a_hold_one_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   hold_valid_r && !mark_passes |=> hold_valid_r && $stable(hold_time_r))
+  else $error("pcp_gate_tagger: hold taken over before its mark passed");
+
+  a_owner_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) advance |-> owner_lost == '0)
+  else $error("pcp_gate_tagger: open counts flushed for a region with no newer record");
+
+  // the shortcut for the open count agrees with the located region
+  logic [LANES-1:0] open_located;
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      open_located[lane] = s0_valid_r[lane] && s1_nxt[lane].is_coinc && s1_nxt[lane].in_beat &&
+          !s1_nxt[lane].closed;
+    end
+  end
+
+  a_open_region :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) advance |-> counts_open == open_located)
+  else $error("pcp_gate_tagger: open count without the open region located");
+
+  a_one_flush_per_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   advance |-> !(s1_nxt[0].flush && s1_nxt[1].flush))
+  else $error("pcp_gate_tagger: two flushes in one clock");
 `endif
 
 endmodule

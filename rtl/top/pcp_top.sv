@@ -483,19 +483,21 @@ module pcp_top
   pcp_gate_tagger #(
       .MAX_GATES(MAX_GATES)
   ) u_gate_tagger (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_items       (coinc_items),
-      .i_valid       (coinc_valid),
-      .o_ready       (tagger_ready),
-      .i_event       (beat_event),
-      .i_event_valid (beat_event_valid),
-      .o_record_count(beat_record_count),
-      .o_items       (tagger_items),
-      .o_valid       (tagger_valid),
-      .i_ready       (fmt_ready),
-      .o_counts      (beat_counts),
-      .o_gate_counts (gate_counts)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_items         (coinc_items),
+      .i_valid         (coinc_valid),
+      .o_ready         (tagger_ready),
+      .i_event         (beat_event),
+      .i_event_valid   (beat_event_valid),
+      .o_record_count  (beat_record_count),
+      .i_tm_pending    (tm_pending),
+      .i_tm_commit_time(tm_commit_time),
+      .o_items         (tagger_items),
+      .o_valid         (tagger_valid),
+      .i_ready         (fmt_ready),
+      .o_counts        (beat_counts),
+      .o_gate_counts   (gate_counts)
   );
 
   // list-mode output
