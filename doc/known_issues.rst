@@ -105,20 +105,17 @@ Weaknesses
        delay-line slots. An assertion checks that the state read for a
        record that needs it is final.
    * - Beat starts crowded at a flagged time mark
-     - Old-epoch coincidences ahead of a flagged mark M can place records
-       that start after ``M - 2048`` ahead of the new-epoch coincidences that
-       follow the mark. The tagger keeps 9 regions, so such a coincidence
-       gets its beat as the Gates rule gives only while at most eight regions
-       start between ``M - 2048`` and the old-epoch keys, which reach
-       ``M + D + W + 2047``. That span is less than two coarse units long.
-       Beats of one GATE_DELAY start at least one coarse unit apart, so at
-       most two beats start in it and at most three closes fall in it, and
-       more starts take R-wave class commits that lower GATE_DELAY on
-       consecutive beats. A sector that set LATE_COMMIT can give old-epoch
-       keys past the span, so more starts can then fall in it. With more
-       than eight region starts in the span the coincidence gets the no-beat
-       code and the assertion ``a_region_kept`` of ``pcp_gate_tagger``
-       fires. No test has more than eight.
+     - Records that start after ``T - 2048`` wait in the gate tagger's
+       queue from two clocks after a time-mark commit finds T until the
+       flagged mark at T passes. A record that the order stage placed before
+       then can still start after ``T - 2048``, which takes sector
+       times running at least ``COMMIT_GUARD - 4096`` LSBs ahead of local
+       time. A new-epoch coincidence behind the mark can then be keyed before
+       the newest placed start. The tagger keeps 9 placed regions, so such a
+       coincidence gets its beat as the Gates rule gives only while at most
+       eight regions start between ``T - 2048`` and its key. With more it
+       gets the no-beat code and the assertion ``a_region_kept`` of
+       ``pcp_gate_tagger`` fires. No test has such sector times.
    * - Progress proof of the merge
      - ``make formal-progress`` (part of ``make formal``) proves the progress
        bound of 16 clocks at 4 sectors on stamps cut to 8 bits, and its

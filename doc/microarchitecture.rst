@@ -882,44 +882,119 @@ both queues, plus its own record still in flight, leaves room for it. A
 record with a commit is therefore never dropped, and the formatter's epoch
 number stays equal to the count of applied commits.
 
+The beat records wait in a queue of 8 registers that shifts towards its head,
+so that the locate stage can read every entry. A push writes behind the tail
+and a pop shifts every entry by one. Each entry holds the ``beat_event_t``, a
+5-bit region serial given at the push, and a late bit. Commits that apply at a
+mark wait in a ``pcp_fifo`` of their own.
+
 The order stage moves the record at the head of the queue ahead of an item
 that is a coincidence keyed at or after its start or a time mark whose bound
 lies after it. The bound of a flagged mark, 2048 LSBs before its time, is
 formed at the input queue's output with a prefix-tree borrow. Formed at the
 queue's input it lay on a path from the coincidence unit's output queue and
-missed the clock in both builds. The largest coincidence key and the
-largest mark bound that have passed decide whether a record arrives late. A
-commit that applies at a mark compares with the largest mark time instead,
-so that it always follows its own mark. Stale and recovery markers and loss
-reports neither move a record nor make one late.
+missed the clock in both builds. A commit that applies at a mark is late only
+past a mark at or after its time, so that it always follows its own mark.
+Stale and recovery markers and loss reports neither move a record nor make one
+late.
+
+Hold at a flagged mark
+~~~~~~~~~~~~~~~~~~~~~~
+
+The tagger arms a hold with a commit time T and its bound ``T - 2048`` two
+clocks after ``i_tm_pending`` shows a T that lies after the last flagged mark
+taken by the order stage. Both inputs are registered on entry, so that the
+compare does not follow the input budget. A queued record that starts after the bound is held. Starts never
+decrease, so the held records are the tail of the queue. A held head is
+neither due nor late, and no item moves it. The hold ends when the order stage
+takes a flagged time mark, which must be the mark at T. A commit time that is
+still pending when its mark has passed does not arm the hold again, because
+it does not lie after the last flagged mark. A new commit can be requested
+only after the previous one has retired, so one hold is enough. The hold for
+the next commit time can be taken in the clock after the flagged mark passes,
+while the mark's epoch marker is inserted, so no record is placed between two
+holds.
+
+.. table:: Placement state of pcp_gate_tagger
+
+   ========================== =====================================================
+   Register                   Content
+   ========================== =====================================================
+   ``hold_valid_r``           A hold is armed
+   ``hold_time_r``            T of the hold
+   ``hold_bound_r``           ``T - 2048``, from the prefix tree of the mark bound
+   ``passed_time_r``          Time of the last flagged mark taken, with a valid bit
+   ``coinc_max_r``            Largest coincidence key taken since the last flagged
+                              mark, with a valid bit cleared by that mark
+   ``taken_max_r``            Largest coincidence key taken since reset
+   ``located_max_r``          Largest coincidence key located since reset
+   ``mark_max_r``             Largest mark time taken
+   ``bound_max_r``            Largest mark bound taken
+   ``owner_serial_r``         Serial of the region that owns the open counts, with
+                              a valid bit
+   ========================== =====================================================
+
+A head that is not held is late when a coincidence key taken since the last
+flagged mark lies at or after its start, or a mark bound lies after it, and it
+is then inserted at once. A record also gets its late bit in the first clock
+in which it is visible in the queue. A record held in that clock takes the bit
+when a located key lies at or after its start, because the coincidences
+located from then on see it. Any other record takes it when a key taken since
+reset lies at or after its start, or a mark bound lies after it. The late flag
+of the R-wave word and LATE_RWAVE take either, and a head with only its late
+bit set is placed by the due rule.
+
+Regions
+~~~~~~~
 
 Each record opens a region, the keys from its start up to the start of the
 next record. An R-wave opens a beat, and a missed or lead-off close opens a gap
-with no beat. The tagger keeps the last 9 regions in registers, newest first,
-each with its start, beat number, reciprocal and gate count, and every region
-but the newest with the verdict that closed it. Coincidences keyed before the
-newest start reach the tagger only after a flagged mark M, behind records that
-old-epoch coincidences placed ahead of the mark, and those records start after
-``M - 2048`` and no later than the old-epoch keys. The 9 regions hold the beat
-of every such coincidence unless more than eight regions start in that span,
-which the known issues describe.
+with no beat. The tagger keeps the last 9 placed regions in registers, newest
+first, each with its start, beat number, reciprocal, gate count and serial,
+and every region but the newest with the verdict that closed it. While a hold
+is armed, the held queue entries are regions as well, newer than every placed
+region, and each but the last is closed with the verdict of the entry behind
+it.
 
 A coincidence takes the newest region that starts at or before its key. The
-key is compared with every kept start in parallel (the starts are
-registered), and one priority pick selects the region, which in lane 1
-includes the region that a record in lane 0 opens. A key before every kept
-start gets the no-beat code. A record whose start equals the newest start
-replaces that region instead of pushing it down, because it holds no key, so
-beats that start at one time after a shorter gate delay take one entry. The
-assertion ``a_region_kept`` fails in simulation on a coincidence keyed at or
-after the first start and before every kept start.
+key is compared with every start in parallel (the starts are registered), and
+one priority pick selects among 18 candidates: the held entries from the tail,
+the region that a record in lane 0 opens (for lane 1 only), and the 9 placed
+regions. A key before every start gets the no-beat code. A record whose start
+equals the newest placed start replaces that region instead of pushing it
+down, because it holds no key, so beats that start at one time take one entry.
+
+A record that starts after ``T - 2048`` is placed ahead of the flagged mark at
+T only when the order stage places it before the hold is armed. Only then can a
+new-epoch coincidence behind the mark be keyed before the newest placed start.
+The 9 regions hold the beat of every such coincidence unless more than eight
+regions start between ``T - 2048`` and its key. The assertion
+``a_region_kept`` fails in simulation on a coincidence keyed at or after the
+first start and before every region kept.
+
+Gate counts
+~~~~~~~~~~~
 
 The tagger's per-gate counts are kept in ``pcp_gate_counts``, fed by
 registered events, so every count reaches its register one clock after the
-coincidence passes. A coincidence in the newest region counts in the open
-counts, which move into the totals of the verdict when the next record
-passes. A coincidence in an older region goes straight into the totals of
-that region's verdict.
+coincidence passes. A region is closed as soon as a newer record is visible:
+the newest placed region while the queue holds a record, with the verdict of
+the queue head, and a held entry while an entry follows it. A coincidence in a
+closed region goes straight into the totals of that region's verdict. Only the
+newest visible region can be open, and a coincidence in it counts in the open
+counts.
+
+The locate stage keeps the serial of the region that owns the open counts. A
+coincidence that counts open in another region carries a flush of the owner's
+counts, with the verdict of the record that follows the owner, and becomes the
+owner. A placed record flushes the open counts only when it closes the owner.
+A flush in a lane takes effect after the counts of the lanes before it and
+before the lane's own count, and at most one flush happens in a clock. The
+owner's verdict is found by its serial among the placed and queued regions,
+newest first, because a region that the history has dropped can carry a
+serial again. Whether a coincidence counts open is decided from the open
+region alone, with one compare of its start, so the owner does not wait for
+the priority pick.
 
 ECG path
 --------
