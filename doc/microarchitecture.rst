@@ -926,7 +926,8 @@ holds.
    ``passed_time_r``          Time of the last flagged mark taken, with a valid bit
    ``coinc_max_r``            Largest coincidence key taken since the last flagged
                               mark, with a valid bit cleared by that mark
-   ``taken_max_r``            Largest coincidence key taken since reset
+   ``taken_max_r``            Largest coincidence key taken since reset, taken
+                              from ``coinc_max_r`` a clock later
    ``located_max_r``          Largest coincidence key located since reset
    ``mark_max_r``             Largest mark time taken
    ``bound_max_r``            Largest mark bound taken

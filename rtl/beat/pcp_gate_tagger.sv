@@ -426,6 +426,7 @@ module pcp_gate_tagger
       fresh_late = located_seen_r && earlier_or_equal(fresh_start_r, located_max_r);
     end else begin
       fresh_late = (taken_seen_r && earlier_or_equal(fresh_start_r, taken_max_r)) ||
+          (coinc_seen_r && earlier_or_equal(fresh_start_r, coinc_max_r)) ||
           (mark_seen_r && earlier(fresh_start_r, bound_max_r));
     end
   end
@@ -663,9 +664,10 @@ module pcp_gate_tagger
     mark_seen_nxt = mark_seen_r || a_mark;
     coinc_max_nxt =
         key_max(coinc_seen_r, coinc_max_r, a_coinc, a_item.stamp, b_coinc, b_item.stamp);
-    taken_seen_nxt = taken_seen_r || a_coinc || b_coinc;
-    taken_max_nxt =
-        key_max(taken_seen_r, taken_max_r, a_coinc, a_item.stamp, b_coinc, b_item.stamp);
+    // the largest key since reset follows the largest since the last flagged
+    // mark a clock later, so it takes nothing from the order decision
+    taken_seen_nxt = taken_seen_r || coinc_seen_r;
+    taken_max_nxt = key_max(taken_seen_r, taken_max_r, coinc_seen_r, coinc_max_r, 1'b0, '0);
     mark_max_nxt = key_max(mark_seen_r, mark_max_r, a_mark, a_item.stamp, 1'b0, '0);
     bound_max_nxt = key_max(mark_seen_r, bound_max_r, a_mark, a_bound, 1'b0, '0);
 
