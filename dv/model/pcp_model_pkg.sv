@@ -1588,14 +1588,32 @@ package pcp_model_pkg;
       return 0;
     endfunction
 
+    // A record that starts after T - 2048 waits from the clock at which a time-mark commit
+    // finds T until the flagged mark at T has passed. The model cannot tell which items
+    // passed the tagger before the request, so it holds such a record at every item from
+    // the previous flagged mark up to the one at T. Tests must therefore keep records that
+    // start after T - 2048 from being placed before the request.
+    function bit record_held(longint start, int flagged_passed);
+      if (flagged_passed >= tm_time.size()) return 0;
+      return start > tm_time[flagged_passed] - 2048;
+    endfunction
+
+    function bit is_flagged_mark(model_item_t item);
+      return item.kind == ITEM_MARK && item.word[48];
+    endfunction
+
     // a record enters the stream before a later item, so one keyed after every item is
     // still waiting at the end: its beat is not closed and it counts nowhere yet
     function void hold_waiting_records();
       int next;
+      int flagged_passed;
       next = 0;
+      flagged_passed = 0;
       foreach (stream[i]) begin
-        while (next < records.size() &&
-               places_record(stream[i], longint'(records[next].key))) next++;
+        while (next < records.size() && places_record(stream[i], longint'(records[next].key)) &&
+               !record_held(longint'(records[next].key), flagged_passed))
+          next++;
+        if (is_flagged_mark(stream[i])) flagged_passed++;
       end
       for (int r = next; r < records.size(); r++) begin
         logic [63:0] verdict_word;
@@ -1620,6 +1638,8 @@ package pcp_model_pkg;
 
     int records_waiting;
     int records_dropped;
+    // records that an item ahead of a flagged mark would have placed
+    int records_held;
     // span whose verdict takes the gate counts of each span, -1 for none
     int span_tally[];
 
@@ -1697,8 +1717,13 @@ package pcp_model_pkg;
       model_item_t placed[$];
       int next;
       bit late;
+      int flagged_passed;
+      bit held[];
       next = 0;
       late = 0;
+      flagged_passed = 0;
+      held = new[records.size()];
+      records_held = 0;
       for (int i = 0; i < MAX_GATES; i++)
       for (int c = 0; c < GATE_COUNTS; c++) gate_total[i][c] = 0;
       foreach (stream[i]) begin
@@ -1707,6 +1732,15 @@ package pcp_model_pkg;
         while (next < records.size() && places_record(
             item, longint'(records[next].key)
         )) begin
+          if (record_held(longint'(records[next].key), flagged_passed)) begin
+            for (int r = next; r < records.size() && places_record(
+                     item, longint'(records[r].key)
+                 ); r++) begin
+              if (!held[r]) records_held++;
+              held[r] = 1;
+            end
+            break;
+          end
           if ((item.kind == ITEM_MARK || item.kind == ITEM_EPOCH_TM) && close_after_mark(
                   records[next], item.key
               )) begin
@@ -1732,6 +1766,7 @@ package pcp_model_pkg;
           count_gate(item, gate, span_index);
         end
         placed.push_back(item);
+        if (is_flagged_mark(item)) flagged_passed++;
 
         // an r-wave class commit with no beat open follows its mark
         if (item.kind == ITEM_MARK || item.kind == ITEM_EPOCH_TM) begin

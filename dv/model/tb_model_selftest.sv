@@ -303,6 +303,96 @@ module tb_model_selftest;
       expect_value($sformatf("%s: unit single %0d kept", name, i), model.kept[i], !at[i]);
   endtask
 
+  // Beats at the flagged mark T = 500,000,000. An R-wave class commit takes the ECG source
+  // at the mark 250,000,000, and a time-mark commit requested near 300,000,000 sets W = 250
+  // and calibration bank 1, where crystals 10 to 15 of sectors 1 and 3 read 2048 LSBs early
+  // and crystals 20 to 27 of sectors 0 and 2 are not moved. D stays 25,000 and the old W 1000.
+  localparam longint HOLD_T = 500_000_000;
+  localparam longint HOLD_UNIT = 65536;
+  localparam int HOLD_GATE_DELAY = 100;
+  localparam int HOLD_GATES = 16;
+  localparam int HOLD_MISSED_LIMIT = 1000;
+  localparam int HOLD_NO_MISS = 100_000;
+
+  longint hold_request;
+  longint hold_edge;
+
+  task automatic hold_setup(pcp_model model, int missed_limit);
+    model.add_apb_write(0, REG_TIME_STEP, 32'hF424_0000, 0);
+    model.add_apb_write(1, REG_BEAT_SOURCE, 1, 0);
+    model.add_apb_write(2, REG_GATE_DELAY, HOLD_GATE_DELAY, 0);
+    model.add_apb_write(3, REG_GATE_COUNT, HOLD_GATES, 0);
+    model.add_apb_write(4, REG_RR_NOMINAL, RR_NOMINAL_MIN, 0);
+    model.add_apb_write(5, REG_RR_LOW, 1, 0);
+    model.add_apb_write(6, REG_REFRACTORY, 1, 0);
+    model.add_apb_write(7, REG_MISSED_LIMIT, missed_limit, 0);
+    model.add_apb_write(8, REG_DETECT_LATENCY, 10, 0);
+    model.add_apb_write(9, REG_COMMIT, 2, 0);
+    for (int c = 10; c < 16; c++) begin
+      model.add_apb_write(10 + 2 * c, REG_TABLE_BASE + 18'(TABLE_SECTOR_STRIDE + 4 * c),
+                          {8'd0, 12'd2048, 12'h800}, 0);
+      model.add_apb_write(11 + 2 * c, REG_TABLE_BASE + 18'(3 * TABLE_SECTOR_STRIDE + 4 * c),
+                          {8'd0, 12'd2048, 12'h800}, 0);
+    end
+    for (int c = 20; c < 28; c++) begin
+      model.add_apb_write(20 + 2 * c, REG_TABLE_BASE + 18'(4 * c), {8'd0, 12'd2048, 12'd0}, 0);
+      model.add_apb_write(21 + 2 * c, REG_TABLE_BASE + 18'(2 * TABLE_SECTOR_STRIDE + 4 * c),
+                          {8'd0, 12'd2048, 12'd0}, 0);
+    end
+    hold_request = first_edge_at(model, 300_000_000);
+    model.add_apb_write(hold_request - 2, REG_WINDOW, WINDOW_MIN, 0);
+    model.add_apb_write(hold_request - 1, REG_CAL_CTRL, 3, 0);
+    model.add_apb_write(hold_request, REG_COMMIT, 1, 0);
+    hold_edge = hold_request + 10;
+  endtask
+
+  // a pair sent after the request, by raw times
+  task automatic hold_pair(pcp_model model, int sector_a, int crystal_a, longint raw_a,
+                           int sector_b, int crystal_b, longint raw_b);
+    model.add_beat(sector_a, hold_edge, single(crystal_a, 1000, raw_a));
+    model.add_beat(sector_b, hold_edge + 1, single(crystal_b, 1000, raw_b));
+    hold_edge += 2;
+  endtask
+
+  task automatic hold_run(pcp_model model, longint watermark);
+    idles(model, 4, hold_request + 3000, watermark);
+    model.end_edge = first_edge_at(model, 900_000_000);
+    model.run();
+  endtask
+
+  // the list-mode word of a pair by corrected times, crystal A the lower ID
+  function automatic logic [63:0] pair_word(int kind, int sector_a, int crystal_a, longint time_a,
+                                            int sector_b, int crystal_b, longint time_b,
+                                            int gate, int beat);
+    int id_a;
+    int id_b;
+    id_a = sector_a * 2048 + crystal_a;
+    id_b = sector_b * 2048 + crystal_b;
+    if (id_b < id_a) return coincidence(kind, id_b, id_a, int'(time_a - time_b), gate, beat);
+    return coincidence(kind, id_a, id_b, int'(time_b - time_a), gate, beat);
+  endfunction
+
+  function automatic int hold_gate(longint key, longint start, int gates);
+    longint d;
+    longint g;
+    d = (key - start) >>> 16;
+    g = (d * ((longint'(gates) << GATE_RECIP_SHIFT) / RR_NOMINAL_MIN)) >>> GATE_RECIP_SHIFT;
+    return g >= gates ? GATE_OVERTIME : int'(g);
+  endfunction
+
+  function automatic logic [63:0] counts(int prompts, int delayeds);
+    return {WORD_EPOCH_COUNTS, 30'(prompts), 30'(delayeds)};
+  endfunction
+
+  function automatic logic [63:0] tm_epoch(int epoch);
+    return {WORD_EPOCH, EPOCH_CLASS_TIME_MARK, 26'd0, 32'(epoch)};
+  endfunction
+
+  // the opening words of every case: the R-wave class commit at the first mark
+  function automatic void hold_head(ref logic [63:0] words[$]);
+    words = '{mark(250_000_000, 0), rclass_epoch(1), counts(0, 0)};
+  endfunction
+
   initial begin
     pcp_model model;
     logic [63:0] words[$];
@@ -750,6 +840,243 @@ module tb_model_selftest;
       narrow_top("full delayed window left out first", offsets, 0, 1, 41, 16, 0, 8);
       narrow_unit("full delayed window left out first", offsets, 0, 1, 41, 16, 0, 8, none, '{17},
                   none);
+    end
+
+    // Records at a flagged mark. The old pair (T - 30e6) lies in beat 1. The early pair is
+    // new-epoch, raw at T and keyed T - 2048, and the later pair keyed T - 1008. The crossing
+    // pair is an old-epoch prompt, opener raw T - 300, keyed T + 300, anchored after the mark
+    // and so written before it.
+    begin
+      longint x[4];
+      longint t[4];
+      logic [63:0] old_pair;
+      int rr;
+      for (int variant = 0; variant < 4; variant++) begin
+        string name;
+        logic [63:0] crossing;
+        name = variant == 0 ? "start at T - 2048" :
+               variant == 1 ? "start at T - 2048 with a crossing pair" :
+               variant == 2 ? "start at T - 2047 waits" : "waiting record with a commit";
+        model = new(4, 512);
+        hold_setup(model, HOLD_NO_MISS);
+        x[0] = HOLD_T - 100_000_000;
+        x[1] = variant < 2 ? HOLD_T - 2048 : HOLD_T - 2047;
+        foreach (x[n]) t[n] = x[n] - HOLD_GATE_DELAY * HOLD_UNIT;
+        model.add_ecg_rwave(hold_request + 100, t[0]);
+        if (variant == 3) begin
+          model.add_apb_write(hold_request + 599, REG_GATE_COUNT, 4, 0);
+          model.add_apb_write(hold_request + 600, REG_COMMIT, 2, 0);
+        end
+        model.add_ecg_rwave(hold_request + 1100, t[1]);
+        hold_pair(model, 0, 20, HOLD_T - 30_000_000, 2, 21, HOLD_T - 30_000_000 + 200);
+        hold_pair(model, 1, 10, HOLD_T, 3, 11, HOLD_T);
+        hold_pair(model, 1, 12, HOLD_T + 1000, 3, 13, HOLD_T + 1040);
+        if (variant > 0) hold_pair(model, 0, 22, HOLD_T - 300, 2, 23, HOLD_T + 300);
+        if (variant == 3) hold_pair(model, 0, 24, HOLD_T + 100_000_000, 2, 25,
+                                    HOLD_T + 100_000_100);
+        hold_run(model, 800_000_000);
+        rr = int'((t[1] - t[0]) >>> 16);
+        old_pair = pair_word(1, 0, 20, HOLD_T - 30_000_000, 2, 21, HOLD_T - 30_000_000 + 200,
+                             hold_gate(HOLD_T - 30_000_000 + 200, x[0], HOLD_GATES), 1);
+        crossing = pair_word(1, 0, 22, HOLD_T - 300, 2, 23, HOLD_T + 300, 0, 2);
+        hold_head(words);
+        words.push_back(rwave(1, t[0]));
+        words.push_back(old_pair);
+
+        // at T - 2048 the record does not wait, so the crossing pair places it ahead of
+        // the mark, and without it the new-epoch pair keyed T - 2048 does
+        if (variant == 1) begin
+          words.push_back(rwave(2, t[1]));
+          words.push_back(verdict(VERDICT_ACCEPTED, rr, 1));
+        end
+        if (variant > 0) words.push_back(crossing);
+        words.push_back(mark(HOLD_T, 1));
+        words.push_back(tm_epoch(2));
+        words.push_back(counts(variant > 0 ? 2 : 1, 0));
+        if (variant == 0) begin
+          words.push_back(rwave(2, t[1]));
+          words.push_back(verdict(VERDICT_ACCEPTED, rr, 1));
+          words.push_back(pair_word(1, 1, 10, HOLD_T - 2048, 3, 11, HOLD_T - 2048, 0, 2));
+        end
+
+        // at T - 2047 it waits: the crossing pair takes beat 2 ahead of the record, the pair
+        // keyed T - 2048 stays in beat 1, and the pair keyed T - 1008 places the record
+        if (variant >= 2) begin
+          words.push_back(pair_word(1, 1, 10, HOLD_T - 2048, 3, 11, HOLD_T - 2048,
+                                    hold_gate(HOLD_T - 2048, x[0], HOLD_GATES), 1));
+          words.push_back(rwave(2, t[1]));
+          words.push_back(verdict(VERDICT_ACCEPTED, rr, 1));
+          if (variant == 3) begin
+            words.push_back(rclass_epoch(3));
+            words.push_back(counts(1, 0));
+          end
+        end
+        if (variant == 1)
+          words.push_back(pair_word(1, 1, 10, HOLD_T - 2048, 3, 11, HOLD_T - 2048, 0, 2));
+        words.push_back(pair_word(1, 1, 12, HOLD_T - 1048, 3, 13, HOLD_T - 1008, 0, 2));
+        if (variant == 3)
+          words.push_back(pair_word(1, 0, 24, HOLD_T + 100_000_000, 2, 25, HOLD_T + 100_000_100,
+                                    hold_gate(HOLD_T + 100_000_100, x[1], 4), 2));
+        words.push_back(mark(750_000_000, 0));
+        expect_words(name, model, words);
+        expect_value({name, ": records held"}, model.records_held, variant >= 2);
+        expect_value({name, ": records waiting"}, model.records_waiting, 0);
+        expect_value({name, ": model notes"}, model.errors, 0);
+      end
+    end
+
+    // Several waiting records: beat 2 starts at T - 1500 and R-wave 3, with a commit that
+    // lowers GATE_DELAY by one unit and sets 4 gates, starts beat 3 at T - 500. The crossing
+    // pair takes beat 3, the pair keyed T - 1008 places record 2 only, and the pair keyed
+    // T + 1e8 places record 3 with its epoch marker.
+    begin
+      longint x[3];
+      longint t[3];
+      model = new(4, 512);
+      hold_setup(model, HOLD_NO_MISS);
+      x[0] = HOLD_T - 100_000_000;
+      x[1] = HOLD_T - 1500;
+      t[0] = x[0] - HOLD_GATE_DELAY * HOLD_UNIT;
+      t[1] = x[1] - HOLD_GATE_DELAY * HOLD_UNIT;
+      t[2] = t[1] + HOLD_UNIT + 1000;
+      x[2] = t[2] + (HOLD_GATE_DELAY - 1) * HOLD_UNIT;
+      model.add_ecg_rwave(hold_request + 100, t[0]);
+      model.add_ecg_rwave(hold_request + 1100, t[1]);
+      model.add_apb_write(hold_request + 1598, REG_GATE_DELAY, HOLD_GATE_DELAY - 1, 0);
+      model.add_apb_write(hold_request + 1599, REG_GATE_COUNT, 4, 0);
+      model.add_apb_write(hold_request + 1600, REG_COMMIT, 2, 0);
+      model.add_ecg_rwave(hold_request + 2100, t[2]);
+      hold_pair(model, 0, 20, HOLD_T - 30_000_000, 2, 21, HOLD_T - 30_000_000 + 200);
+      hold_pair(model, 1, 10, HOLD_T, 3, 11, HOLD_T);
+      hold_pair(model, 1, 12, HOLD_T + 1000, 3, 13, HOLD_T + 1040);
+      hold_pair(model, 0, 22, HOLD_T - 300, 2, 23, HOLD_T + 300);
+      hold_pair(model, 0, 24, HOLD_T + 100_000_000, 2, 25, HOLD_T + 100_000_100);
+      hold_run(model, 800_000_000);
+      hold_head(words);
+      words.push_back(rwave(1, t[0]));
+      words.push_back(pair_word(1, 0, 20, HOLD_T - 30_000_000, 2, 21, HOLD_T - 30_000_000 + 200,
+                                hold_gate(HOLD_T - 30_000_000 + 200, x[0], HOLD_GATES), 1));
+      words.push_back(pair_word(1, 0, 22, HOLD_T - 300, 2, 23, HOLD_T + 300, 0, 3));
+      words.push_back(mark(HOLD_T, 1));
+      words.push_back(tm_epoch(2));
+      words.push_back(counts(2, 0));
+      words.push_back(pair_word(1, 1, 10, HOLD_T - 2048, 3, 11, HOLD_T - 2048,
+                                hold_gate(HOLD_T - 2048, x[0], HOLD_GATES), 1));
+      words.push_back(rwave(2, t[1]));
+      words.push_back(verdict(VERDICT_ACCEPTED, int'((t[1] - t[0]) >>> 16), 1));
+      words.push_back(pair_word(1, 1, 12, HOLD_T - 1048, 3, 13, HOLD_T - 1008, 0, 2));
+      words.push_back(rwave(3, t[2]));
+      words.push_back(verdict(VERDICT_ACCEPTED, 1, 2));
+      words.push_back(rclass_epoch(3));
+      words.push_back(counts(2, 0));
+      words.push_back(pair_word(1, 0, 24, HOLD_T + 100_000_000, 2, 25, HOLD_T + 100_000_100,
+                                hold_gate(HOLD_T + 100_000_100, x[2], 4), 3));
+      words.push_back(mark(750_000_000, 0));
+      expect_words("several waiting records", model, words);
+      expect_value("several waiting records: start of beat 3", x[2], HOLD_T - 500);
+      expect_value("several waiting records: records held", model.records_held, 2);
+      expect_value("several waiting records: model notes", model.errors, 0);
+    end
+
+    // A missed close keyed T + 20,000 waits. An old-epoch delayed pair keyed T + 25,000, of
+    // the opener raw T - 300, gets no beat ahead of it. No new-epoch pair is keyed at or
+    // after the close, so the next mark places it. With the marks ending at T the close is
+    // still waiting at the end. With an R-wave class commit requested after the miss
+    // decision and applied at T, its marker follows the time-mark class marker.
+    begin
+      longint x1;
+      longint t1;
+      longint close_time;
+      for (int variant = 0; variant < 3; variant++) begin
+        string name;
+        name = variant == 0 ? "waiting close" :
+               variant == 1 ? "close waiting at the end" : "waiting close and a commit at T";
+        model = new(4, 512);
+        hold_setup(model, HOLD_MISSED_LIMIT);
+        close_time = HOLD_T + 20_000;
+        x1 = close_time - HOLD_MISSED_LIMIT * HOLD_UNIT;
+        t1 = x1 - HOLD_GATE_DELAY * HOLD_UNIT;
+        model.add_ecg_rwave(hold_request + 100, t1);
+        hold_pair(model, 0, 20, HOLD_T - 30_000_000, 2, 21, HOLD_T - 30_000_000 + 200);
+        hold_pair(model, 1, 10, HOLD_T, 3, 11, HOLD_T);
+        hold_pair(model, 0, 22, HOLD_T - 300, 2, 23, HOLD_T + 25_000);
+        if (variant == 2) begin
+          longint request;
+          request = first_edge_at(model, 496_000_000);
+          model.add_apb_write(request, REG_COMMIT, 2, 0);
+        end
+        hold_run(model, variant == 1 ? 700_000_000 : 800_000_000);
+        hold_head(words);
+        words.push_back(rwave(1, t1));
+        words.push_back(pair_word(1, 0, 20, HOLD_T - 30_000_000, 2, 21,
+                                  HOLD_T - 30_000_000 + 200,
+                                  hold_gate(HOLD_T - 30_000_000 + 200, x1, HOLD_GATES), 1));
+        words.push_back(pair_word(2, 0, 22, HOLD_T + 24_700, 2, 23, HOLD_T + 25_000, GATE_NONE,
+                                  0));
+        words.push_back(mark(HOLD_T, 1));
+        words.push_back(tm_epoch(2));
+        words.push_back(counts(1, 1));
+        if (variant == 2) begin
+          words.push_back(rclass_epoch(3));
+          words.push_back(counts(0, 0));
+        end
+        words.push_back(pair_word(1, 1, 10, HOLD_T - 2048, 3, 11, HOLD_T - 2048,
+                                  hold_gate(HOLD_T - 2048, x1, HOLD_GATES), 1));
+        if (variant != 1) begin
+          words.push_back(verdict(VERDICT_MISSED, 0, 1));
+          words.push_back(mark(750_000_000, 0));
+        end
+        expect_words(name, model, words);
+        expect_value({name, ": records held"}, model.records_held, 1);
+        expect_value({name, ": records waiting"}, model.records_waiting, variant == 1);
+        expect_value({name, ": MISSED"}, model.beat_count[BEAT_COUNT_MISSED], variant != 1);
+        expect_value({name, ": R-wave class commits applied"}, model.r_commits_applied,
+                     variant == 2 ? 2 : 1);
+        expect_value({name, ": model notes"}, model.errors, 0);
+      end
+    end
+
+    // A missed close keyed T - 10,000 reaches the queue after the tagger took the flagged
+    // mark, so it follows the mark and its epoch words. R-wave 2, later than the limit,
+    // starts beat 2 at T - 1000 and waits for the pair keyed T + 2e7. Beat 2 is missed too,
+    // and its close goes ahead of the next mark.
+    begin
+      longint x[2];
+      longint t[2];
+      longint close_time;
+      model = new(4, 512);
+      hold_setup(model, HOLD_MISSED_LIMIT);
+      close_time = HOLD_T - 10_000;
+      x[0] = close_time - HOLD_MISSED_LIMIT * HOLD_UNIT;
+      x[1] = HOLD_T - 1000;
+      foreach (x[n]) t[n] = x[n] - HOLD_GATE_DELAY * HOLD_UNIT;
+      model.add_ecg_rwave(hold_request + 100, t[0]);
+      model.add_ecg_rwave(hold_request + 1100, t[1]);
+      hold_pair(model, 0, 20, HOLD_T - 30_000_000, 2, 21, HOLD_T - 30_000_000 + 200);
+      hold_pair(model, 1, 10, HOLD_T, 3, 11, HOLD_T);
+      hold_pair(model, 1, 12, HOLD_T + 1000, 3, 13, HOLD_T + 1040);
+      hold_pair(model, 0, 24, HOLD_T + 20_000_000, 2, 25, HOLD_T + 20_000_100);
+      model.add_mark_taken(HOLD_T, 5000);
+      model.add_close_queued(close_time, 5001);
+      hold_run(model, 800_000_000);
+      hold_head(words);
+      words.push_back(rwave(1, t[0]));
+      words.push_back(pair_word(1, 0, 20, HOLD_T - 30_000_000, 2, 21, HOLD_T - 30_000_000 + 200,
+                                hold_gate(HOLD_T - 30_000_000 + 200, x[0], HOLD_GATES), 1));
+      words.push_back(mark(HOLD_T, 1));
+      words.push_back(tm_epoch(2));
+      words.push_back(counts(1, 0));
+      words.push_back(verdict(VERDICT_MISSED, 0, 1));
+      words.push_back(pair_word(1, 1, 10, HOLD_T - 2048, 3, 11, HOLD_T - 2048, GATE_NONE, 0));
+      words.push_back(pair_word(1, 1, 12, HOLD_T - 1048, 3, 13, HOLD_T - 1008, GATE_NONE, 0));
+      words.push_back(rwave(2, t[1]));
+      words.push_back(pair_word(1, 0, 24, HOLD_T + 20_000_000, 2, 25, HOLD_T + 20_000_100,
+                                hold_gate(HOLD_T + 20_000_100, x[1], HOLD_GATES), 2));
+      words.push_back(verdict(VERDICT_MISSED, 0, 2));
+      words.push_back(mark(750_000_000, 0));
+      expect_words("late close at a flagged mark", model, words);
+      expect_value("late close at a flagged mark: late closes", model.late_closes, 1);
+      expect_value("late close at a flagged mark: model notes", model.errors, 0);
     end
 
     if (failures == 0 && checks > 0) $display("TEST PASSED");
