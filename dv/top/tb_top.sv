@@ -1036,6 +1036,7 @@ module tb_top #(
                model.delayeds, model.marks_emitted, model.beat_count[BEAT_COUNT_BEATS]);
       $display("coincidences moved across a flagged mark: %0d old-epoch, %0d new-epoch",
                model.moved_old, model.moved_new);
+      $display("beat records held for a flagged mark: %0d", model.records_held);
     end
     // a DMA loss marker is the three words of causes 8, 9 and 10 in that order
     begin
