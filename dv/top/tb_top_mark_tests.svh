@@ -136,8 +136,8 @@ endtask
 
 // Two time-mark commits, each with calibration offsets of -2048 on the crystals of the
 // new-epoch prompts raw at or after the mark. At T1 beat A starts before T1 - 2048, so
-// the flagged mark still bounds it. At T2 a prompt keyed T2 - 2008 and beat B starting
-// between that key and T2 both follow the flagged mark, prompt first.
+// the flagged mark still bounds it. At T2 beat B starts between T2 - 2048 and T2, so its
+// record waits for the flagged mark and then follows the prompt keyed T2 - 2008.
 task automatic test_flagged_bound();
   longint mark_first;
   longint mark_second;
@@ -257,7 +257,8 @@ task automatic test_flagged_bound();
     expect_word(words, at + 3, prompt_first, "new-epoch prompt keyed T1 - 2008 in beat A");
   end
 
-  // beat B starts between the key of the early prompt and T2: it follows that prompt
+  // beat B starts after the key of the early prompt and waits for the mark: it follows
+  // that prompt
   at = word_index(words, '1, flagged_mark_word(mark_second));
   check(at >= 0, $sformatf("flagged mark T2 %0d written", mark_second));
   if (at >= 0) begin
