@@ -2546,3 +2546,6 @@ end
 
 // tests of beat records and R-wave class markers around flagged marks and rejoins
 `include "tb_top_mark_tests.svh"
+
+// tests of beat records held for a flagged time mark
+`include "tb_top_hold_tests.svh"

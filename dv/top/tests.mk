@@ -421,3 +421,24 @@ top_recover_late_flag_FILES := $(TOP_DV)/tb_top.f
 top_recover_late_flag_TOP := tb_top
 top_recover_late_flag_SEED := 1
 top_recover_late_flag_ARGS := +test=top_recover_late_flag $(TOP_SMALL) +max_cycles=200000 +beat_counters
+
+# ten beats next to a flagged mark whose records wait for it, with 16 gates
+TESTS += top_records_crowded
+top_records_crowded_FILES := $(TOP_DV)/tb_top.f
+top_records_crowded_TOP := tb_top
+top_records_crowded_SEED := 1
+top_records_crowded_ARGS := +test=top_records_crowded $(TOP_SMALL) +gate_count=16 +max_cycles=200000 +beat_counters
+
+# top_records_crowded on the default build
+TESTS += top_records_crowded_full
+top_records_crowded_full_FILES := $(TOP_DV)/tb_top.f
+top_records_crowded_full_TOP := tb_top
+top_records_crowded_full_SEED := 1
+top_records_crowded_full_ARGS := +test=top_records_crowded $(TOP_FULL) +gate_count=16 +max_cycles=200000 +beat_counters
+
+# top_records_crowded with 2 and then 32 gates, a reset between them
+TESTS += top_records_crowded_gates
+top_records_crowded_gates_FILES := $(TOP_DV)/tb_top.f
+top_records_crowded_gates_TOP := tb_top
+top_records_crowded_gates_SEED := 1
+top_records_crowded_gates_ARGS := +test=top_records_crowded_gates $(TOP_SMALL) +max_cycles=400000 +beat_counters
