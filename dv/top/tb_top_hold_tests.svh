@@ -94,13 +94,17 @@ function automatic void plan_start(longint from_edge, longint low, longint high,
   check(0, $sformatf("no rise from edge %0d starts a beat in [%0d, %0d]", from_edge, low, high));
 endfunction
 
-// R-wave at the given edge, starting its beat with the gate delay in force, then the
-// commit of the next beat's gate delay once the class is free again
-task automatic hold_rise_at(longint rise, int gate_delay, int next_gate_delay);
-  trigger_at(rise, $sformatf("R-wave %0d", hold_rise.size() + 1));
+// a planned beat: the rise of its R-trigger and the gate delay that its R-wave applies
+function automatic void hold_plan(longint rise, int gate_delay);
   hold_rise.push_back(rise);
   hold_t_r.push_back(model.local_time(rise + 2));
   hold_start.push_back(hold_start_of(rise, gate_delay));
+endfunction
+
+// R-wave n + 1 as planned, then the commit of the next beat's gate delay once the class is
+// free again
+task automatic hold_rise_at(int n, int next_gate_delay);
+  trigger_at(hold_rise[n], $sformatf("R-wave %0d", n + 1));
   if (next_gate_delay > 0) begin
     wait_commit_idle(2'b10, 100);
     reg_write(REG_GATE_DELAY, next_gate_delay);
@@ -139,9 +143,12 @@ endfunction
 // a pair with its singles on the links and its word by the Gates rule, keyed in the given
 // beat; beat 0 stands for no beat
 task automatic hold_pair(bit prompt, int sector_a, int crystal_a, longint time_a, int sector_b,
-                         int crystal_b, longint time_b, int beat);
+                         int crystal_b, longint time_b, int beat, longint send_edge = -1);
   logic [ 5:0] gate;
   logic [63:0] word;
+  if (beat > 0)
+    check(time_b >= hold_start[beat-1] && (beat == hold_start.size() || time_b < hold_start[beat]),
+          $sformatf("pair keyed M %0d inside beat %0d", time_b - HOLD_MARK, beat));
   gate = beat == 0 ? GATE_NONE : gate_in_beat(time_b, hold_start[beat-1], hold_gates,
                                                HOLD_RR_NOMINAL);
   word = prompt_word(sector_a, crystal_a, time_a + (prompt ? 0 : HOLD_DELAY), sector_b, crystal_b,
@@ -149,8 +156,13 @@ task automatic hold_pair(bit prompt, int sector_a, int crystal_a, longint time_a
   if (!prompt) word[63:60] = WORD_DELAYED;
   hold_word.push_back(word);
   hold_beat.push_back(beat);
-  traffic.push_single(sector_a, crystal_a, 1600, time_a);
-  traffic.push_single(sector_b, crystal_b, 1600, time_b);
+  if (send_edge < 0) begin
+    traffic.push_single(sector_a, crystal_a, 1600, time_a);
+    traffic.push_single(sector_b, crystal_b, 1600, time_b);
+  end else begin
+    traffic.push_beat(sector_a, model.local_time(send_edge), single_beat(crystal_a, 1600, time_a), 1);
+    traffic.push_beat(sector_b, model.local_time(send_edge), single_beat(crystal_b, 1600, time_b), 1);
+  end
 endtask
 
 function automatic int hold_pair_index(logic [63:0] word);
@@ -329,11 +341,9 @@ task automatic test_records_crowded(int gates);
 
   // the planned starts
   for (int n = 0; n < CROWD_RISES; n++) begin
-    longint start;
-    start = hold_start_of(CROWD_RISE[n], CROWD_DELAY[n]);
-    check(start - mark == CROWD_OFFSET[n], $sformatf(
-          "beat %0d starts at M %0d, wanted M %0d", n + 1, start - mark, CROWD_OFFSET[n]));
-    hold_start.push_back(start);
+    hold_plan(CROWD_RISE[n], CROWD_DELAY[n]);
+    check(hold_start[n] - mark == CROWD_OFFSET[n], $sformatf(
+          "beat %0d starts at M %0d, wanted M %0d", n + 1, hold_start[n] - mark, CROWD_OFFSET[n]));
   end
 
   // pairs, with the tags of the held regions
@@ -351,10 +361,9 @@ task automatic test_records_crowded(int gates);
   hold_pair(1, 3, 40, mark + 900, 1, 41, mark + 1_000, 1);
   fresh_index = hold_word.size() - 1;
   fresh = hold_word[fresh_index];
-  hold_start.delete();
 
   for (int n = 0; n < CROWD_RISES; n++)
-    hold_rise_at(CROWD_RISE[n], CROWD_DELAY[n], n + 1 < CROWD_RISES ? CROWD_DELAY[n+1] : 0);
+    hold_rise_at(n, n + 1 < CROWD_RISES ? CROWD_DELAY[n+1] : 0);
   while (local_now() < mark + 2_000_000) clocks(100);
 
   // record 10 is dropped and the region of beat 9 stays open
@@ -430,6 +439,259 @@ initial begin : run_records_crowded_gates
       if (i > 0) hold_reset();
       test_records_crowded(gate_list[i]);
     end
+    test_done = 1;
+  end
+end
+
+// Old-epoch coincidences in four held beats whose verdicts alternate, so that their counts
+// reach both columns of gate 0, and new-epoch prompts in held beats 2 and 5. Rises 800
+// clocks apart give an RR inside the band of 40 to 55, and 1000 clocks apart one above it.
+localparam int HELD_RISES = 7;
+localparam int HELD_RR_LOW = 40;
+localparam int HELD_RR_HIGH = 55;
+
+task automatic test_records_held_totals(int gates);
+  longint mark;
+  longint rise;
+  int delay[HELD_RISES];
+  logic [63:0] words[$];
+  logic [63:0] run[$];
+  int at;
+  mark = HOLD_MARK;
+  hold_setup(gates, 13, HELD_RR_LOW, HELD_RR_HIGH);
+  hold_mark_commit(HOLD_COMMIT_EDGE);
+  commit(2'b10);
+
+  // beat 1 long before the mark, beats 2 to 5 within 22,000 LSBs after M - 2048, 6 and 7 later
+  delay[0] = 13;
+  hold_plan(55_716, delay[0]);
+  plan_start(hold_rise[0] + 800, mark - 1_900, mark + 300, rise, delay[1]);
+  hold_plan(rise, delay[1]);
+  plan_start(hold_rise[1] + 1_000, mark + 4_000, mark + 8_000, rise, delay[2]);
+  hold_plan(rise, delay[2]);
+  plan_start(hold_rise[2] + 800, mark + 11_000, mark + 15_000, rise, delay[3]);
+  hold_plan(rise, delay[3]);
+  plan_start(hold_rise[3] + 1_000, mark + 18_000, mark + 22_000, rise, delay[4]);
+  hold_plan(rise, delay[4]);
+  plan_start(hold_rise[4] + 800, mark + 5_000_000, mark + 5_100_000, rise, delay[5]);
+  hold_plan(rise, delay[5]);
+  plan_start(hold_rise[5] + 1_000, mark + 40_000_000, mark + 40_100_000, rise, delay[6]);
+  hold_plan(rise, delay[6]);
+  hold_verdicts();
+  for (int n = 0; n < HELD_RISES; n++)
+    $display("beat %0d: rise at edge %0d, gate delay %0d, X - M %0d, verdict %0d", n + 1,
+             hold_rise[n], delay[n], hold_start[n] - mark, hold_tally[n+1]);
+  for (int beat = 1; beat < HELD_RISES; beat++)
+    check(hold_tally[beat] == (beat % 2 == 1 ? TALLY_ACCEPTED : TALLY_REJECTED), $sformatf(
+          "beat %0d with RR %0d gets the planned verdict", beat, hold_rr(beat)));
+
+  // old-epoch prompt in beat 2, delayeds in beats 3 to 5, new-epoch prompts in 2, 5 and 6
+  hold_pair(1, 0, 50, hold_start[0] + 19_999_900, 1, 51, hold_start[0] + 20_000_000, 1);
+  hold_pair(1, 0, 52, mark - 300, 2, 53, mark + 400, 2);
+  hold_pair(1, 3, 54, mark + 1_600, 1, 55, mark + 1_700, 2);
+  hold_pair(0, 0, 56, mark - 16_500, 1, 57, mark + 9_000, 3);
+  hold_pair(0, 0, 58, mark - 9_500, 2, 59, mark + 16_000, 4);
+  hold_pair(0, 0, 60, mark - 2_500, 3, 61, mark + 23_000, 5);
+  hold_pair(1, 2, 64, mark + 3_000_000, 3, 65, mark + 3_000_100, 5);
+  hold_pair(1, 0, 62, hold_start[5] + 19_999_900, 1, 63, hold_start[5] + 20_000_000, 6);
+
+  for (int n = 0; n < HELD_RISES; n++) hold_rise_at(n, n + 1 < HELD_RISES ? delay[n+1] : 0);
+  while (local_now() < hold_start[5] + 21_000_000) clocks(100);
+  drain(flush_timeout * 4);
+  finish_and_check();
+
+  check_hold_words();
+  compared_ring(words);
+  at = word_index(words, '1, flagged_mark_word(mark));
+  check(at >= 5, $sformatf("flagged mark %0d written after five pairs", mark));
+  if (at >= 5) begin
+    run.delete();
+    run.push_back(hold_word[0]);
+    run.push_back(hold_word[1]);
+    run.push_back(hold_word[3]);
+    run.push_back(hold_word[4]);
+    run.push_back(hold_word[5]);
+    run.push_back(flagged_mark_word(mark));
+    run.push_back(epoch_word(EPOCH_CLASS_TIME_MARK, 2));
+    run.push_back({WORD_EPOCH_COUNTS, 30'd2, 30'd3});
+    push_record_words(run, 2, 3, 0, 0);
+    run.push_back(hold_word[2]);
+    push_record_words(run, 3, 4, 1, 0);
+    push_record_words(run, 4, 5, 0, 0);
+    push_record_words(run, 5, 6, 0, 0);
+    run.push_back(hold_word[6]);
+    push_record_words(run, 6, 7, 1, 0);
+    run.push_back(hold_word[7]);
+    push_record_words(run, 7, 8, 1, 0);
+    run.push_back(mark_word(2 * mark));
+    expect_run(words, at - 5, run, "words around the flagged mark");
+  end
+  check_beat_counts(7, 3, 3, 0);
+  check_hold_totals();
+endtask
+
+initial begin : run_records_held_totals
+  wait (test_started);
+  if (test_name == "top_records_held_totals") begin
+    test_found = 1;
+    test_records_held_totals(gate_count_arg);
+    test_done = 1;
+  end
+end
+
+// A commit, a time mark and an R-wave on one event time: the R-wave that applies an R-wave
+// class commit starts beat 2 exactly at the flagged mark M. Old-epoch pairs keyed at M and
+// at M + 4000 precede the mark and take beat 2 while its record waits.
+task automatic test_records_same_time(int gates);
+  longint mark;
+  longint rise;
+  int delay;
+  logic [63:0] words[$];
+  logic [63:0] run[$];
+  int at;
+  mark = HOLD_MARK;
+  hold_setup(gates, 100, 1, HOLD_BAND_ALL);
+  hold_mark_commit(HOLD_COMMIT_EDGE);
+  commit(2'b10);
+
+  hold_plan(5_000, 100);
+  plan_start(6_000, mark, mark, rise, delay);
+  hold_plan(rise, delay);
+  check(hold_start[1] == mark, $sformatf("beat 2 starts at M %0d", hold_start[1] - mark));
+  $display("beat 2: rise at edge %0d, gate delay %0d", rise, delay);
+
+  hold_pair(1, 0, 10, hold_start[0] + 19_900, 1, 11, hold_start[0] + 20_000, 1);
+  hold_pair(1, 0, 20, mark - 500, 2, 21, mark, 2);
+  hold_pair(0, 0, 22, mark - 21_500, 1, 23, mark + 4_000, 2);
+  hold_pair(1, 3, 24, mark + 5_900, 2, 25, mark + 6_000, 2);
+
+  hold_rise_at(0, delay);
+  hold_rise_at(1, 0);
+  while (local_now() < mark + 2_000_000) clocks(100);
+  hold_verdicts();
+  drain(flush_timeout * 4);
+  finish_and_check();
+
+  check_hold_words();
+  compared_ring(words);
+  at = word_index(words, '1, flagged_mark_word(mark));
+  check(at >= 3, $sformatf("flagged mark %0d written after three pairs", mark));
+  if (at >= 3) begin
+    run.delete();
+    run.push_back(hold_word[0]);
+    run.push_back(hold_word[1]);
+    run.push_back(hold_word[2]);
+    run.push_back(flagged_mark_word(mark));
+    run.push_back(epoch_word(EPOCH_CLASS_TIME_MARK, 2));
+    run.push_back({WORD_EPOCH_COUNTS, 30'd2, 30'd1});
+    push_record_words(run, 2, 3, 0, 0);
+    run.push_back(hold_word[3]);
+    run.push_back(mark_word(2 * mark));
+    expect_run(words, at - 3, run, "words around the flagged mark");
+  end
+  check_beat_counts(2, 1, 0, 0);
+  check_hold_totals();
+endtask
+
+initial begin : run_records_same_time
+  wait (test_started);
+  if (test_name == "top_records_same_time") begin
+    test_found = 1;
+    test_records_same_time(gate_count_arg);
+    test_done = 1;
+  end
+end
+
+// Sectors 2 and 3 take singles raw after T before the commit request, so that old-epoch
+// prompts are keyed at M + 50,300 and M + 80,400, past M + D + W + 2047. Beats 2 and 3
+// start in that span before the request and beat 4 after it, and all three wait for the
+// mark. New-epoch prompts keyed in beats 1 to 4 follow it.
+localparam int LATE_RISES = 5;
+localparam longint LATE_SEND_EDGE = 62_000;
+localparam longint LATE_COMMIT_EDGE = 63_200;
+
+task automatic test_records_late_commit(int gates);
+  longint mark;
+  longint rise;
+  int delay[LATE_RISES];
+  logic [31:0] data;
+  logic [63:0] words[$];
+  logic [63:0] run[$];
+  int at;
+  mark = HOLD_MARK;
+  hold_setup(gates, 13, 1, HOLD_BAND_ALL);
+  commit(2'b10);
+
+  delay[0] = 13;
+  hold_plan(55_716, delay[0]);
+  plan_start(61_000, mark + 30_000, mark + 40_000, rise, delay[1]);
+  hold_plan(rise, delay[1]);
+  plan_start(62_300, mark + 60_000, mark + 70_000, rise, delay[2]);
+  hold_plan(rise, delay[2]);
+  plan_start(LATE_COMMIT_EDGE + 200, mark + 85_000, mark + 95_000, rise, delay[3]);
+  hold_plan(rise, delay[3]);
+  delay[4] = delay[3];
+  hold_plan(64_400, delay[4]);
+  for (int n = 0; n < LATE_RISES; n++)
+    $display("beat %0d: rise at edge %0d, gate delay %0d, X - M %0d", n + 1, hold_rise[n], delay[n],
+             hold_start[n] - mark);
+
+  hold_pair(1, 0, 10, hold_start[0] + 19_900, 1, 11, hold_start[0] + 20_000, 1);
+  hold_pair(1, 2, 70, mark + 50_000, 3, 71, mark + 50_300, 2, LATE_SEND_EDGE);
+  hold_pair(1, 2, 72, mark + 80_000, 3, 73, mark + 80_400, 3, LATE_SEND_EDGE + 10);
+  hold_pair(1, 0, 74, mark + 900, 1, 75, mark + 1_000, 1);
+  hold_pair(1, 0, 76, mark + 44_900, 1, 77, mark + 45_000, 2);
+  hold_pair(1, 0, 78, mark + 71_900, 1, 79, mark + 72_000, 3);
+  hold_pair(1, 0, 80, mark + 99_900, 1, 81, mark + 100_000, 4);
+
+  hold_rise_at(0, delay[1]);
+  hold_rise_at(1, delay[2]);
+  hold_rise_at(2, delay[3]);
+  hold_mark_commit(LATE_COMMIT_EDGE);
+  reg_read(REG_LATE_COMMIT, data);
+  check(data[3:0] == 4'b1100, $sformatf("LATE_COMMIT %b, sectors 2 and 3 wanted", data[3:0]));
+  reg_read(REG_IRQ_STATUS, data);
+  check(data[IRQ_LATE_COMMIT_BIT], "IRQ_STATUS.LATE_COMMIT set");
+  hold_rise_at(3, 0);
+  hold_rise_at(4, 0);
+  while (local_now() < mark + 2_000_000) clocks(100);
+  hold_verdicts();
+  drain(flush_timeout * 4);
+  finish_and_check();
+
+  check_hold_words();
+  compared_ring(words);
+  at = word_index(words, '1, flagged_mark_word(mark));
+  check(at >= 3, $sformatf("flagged mark %0d written after three pairs", mark));
+  if (at >= 3) begin
+    run.delete();
+    run.push_back(hold_word[0]);
+    run.push_back(hold_word[1]);
+    run.push_back(hold_word[2]);
+    run.push_back(flagged_mark_word(mark));
+    run.push_back(epoch_word(EPOCH_CLASS_TIME_MARK, 2));
+    run.push_back({WORD_EPOCH_COUNTS, 30'd3, 30'd0});
+    run.push_back(hold_word[3]);
+    push_record_words(run, 2, 3, 1, 0);
+    run.push_back(hold_word[4]);
+    push_record_words(run, 3, 4, 1, 0);
+    run.push_back(hold_word[5]);
+    push_record_words(run, 4, 5, 1, 0);
+    run.push_back(hold_word[6]);
+    run.push_back(rwave_word(5, hold_t_r[4]));
+    run.push_back(verdict_word(4));
+    run.push_back(mark_word(2 * mark));
+    expect_run(words, at - 3, run, "words around the flagged mark");
+  end
+  check_beat_counts(5, 4, 0, 0);
+  check_hold_totals();
+endtask
+
+initial begin : run_records_late_commit
+  wait (test_started);
+  if (test_name == "top_records_late_commit") begin
+    test_found = 1;
+    test_records_late_commit(gate_count_arg);
     test_done = 1;
   end
 end

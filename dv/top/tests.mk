@@ -442,3 +442,24 @@ top_records_crowded_gates_FILES := $(TOP_DV)/tb_top.f
 top_records_crowded_gates_TOP := tb_top
 top_records_crowded_gates_SEED := 1
 top_records_crowded_gates_ARGS := +test=top_records_crowded_gates $(TOP_SMALL) +max_cycles=400000 +beat_counters
+
+# old-epoch pairs in four held beats with alternating verdicts, and the per-gate totals
+TESTS += top_records_held_totals
+top_records_held_totals_FILES := $(TOP_DV)/tb_top.f
+top_records_held_totals_TOP := tb_top
+top_records_held_totals_SEED := 1
+top_records_held_totals_ARGS := +test=top_records_held_totals $(TOP_SMALL) +gate_count=16 +max_cycles=200000 +beat_counters
+
+# a beat that starts at the flagged mark with an R-wave class commit, old pairs keyed after it
+TESTS += top_records_same_time
+top_records_same_time_FILES := $(TOP_DV)/tb_top.f
+top_records_same_time_TOP := tb_top
+top_records_same_time_SEED := 1
+top_records_same_time_ARGS := +test=top_records_same_time $(TOP_SMALL) +gate_count=16 +max_cycles=200000 +beat_counters
+
+# old-epoch pairs keyed past M + D + W + 2047 from sectors that set LATE_COMMIT
+TESTS += top_records_late_commit
+top_records_late_commit_FILES := $(TOP_DV)/tb_top.f
+top_records_late_commit_TOP := tb_top
+top_records_late_commit_SEED := 1
+top_records_late_commit_ARGS := +test=top_records_late_commit $(TOP_SMALL) +gate_count=16 +max_cycles=200000 +beat_counters
