@@ -51,7 +51,7 @@ task automatic hold_setup(int gates, int gate_delay, int rr_low, int rr_high);
   reg_write(REG_GATE_DELAY, gate_delay);
 endtask
 
-// a time-mark commit whose write completes at the given edge; T must be the first mark
+// a time-mark commit whose write completes at the given edge, with T at the first mark
 // The host poller is held off so that the write lands on that edge.
 task automatic hold_mark_commit(longint commit_edge);
   logic [31:0] low;
