@@ -2,10 +2,13 @@ module tb_pcp_gate_tagger #(
     // 0 random beats with backpressure and reset, 1 flagged mark before a beat
     // start, 2 order at one event time, 3 late records, 4 queue overflow and
     // the entry kept for a commit record, 5 commit at a mark before a missed
-    // close queued ahead of it, 6 records placed ahead of coincidences keyed
-    // before their start, 7 records held behind recovery markers, 8 markers
-    // and loss reports that move no record, 9 records at flagged and plain
-    // marks, 10 commit at a mark after a recovery marker keyed past it
+    // close queued ahead of it, 6 records held at a flagged mark while
+    // old-epoch coincidences keyed after their starts pass, 7 records held
+    // behind recovery markers, 8 markers and loss reports that move no record,
+    // 9 records at flagged and plain marks, 10 commit at a mark after a
+    // recovery marker keyed past it, 11 ten crowded starts held at a flagged
+    // mark, 12 per-gate totals of held beats, 13 late records at a flagged
+    // mark, 14 pending after its mark and pending over queued records
     parameter int unsigned SCENARIO = 0,
     parameter int unsigned N_BEATS  = 30
 );
@@ -24,6 +27,8 @@ module tb_pcp_gate_tagger #(
   beat_event_t ev;
   logic ev_valid;
   logic [3:0] record_count;
+  logic tm_pending;
+  time_t tm_commit_time;
   item_t out_items[LANES];
   logic [LANES-1:0] out_valid;
   logic out_ready;
@@ -42,19 +47,21 @@ module tb_pcp_gate_tagger #(
   pcp_gate_tagger #(
       .MAX_GATES(MAX_GATES)
   ) dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_items       (in_items),
-      .i_valid       (in_valid),
-      .o_ready       (in_ready),
-      .i_event       (ev),
-      .i_event_valid (ev_valid),
-      .o_record_count(record_count),
-      .o_items       (out_items),
-      .o_valid       (out_valid),
-      .i_ready       (out_ready),
-      .o_counts      (counts),
-      .o_gate_counts (gate_counts)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_items         (in_items),
+      .i_valid         (in_valid),
+      .o_ready         (in_ready),
+      .i_event         (ev),
+      .i_event_valid   (ev_valid),
+      .o_record_count  (record_count),
+      .i_tm_pending    (tm_pending),
+      .i_tm_commit_time(tm_commit_time),
+      .o_items         (out_items),
+      .o_valid         (out_valid),
+      .i_ready         (out_ready),
+      .o_counts        (counts),
+      .o_gate_counts   (gate_counts)
   );
 
   function automatic logic [33:0] reciprocal(int unsigned gates, int unsigned nominal);
@@ -63,34 +70,59 @@ module tb_pcp_gate_tagger #(
     return q[33:0];
   endfunction
 
-  // stream model; events are pushed only while the tagger is drained, so the
-  // place where a record arrives is defined
+  // gate of a key in a beat, with the overtime code
+  function automatic logic [GATE_W-1:0] gate_code(time_t key, time_t start, logic [33:0] recip,
+                                                  int unsigned gates);
+    time_t diff;
+    longint unsigned d;
+    logic [127:0] product;
+    longint unsigned g;
+    diff = key - start;
+    d = diff >> 16;
+    product = 128'(d) * 128'(recip);
+    g = longint'(product >> 40);
+    if (d > 24'hFF_FFFF || g >= gates) return GATE_OVERTIME;
+    return GATE_W'(g);
+  endfunction
+
+  // stream model; events are pushed and pending is raised only while the
+  // tagger is drained, so the place where a record arrives is defined
   // A commit applied at a mark follows that mark whatever beat records are
   // queued, so it waits in a list of its own.
   typedef struct {
-    bit has_start;
     bit is_beat;
+    bit placed;
     bit closed;
     bit accepted;
+    bit verdict_out;
     time_t start;
     int unsigned beat;
     logic [33:0] recip;
     int unsigned gates;
   } region_t;
 
+  typedef struct {
+    beat_event_t record;
+    bit late;
+    int unsigned region;
+  } queued_t;
+
   item_t expected[$];
   int unsigned gate_nominal[int unsigned];
-  beat_event_t queue[$];
+  queued_t queue[$];
   beat_event_t mark_commits[$];
   time_t hist_coinc[$];
+  time_t epoch_coinc[$];
   time_t hist_mark[$];
   time_t hist_bound[$];
-  // every region opened since reset, oldest first
+  // every region opened by a queued record since reset, oldest first, and
+  // its prompts and delayeds per gate
   region_t regions[$];
+  longint unsigned tally[$];
   longint unsigned m_counts[BEAT_COUNTS];
-  longint unsigned m_totals[MAX_GATES][GATE_COUNTS];
-  longint unsigned m_open[MAX_GATES][2];
   longint unsigned drops_pending;
+  bit hold_active;
+  time_t hold_time;
   int unsigned n_out, n_coinc, n_records;
 
   task automatic model_reset();
@@ -98,13 +130,14 @@ module tb_pcp_gate_tagger #(
     queue.delete();
     mark_commits.delete();
     hist_coinc.delete();
+    epoch_coinc.delete();
     hist_mark.delete();
     hist_bound.delete();
     regions.delete();
+    tally.delete();
     drops_pending = 0;
+    hold_active = 0;
     foreach (m_counts[c]) m_counts[c] = 0;
-    foreach (m_totals[g, c]) m_totals[g][c] = 0;
-    foreach (m_open[g, t]) m_open[g][t] = 0;
   endtask
 
   function automatic bit is_coinc(item_t it);
@@ -114,6 +147,10 @@ module tb_pcp_gate_tagger #(
   // a flagged mark bounds records 2048 before its time
   function automatic time_t mark_bound(item_t it);
     return it.flag ? it.stamp - FLAGGED_SPAN : it.stamp;
+  endfunction
+
+  function automatic int unsigned tally_index(int unsigned region, int unsigned gate, bit delayed);
+    return (region * MAX_GATES + gate) * 2 + delayed;
   endfunction
 
   // the record should have come before an item already passed; a commit at a
@@ -126,6 +163,21 @@ module tb_pcp_gate_tagger #(
     foreach (hist_bound[i]) if (time_before(e.start, hist_bound[i])) return 1;
     foreach (hist_coinc[i]) if (time_at_or_before(e.start, hist_coinc[i])) return 1;
     return 0;
+  endfunction
+
+  // late by an item of the epoch the tagger is in; old-epoch keys stop
+  // counting once a flagged mark has passed
+  function automatic bit at_once(beat_event_t e);
+    if (e.kind == BEAT_EVENT_COMMIT) return is_late(e);
+    foreach (hist_bound[i]) if (time_before(e.start, hist_bound[i])) return 1;
+    foreach (epoch_coinc[i]) if (time_at_or_before(e.start, epoch_coinc[i])) return 1;
+    return 0;
+  endfunction
+
+  // held until the flagged mark at the pending time has passed, and so is
+  // every record behind it
+  function automatic bit is_waiting(queued_t q);
+    return hold_active && time_before(hold_time - FLAGGED_SPAN, q.record.start);
   endfunction
 
   function automatic bit is_due(beat_event_t e, item_t it);
@@ -142,44 +194,22 @@ module tb_pcp_gate_tagger #(
     return it;
   endfunction
 
-  task automatic open_region(region_t region, bit accepted);
-    if (regions.size() != 0) begin
-      if (regions[$].is_beat) begin
-        for (int g = 0; g < MAX_GATES; g++) begin
-          for (int t = 0; t < 2; t++) begin
-            m_totals[g][(accepted?0 : 2)+t] += m_open[g][t];
-            m_open[g][t] = 0;
-          end
-        end
-      end
-      regions[$].closed = 1;
-      regions[$].accepted = accepted;
-    end
-    regions.push_back(region);
-  endtask
-
-  task automatic emit_record(beat_event_t e, bit late);
+  task automatic emit_record(queued_t q);
     item_t it;
+    beat_event_t e;
+    e = q.record;
     n_records++;
+    regions[q.region].placed = 1;
+    if (q.region != 0) regions[q.region-1].verdict_out = 1;
     if (e.kind == BEAT_EVENT_RWAVE) begin
       it = '0;
       it.kind = ITEM_RWAVE;
       it.stamp = e.r_time;
       it.beat = e.beat;
-      it.flag = late;
+      it.flag = q.late;
       expected.push_back(it);
-      open_region('{
-                  has_start: 1,
-                  is_beat: 1,
-                  closed: 0,
-                  accepted: 0,
-                  start: e.start,
-                  beat: e.beat,
-                  recip: reciprocal(e.gate_count, gate_nominal[e.beat]),
-                  gates: e.gate_count
-                  }, e.close_valid && e.verdict == VERDICT_ACCEPTED);
       m_counts[BEAT_COUNT_BEATS]++;
-      if (late) m_counts[BEAT_COUNT_LATE_RWAVE]++;
+      if (q.late) m_counts[BEAT_COUNT_LATE_RWAVE]++;
       if (e.close_valid) begin
         it = '0;
         it.kind = ITEM_VERDICT;
@@ -191,17 +221,35 @@ module tb_pcp_gate_tagger #(
         else m_counts[BEAT_COUNT_REJECTED]++;
       end
     end else if (e.kind == BEAT_EVENT_MISSED) begin
-      // a missed or lead-off close; both count as rejected per gate
       it = '0;
       it.kind = ITEM_VERDICT;
       it.beat = e.closed_beat;
       it.code = 4'(e.verdict);
       expected.push_back(it);
-      open_region('{has_start: 1, is_beat: 0, start: e.start, default: 0}, 0);
       if (e.verdict == VERDICT_LEAD_OFF) m_counts[BEAT_COUNT_LEADOFF]++;
       else m_counts[BEAT_COUNT_MISSED]++;
     end
     if (e.commit) expected.push_back(epoch_item(2));
+  endtask
+
+  // a queued record opens its region at once; the region before it is then
+  // closed with its verdict (missed and lead-off count as rejected)
+  task automatic open_region(beat_event_t e);
+    region_t r;
+    r = '{default: 0};
+    r.is_beat = (e.kind == BEAT_EVENT_RWAVE);
+    r.start = e.start;
+    if (r.is_beat) begin
+      r.beat  = e.beat;
+      r.recip = reciprocal(e.gate_count, gate_nominal[e.beat]);
+      r.gates = e.gate_count;
+    end
+    if (regions.size() != 0) begin
+      regions[$].closed   = 1;
+      regions[$].accepted = r.is_beat && e.close_valid && e.verdict == VERDICT_ACCEPTED;
+    end
+    regions.push_back(r);
+    repeat (MAX_GATES * 2) tally.push_back(0);
   endtask
 
   function automatic int unsigned records_queued();
@@ -210,7 +258,7 @@ module tb_pcp_gate_tagger #(
 
   task automatic emit_late_commits();
     while (mark_commits.size() != 0 && is_late(mark_commits[0])) begin
-      emit_record(mark_commits.pop_front(), 1);
+      emit_record('{record: mark_commits.pop_front(), late: 1, region: 0});
     end
   endtask
 
@@ -222,55 +270,56 @@ module tb_pcp_gate_tagger #(
     end else if (e.kind == BEAT_EVENT_COMMIT) begin
       mark_commits.push_back(e);
     end else begin
-      queue.push_back(e);
+      open_region(e);
+      queue.push_back('{record: e, late: is_late(e), region: regions.size() - 1});
     end
-    while (queue.size() != 0 && is_late(queue[0])) emit_record(queue.pop_front(), 1);
+    while (queue.size() != 0 && !is_waiting(queue[0]) && at_once(queue[0].record)) begin
+      emit_record(queue.pop_front());
+    end
     emit_late_commits();
   endtask
 
   task automatic model_item(item_t it);
     item_t out;
-    while (queue.size() != 0 && (is_late(
+    while (queue.size() != 0 && !is_waiting(
         queue[0]
+    ) && (at_once(
+        queue[0].record
     ) || is_due(
-        queue[0], it
+        queue[0].record, it
     ))) begin
-      bit late;
-      late = is_late(queue[0]);
-      emit_record(queue.pop_front(), late);
+      emit_record(queue.pop_front());
     end
     emit_late_commits();
     out = it;
     if (is_coinc(it)) begin
-      region_t r;
+      int found;
       bit delayed;
       delayed = (it.kind == ITEM_DELAYED);
-      // the newest region that starts at or before the key holds it
-      r = '{default: 0};
+      // the newest region that starts at or before the key holds it, a
+      // waiting one included
+      found = -1;
       for (int i = regions.size() - 1; i >= 0; i--) begin
         if (time_at_or_before(regions[i].start, it.stamp)) begin
-          r = regions[i];
+          found = i;
           break;
         end
       end
       n_coinc++;
-      if (r.has_start && r.is_beat) begin
-        time_t diff;
-        longint unsigned d;
-        logic [127:0] product;
-        longint unsigned g;
-        diff = it.stamp - r.start;
-        d = diff >> 16;
-        product = 128'(d) * 128'(r.recip);
-        g = longint'(product >> 40);
+      if (found >= 0) begin
+        check(regions[found].placed || (hold_active && time_before(
+              hold_time - FLAGGED_SPAN, regions[found].start)), $sformatf(
+              "bench: key %h in the region of a record neither placed nor held", it.stamp));
+      end
+      if (found >= 0 && regions[found].is_beat) begin
+        region_t r;
+        r = regions[found];
         out.beat = r.beat;
-        if (d > 24'hFF_FFFF || g >= r.gates) begin
-          out.gate = GATE_OVERTIME;
+        out.gate = gate_code(it.stamp, r.start, r.recip, r.gates);
+        if (out.gate == GATE_OVERTIME) begin
           m_counts[delayed?BEAT_COUNT_OVERTIME_DELAYEDS : BEAT_COUNT_OVERTIME_PROMPTS]++;
         end else begin
-          out.gate = 6'(g);
-          if (r.closed) m_totals[g][(r.accepted?0 : 2)+delayed]++;
-          else m_open[g][delayed]++;
+          tally[tally_index(found, out.gate, delayed)]++;
         end
       end else begin
         out.beat = 0;
@@ -278,6 +327,7 @@ module tb_pcp_gate_tagger #(
         m_counts[delayed?BEAT_COUNT_NOBEAT_DELAYEDS : BEAT_COUNT_NOBEAT_PROMPTS]++;
       end
       hist_coinc.push_back(it.stamp);
+      epoch_coinc.push_back(it.stamp);
     end
     expected.push_back(out);
     if (it.kind == ITEM_TIME_MARK) begin
@@ -297,6 +347,12 @@ module tb_pcp_gate_tagger #(
         loss.value = 32'(drops_pending);
         expected.push_back(loss);
         drops_pending = 0;
+      end
+      // held records are placed among the items after the mark and what the
+      // tagger adds behind it
+      if (it.flag) begin
+        epoch_coinc.delete();
+        if (hold_active && it.stamp == hold_time) hold_active = 0;
       end
     end
   endtask
@@ -417,6 +473,53 @@ module tb_pcp_gate_tagger #(
     return it;
   endfunction
 
+  // beat and gate of a coincidence by the Gates rule, from the record of its beat
+  task automatic check_tagged(int unsigned base, item_t it, beat_event_t e, string what);
+    int place;
+    logic [GATE_W-1:0] gate;
+    gate  = gate_code(it.stamp, e.start, reciprocal(e.gate_count, gate_nominal[e.beat]),
+                      e.gate_count);
+    place = find_coinc(base, it);
+    check(place >= 0 && observed[place].beat == e.beat && observed[place].gate == gate,
+          $sformatf(
+          "%s: key %h in beat %0d gate %0d, expected beat %0d gate %0d",
+          what,
+          it.stamp,
+          place >= 0 ? observed[place].beat : 0,
+          place >= 0 ? observed[place].gate : 0,
+          e.beat,
+          gate
+          ));
+  endtask
+
+  // per-gate totals written out in a scenario
+  longint unsigned want_totals[MAX_GATES][GATE_COUNTS];
+
+  task automatic take_totals();
+    foreach (want_totals[g, c]) want_totals[g][c] = gate_counts[g][c];
+  endtask
+
+  task automatic expect_in_beat(item_t it, beat_event_t e, bit accepted);
+    logic [GATE_W-1:0] gate;
+    gate = gate_code(it.stamp, e.start, reciprocal(e.gate_count, gate_nominal[e.beat]),
+                     e.gate_count);
+    check(gate != GATE_OVERTIME, $sformatf("bench: key %h overtime in beat %0d", it.stamp, e.beat));
+    if (gate != GATE_OVERTIME) want_totals[gate][(accepted?0 : 2)+(it.kind == ITEM_DELAYED)]++;
+  endtask
+
+  task automatic check_totals(string what);
+    foreach (want_totals[g, c]) begin
+      check(gate_counts[g][c] == want_totals[g][c][31:0], $sformatf(
+            "%s: gate %0d counter %0d is %0d, expected %0d",
+            what,
+            g,
+            c,
+            gate_counts[g][c],
+            want_totals[g][c]
+            ));
+    end
+  endtask
+
   // every run of record items from base on ends at a coincidence or a time mark
   task automatic check_records_placed(int unsigned base, string what);
     int unsigned i;
@@ -440,15 +543,52 @@ module tb_pcp_gate_tagger #(
     end
   endtask
 
+  // Per-gate totals are exact for beats whose closing record has passed. A
+  // beat whose closing record is still queued may already be in them, and so
+  // may LATE_RWAVE for a late record that is held.
   task automatic check_counters();
+    longint unsigned sure[MAX_GATES][GATE_COUNTS];
+    longint unsigned maybe[MAX_GATES][GATE_COUNTS];
+    longint unsigned late_held;
+    late_held = 0;
+    foreach (queue[i]) if (queue[i].late && queue[i].record.kind == BEAT_EVENT_RWAVE) late_held++;
     for (int c = 0; c < BEAT_COUNTS; c++) begin
-      check(counts[c] == m_counts[c][31:0], $sformatf(
-            "counter %0d: %0d expected %0d", c, counts[c], m_counts[c]));
+      if (c == BEAT_COUNT_LATE_RWAVE) begin
+        check(counts[c] >= m_counts[c][31:0] && counts[c] <= m_counts[c][31:0] + 32'(late_held),
+              $sformatf("counter %0d: %0d expected %0d (+%0d held)", c, counts[c], m_counts[c],
+                        late_held));
+      end else begin
+        check(counts[c] == m_counts[c][31:0], $sformatf(
+              "counter %0d: %0d expected %0d", c, counts[c], m_counts[c]));
+      end
+    end
+    foreach (sure[g, c]) begin
+      sure[g][c]  = 0;
+      maybe[g][c] = 0;
+    end
+    foreach (regions[i]) begin
+      if (regions[i].is_beat && regions[i].closed) begin
+        for (int g = 0; g < MAX_GATES; g++) begin
+          for (int t = 0; t < 2; t++) begin
+            int unsigned c;
+            c = (regions[i].accepted ? 0 : 2) + t;
+            if (regions[i].verdict_out) sure[g][c] += tally[tally_index(i, g, t)];
+            else maybe[g][c] += tally[tally_index(i, g, t)];
+          end
+        end
+      end
     end
     for (int g = 0; g < MAX_GATES; g++) begin
       for (int c = 0; c < GATE_COUNTS; c++) begin
-        check(gate_counts[g][c] == m_totals[g][c][31:0], $sformatf(
-              "gate %0d counter %0d: %0d expected %0d", g, c, gate_counts[g][c], m_totals[g][c]));
+        check(gate_counts[g][c] >= sure[g][c][31:0] &&
+                  gate_counts[g][c] <= sure[g][c][31:0] + maybe[g][c][31:0], $sformatf(
+              "gate %0d counter %0d: %0d expected %0d (+%0d known, not passed)",
+              g,
+              c,
+              gate_counts[g][c],
+              sure[g][c],
+              maybe[g][c]
+              ));
       end
     end
   endtask
@@ -460,6 +600,59 @@ module tb_pcp_gate_tagger #(
   bit beat_open;
   time_t beat_r;
   int unsigned gap_percent;
+
+  // pending of a time-mark commit, as the block drives it: raised while the
+  // tagger is drained, and lowered a few items before its flagged mark or a
+  // few clocks after it, unless the scenario lowers it itself
+  bit release_manual;
+  bit release_early;
+  int unsigned release_items;
+  int unsigned release_clocks;
+  int unsigned release_countdown;
+
+  task automatic lower_pending();
+    tm_pending <= 1'b0;
+    tm_commit_time <= time_t'({$urandom, $urandom});
+  endtask
+
+  always @(posedge clk) begin
+    if (release_countdown != 0) begin
+      release_countdown--;
+      if (release_countdown == 0) lower_pending();
+    end
+  end
+
+  function automatic bit is_held_mark(item_t it);
+    return hold_active && it.kind == ITEM_TIME_MARK && it.flag && it.stamp == hold_time;
+  endfunction
+
+  // flag and pending lead of each mark that random traffic passes; a
+  // directed scenario claims its own marks
+  typedef struct {
+    bit flagged;
+    bit raised;
+    time_t lead;
+  } mark_plan_t;
+
+  mark_plan_t plans[time_t];
+
+  function automatic time_t next_mark(time_t after);
+    return time_t'(((longint'(after) / MARK) + 1) * MARK);
+  endfunction
+
+  function automatic void plan_mark(time_t mark);
+    if (!plans.exists(mark)) begin
+      plans[mark] = '{
+          flagged: $urandom_range(99) < 15,
+          raised: 0,
+          lead: time_t'($urandom_range(20, 3000) * COARSE)
+      };
+    end
+  endfunction
+
+  function automatic void claim_mark(time_t mark);
+    plans[mark] = '{flagged: 0, raised: 1, lead: 0};
+  endfunction
 
   function automatic item_t coinc(time_t key, bit delayed, bit tag = 0);
     item_t it;
@@ -492,17 +685,31 @@ module tb_pcp_gate_tagger #(
     while (pending_items.size() != 0) begin
       item_t a, b;
       bit two;
+      bit with_mark;
+      if (tm_pending && hold_active && !release_manual && release_early) begin
+        for (int i = 0; i < pending_items.size() && i <= release_items; i++) begin
+          if (is_held_mark(pending_items[i])) begin
+            lower_pending();
+            break;
+          end
+        end
+      end
       a   = pending_items.pop_front();
       two = (pending_items.size() != 0) && ($urandom_range(99) < 75);
       b   = two ? pending_items.pop_front() : coinc(time_t'($urandom), 0);
       in_items[0] <= a;
       in_items[1] <= b;
       in_valid <= {two, 1'b1};
+      with_mark = is_held_mark(a) || (two && is_held_mark(b));
+      if (with_mark && tm_pending && !release_manual && release_early) lower_pending();
       @(posedge clk);
       while (!in_ready) @(posedge clk);
       model_item(a);
       if (two) model_item(b);
       in_valid <= '0;
+      if (with_mark && tm_pending && !release_manual && !release_early) begin
+        release_countdown = release_clocks + 1;
+      end
       while ($urandom_range(99) < gap_percent) @(posedge clk);
     end
   endtask
@@ -532,6 +739,31 @@ module tb_pcp_gate_tagger #(
     check(record_count == 4'(records_queued()), $sformatf(
           "record count %0d, model %0d", record_count, records_queued()));
   endtask
+
+  // The previous commit retires before a new one can find its T.
+  task automatic raise_pending(time_t t);
+    drain();
+    while (tm_pending || release_countdown != 0) @(posedge clk);
+    repeat (2) @(posedge clk);
+    tm_pending <= 1'b1;
+    tm_commit_time <= t;
+    hold_active = 1;
+    hold_time = t;
+    if (!plans.exists(t)) claim_mark(t);
+    plans[t].raised = 1;
+    release_manual = 0;
+    release_early = $urandom_range(1);
+    release_items = $urandom_range(4);
+    release_clocks = $urandom_range(6);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // random traffic raises pending for a flagged mark it will pass, from its
+  // lead on, and at the latest just ahead of the mark
+  function automatic bit raise_due(time_t mark, time_t from);
+    return plans[mark].flagged && !plans[mark].raised &&
+        time_at_or_before(mark - plans[mark].lead, from);
+  endfunction
 
   // gate count and expected rr are random unless given
   function automatic beat_event_t rwave_event(time_t x, bit close, verdict_e verdict,
@@ -586,11 +818,22 @@ module tb_pcp_gate_tagger #(
     )) begin
       time_t next;
       time_t mark;
+      mark = next_mark(cursor);
+      plan_mark(mark);
+      if (time_at_or_before(mark, limit) && raise_due(mark, cursor)) raise_pending(mark);
       next = cursor + time_t'($urandom_range(1, spacing * COARSE));
-      mark = time_t'(((longint'(cursor) / MARK) + 1) * MARK);
       if (time_at_or_before(mark, next)) begin
-        // a mark may carry a commit flag
-        pending_items.push_back(token(ITEM_TIME_MARK, mark, $urandom_range(99) < 15));
+        if (raise_due(mark, mark)) raise_pending(mark);
+        // old-epoch keys run past a flagged mark by up to D + W + 2047
+        if (plans[mark].flagged) begin
+          time_t tail;
+          tail = mark;
+          repeat ($urandom_range(3)) begin
+            tail = tail + time_t'($urandom_range(22_000));
+            pending_items.push_back(coinc(tail, $urandom_range(99) < 40));
+          end
+        end
+        pending_items.push_back(token(ITEM_TIME_MARK, mark, plans[mark].flagged));
         if ($urandom_range(99) < 20) pending_items.push_back(token(ITEM_LOSS, mark));
       end
       cursor = next;
@@ -608,15 +851,25 @@ module tb_pcp_gate_tagger #(
     for (int i = 0; i < n; i++) begin
       int unsigned pick;
       time_t x;
+      time_t mark;
       pick = $urandom_range(99);
       x = cursor + time_t'($urandom_range(200, 4000) * COARSE);
+      // a hold may span the records that follow
+      mark = next_mark(cursor);
+      plan_mark(mark);
+      if (raise_due(mark, x)) raise_pending(mark);
+      if (hold_active && hold_time == mark && time_before(
+              cursor + time_t'(COARSE), mark - FLAGGED_SPAN
+          ) && $urandom_range(1)) begin
+        x = mark - FLAGGED_SPAN + 1 + time_t'($urandom_range(40_000));
+      end
       if (beat_open && pick < 12) begin
         push_event(missed_event(x, $urandom_range(99) < 30, $urandom_range(99) < 40));
         beat_open = 0;
         traffic_to(x + time_t'(500 * COARSE));
       end else if (!beat_open && pick < 20) begin
         time_t t;
-        t = time_t'(((longint'(cursor) / MARK) + 1) * MARK);
+        t = next_mark(cursor);
         push_event(commit_event(t));
         traffic_to(t + time_t'(100 * COARSE));
       end else begin
@@ -637,6 +890,7 @@ module tb_pcp_gate_tagger #(
 
   task automatic restart_model();
     model_reset();
+    plans.delete();
     gate_nominal.delete();
     beat_num  = 0;
     beat_open = 0;
@@ -653,6 +907,13 @@ module tb_pcp_gate_tagger #(
     in_items[1] = '0;
     ev = '0;
     ev_valid = 1'b0;
+    tm_pending = 1'b0;
+    tm_commit_time = '0;
+    release_manual = 0;
+    release_early = 0;
+    release_items = 0;
+    release_clocks = 0;
+    release_countdown = 0;
     checking = 1'b0;
     ready_percent = 100;
     gap_percent = 0;
@@ -671,13 +932,16 @@ module tb_pcp_gate_tagger #(
     case (SCENARIO)
       1: begin
         // beat n open and accepted at the next record
+        t = time_t'(MARK);
+        claim_mark(t);
         push_event(rwave_event(cursor + time_t'(100 * COARSE), 0, VERDICT_ACCEPTED));
         beat_open = 1;
         traffic_to(time_t'(MARK - 300 * COARSE));
-        t = time_t'(MARK);
+        raise_pending(t);
         x = t + time_t'(5 * COARSE);
         push_event(rwave_event(x, 1, VERDICT_REJECTED));
-        // old epoch, keys on both sides of X, then the flagged mark
+        // old epoch, keys on both sides of X, then the flagged mark; keys from
+        // X on take beat n+1 while its record waits for the mark
         pending_items.push_back(coinc(t - time_t'(3 * COARSE), 0));
         pending_items.push_back(coinc(t + time_t'(2 * COARSE), 1));
         pending_items.push_back(coinc(x, 0));
@@ -698,10 +962,13 @@ module tb_pcp_gate_tagger #(
       end
       2: begin
         // mark T flagged, r-wave at T with its commit, the record of a dropped beat
+        claim_mark(time_t'(MARK));
+        claim_mark(time_t'(2 * MARK));
         push_event(rwave_event(cursor + time_t'(100 * COARSE), 0, VERDICT_ACCEPTED));
         beat_open = 1;
         traffic_to(time_t'(MARK - 200 * COARSE));
         t = time_t'(MARK);
+        raise_pending(t);
         push_event(rwave_event(t, 1, VERDICT_ACCEPTED, 1));
         pending_items.push_back(coinc(t - 1, 0));
         pending_items.push_back(token(ITEM_TIME_MARK, t, 1));
@@ -714,6 +981,7 @@ module tb_pcp_gate_tagger #(
         beat_open = 0;
         traffic_to(time_t'(2 * MARK - 100 * COARSE));
         t = time_t'(2 * MARK);
+        raise_pending(t);
         push_event(commit_event(t));
         pending_items.push_back(token(ITEM_TIME_MARK, t, 1));
         pending_items.push_back(coinc(t, 0));
@@ -752,10 +1020,12 @@ module tb_pcp_gate_tagger #(
       5: begin
         // beat n misses with a close keyed after mark T, and a commit is then
         // requested with no beat open, so it applies at T
+        t = time_t'(MARK);
+        claim_mark(t);
         push_event(rwave_event(cursor + time_t'(100 * COARSE), 0, VERDICT_ACCEPTED));
         beat_open = 1;
         traffic_to(time_t'(MARK - 300 * COARSE));
-        t = time_t'(MARK);
+        raise_pending(t);
         x = t + time_t'(40 * COARSE);
         push_event(missed_event(x, 1));
         beat_open = 0;
@@ -791,11 +1061,16 @@ module tb_pcp_gate_tagger #(
         item_t probe;
         // beats 1 and 2 start at one time, just after a flagged mark; a
         // recovery marker keyed after them moves neither, an old-epoch
-        // coincidence at their start places both ahead of the mark, and the
-        // new-epoch pair behind the mark is keyed before every start
+        // coincidence at their start takes beat 2 while both wait for the
+        // mark, and the new-epoch pair behind the mark is keyed before every
+        // start
         t = time_t'(MARK);
         x = t + time_t'(500);
+        claim_mark(t);
+        claim_mark(time_t'(2 * MARK));
+        claim_mark(time_t'(3 * MARK));
         traffic_to(t - time_t'(100 * COARSE));
+        raise_pending(t);
         push_event(rwave_event(x, 0, VERDICT_ACCEPTED));
         push_event(rwave_event(x, 1, VERDICT_REJECTED, 1));
         base = observed.size();
@@ -813,12 +1088,13 @@ module tb_pcp_gate_tagger #(
         beat_open = 1;
 
         // a full queue of records, a miss among them, waits behind a recovery
-        // marker keyed after every start and goes ahead of the next flagged
-        // mark with an old-epoch coincidence keyed after the last start; behind
-        // the mark a coincidence keyed before every start finds beat 2 in the
-        // oldest region kept, and each region gets one more
+        // marker keyed after every start and for the next flagged mark, which
+        // an old-epoch coincidence keyed after the last start does not change;
+        // behind the mark a coincidence keyed before every start finds beat 2,
+        // and each region gets one more
         t = time_t'(2 * MARK);
         traffic_to(t - time_t'(100 * COARSE));
+        raise_pending(t);
         for (int i = 0; i < 8; i++) begin
           starts[i] = t + time_t'((i + 1) * 25 * COARSE);
         end
@@ -849,10 +1125,11 @@ module tb_pcp_gate_tagger #(
         check(place >= 0 && observed[place].beat == 2 && observed[place].gate < GATE_OVERTIME,
               "coincidence behind a full queue lost beat 2");
 
-        // two records go ahead of a flagged mark, and new-epoch keys before
-        // their starts follow it
+        // two records wait for a flagged mark while an old-epoch key after
+        // both starts passes, and are placed among the new-epoch keys
         t = time_t'(3 * MARK);
         traffic_to(t - time_t'(100 * COARSE));
+        raise_pending(t);
         push_event(rwave_event(t + time_t'(2 * COARSE), 1, VERDICT_ACCEPTED));
         push_event(rwave_event(t + time_t'(4 * COARSE), 1, VERDICT_REJECTED));
         pending_items.push_back(coinc(t - time_t'(3 * COARSE), 1));
@@ -1044,6 +1321,7 @@ module tb_pcp_gate_tagger #(
         item_t bound_key;
         item_t start_key;
         item_t last_key;
+        for (int i = 1; i <= 4; i++) claim_mark(time_t'(i * MARK));
         push_event(rwave_event(cursor + time_t'(100 * COARSE), 0, VERDICT_ACCEPTED));
         beat_open = 1;
 
@@ -1051,6 +1329,7 @@ module tb_pcp_gate_tagger #(
         // and a new-epoch coincidence keyed at the bound keeps beat 1
         t = time_t'(MARK);
         traffic_to(t - time_t'(100 * COARSE));
+        raise_pending(t);
         x = t - FLAGGED_SPAN + 1;
         record = rwave_event(x, 1, VERDICT_ACCEPTED);
         push_event(record);
@@ -1079,6 +1358,7 @@ module tb_pcp_gate_tagger #(
         // X before the bound: the flagged mark itself places the record
         t = time_t'(2 * MARK);
         traffic_to(t - time_t'(100 * COARSE));
+        raise_pending(t);
         x = t - FLAGGED_SPAN - 1;
         record = rwave_event(x, 1, VERDICT_REJECTED);
         push_event(record);
@@ -1106,6 +1386,7 @@ module tb_pcp_gate_tagger #(
         // mark and goes ahead of the coincidence keyed at the bound
         t = time_t'(3 * MARK);
         traffic_to(t - time_t'(100 * COARSE));
+        raise_pending(t);
         x = t - FLAGGED_SPAN;
         record = rwave_event(x, 1, VERDICT_ACCEPTED);
         push_event(record);
@@ -1164,7 +1445,10 @@ module tb_pcp_gate_tagger #(
         // no beat open: a commit applies at a flagged mark T, and a recovery
         // marker keyed after T reaches the tagger first
         t = time_t'(MARK);
+        claim_mark(t);
+        claim_mark(time_t'(2 * MARK));
         traffic_to(t - time_t'(200 * COARSE));
+        raise_pending(t);
         push_event(commit_event(t));
         base = observed.size();
         first = coinc(t - time_t'(100 * COARSE), 0);
@@ -1198,6 +1482,494 @@ module tb_pcp_gate_tagger #(
         check_sequence(base, want, "commit at a plain mark after markers");
         random_beats(N_BEATS / 3);
       end
+      11: begin
+        beat_event_t first;
+        beat_event_t records[10];
+        time_t starts[10];
+        item_t old_keys[8];
+        item_t new_keys[14];
+        beat_event_t old_beats[8];
+        beat_event_t new_beats[14];
+        item_t mark;
+        item_t loss;
+        beat_event_t closing;
+        logic [31:0] dropped;
+        // beat 1 runs up to ten starts after the bound of the flagged mark at
+        // T, two of them at T; the first seven queue, the eighth carries a
+        // commit and takes the kept entry, and the last two are dropped
+        t = time_t'(MARK);
+        claim_mark(t);
+        first = rwave_event(t - time_t'(1500 * COARSE), 0, VERDICT_ACCEPTED, 0, 32, 4096);
+        push_event(first);
+        beat_open = 1;
+        traffic_to(t - time_t'(100 * COARSE));
+        dropped = counts[BEAT_COUNT_RWAVE_DROPPED];
+        raise_pending(t);
+        base = observed.size();
+        starts = '{
+            t - FLAGGED_SPAN + 1,
+            t - time_t'(600),
+            t,
+            t,
+            t + time_t'(2 * COARSE),
+            t + time_t'(2 * COARSE + 700),
+            t + time_t'(4 * COARSE),
+            t + time_t'(6 * COARSE),
+            t + time_t'(6 * COARSE + 1),
+            t + time_t'(9 * COARSE)
+        };
+        for (int i = 0; i < 10; i++) begin
+          records[i] = rwave_event(starts[i], 1, (i % 3 == 1) ? VERDICT_REJECTED : VERDICT_ACCEPTED,
+                                   i == 2 || i == 5 || i == 7, 4 + i, 3 + i % 4);
+          push_event(records[i]);
+        end
+        check(record_count == 4'd8, $sformatf("%0d records queued, expected 8", record_count));
+        check(counts[BEAT_COUNT_RWAVE_DROPPED] == dropped + 2, $sformatf(
+              "%0d records dropped, expected 2", counts[BEAT_COUNT_RWAVE_DROPPED] - dropped));
+
+        // old epoch, in several held beats and behind the dropped starts
+        old_keys = '{
+            coinc(t - time_t'(3 * COARSE), 1),
+            coinc(starts[0] + time_t'(100), 0),
+            coinc(t - time_t'(300), 1),
+            coinc(t, 0),
+            coinc(t + time_t'(3 * COARSE), 1),
+            coinc(t + time_t'(4 * COARSE), 0),
+            coinc(t + time_t'(6 * COARSE + 500), 1),
+            coinc(t + time_t'(10 * COARSE), 0)
+        };
+        old_beats = '{first, records[0], records[1], records[3], records[5], records[6], records[7],
+                      records[7]};
+        mark = token(ITEM_TIME_MARK, t, 1);
+        // new epoch, from the bound through every start
+        new_keys = '{
+            coinc(t - FLAGGED_SPAN, 0, 1),
+            coinc(starts[0], 1, 1),
+            coinc(t - time_t'(1000), 0, 1),
+            coinc(starts[1], 1, 1),
+            coinc(t - 1, 0, 1),
+            coinc(t, 1, 1),
+            coinc(starts[4], 0, 1),
+            coinc(starts[5], 1, 1),
+            coinc(starts[6], 0, 1),
+            coinc(t + time_t'(5 * COARSE), 1, 1),
+            coinc(starts[7], 0, 1),
+            coinc(starts[8], 1, 1),
+            coinc(starts[9], 0, 1),
+            coinc(t + time_t'(12 * COARSE), 1, 1)
+        };
+        new_beats = '{first, records[0], records[0], records[1], records[1], records[3], records[4],
+                      records[5], records[6], records[6], records[7], records[7], records[7],
+                      records[7]};
+        foreach (old_keys[i]) pending_items.push_back(old_keys[i]);
+        pending_items.push_back(mark);
+        foreach (new_keys[i]) pending_items.push_back(new_keys[i]);
+        cursor = new_keys[13].stamp;
+        send();
+        drain();
+
+        loss = '0;
+        loss.kind = ITEM_LOSS;
+        loss.stamp = t;
+        loss.code = LOSS_RWAVE_QUEUE;
+        want.delete();
+        foreach (old_keys[i]) want.push_back(with_beat(old_keys[i], old_beats[i].beat));
+        want.push_back(mark);
+        want.push_back(epoch_item(1));
+        want.push_back(loss);
+        want.push_back(with_beat(new_keys[0], first.beat));
+        for (int i = 1; i < 14; i++) begin
+          // every kept record goes just ahead of the first key at or after its start
+          for (int r = 0; r < 8; r++) begin
+            if (time_before(new_keys[i-1].stamp, starts[r]) &&
+                time_at_or_before(starts[r], new_keys[i].stamp)) begin
+              want.push_back(rwave_item(records[r]));
+              want.push_back(verdict_item(records[r]));
+              if (records[r].commit) want.push_back(epoch_item(2));
+            end
+          end
+          want.push_back(with_beat(new_keys[i], new_beats[i].beat));
+        end
+        check_sequence(base, want, "crowded starts at a flagged mark");
+        place = -1;
+        for (int i = base; i < observed.size(); i++) begin
+          if (observed[i].kind == ITEM_LOSS && observed[i].code == LOSS_RWAVE_QUEUE) place = i;
+        end
+        check(place >= 0 && observed[place].value == 2, $sformatf(
+              "loss report of %0d records, expected 2", place >= 0 ? observed[place].value : 0));
+        foreach (old_keys[i]) check_tagged(base, old_keys[i], old_beats[i], "old epoch");
+        foreach (new_keys[i]) check_tagged(base, new_keys[i], new_beats[i], "new epoch");
+        check_counters();
+
+        // the beat of the last kept record closes
+        closing = rwave_event(t + time_t'(20 * COARSE), 1, VERDICT_ACCEPTED);
+        push_event(closing);
+        traffic_to(closing.start + time_t'(300 * COARSE));
+        check_counters();
+        random_beats(N_BEATS / 3);
+      end
+      12: begin
+        beat_event_t r0, r1, r2, m3, r4, r5, r6;
+        item_t old_keys[$];
+        item_t new_keys[$];
+        item_t last;
+        // beats 2 to 5 wait for the flagged mark at T: beat 2 closes accepted,
+        // beat 3 missed, beat 4 rejected, and beat 5 stays open until beat 6
+        t = time_t'(MARK);
+        claim_mark(t);
+        drain();
+        take_totals();
+        r0 = rwave_event(t - time_t'(1200 * COARSE), 0, VERDICT_ACCEPTED, 0, 16, 1600);
+        push_event(r0);
+        beat_open = 1;
+        pending_items = {
+          coinc(t - time_t'(1100 * COARSE), 0),
+          coinc(t - time_t'(700 * COARSE), 1),
+          coinc(t - time_t'(300 * COARSE), 0)
+        };
+        foreach (pending_items[i]) expect_in_beat(pending_items[i], r0, 1);
+        cursor = t - time_t'(300 * COARSE);
+        send();
+        raise_pending(t);
+        r1 = rwave_event(t - time_t'(1000), 1, VERDICT_ACCEPTED, 0, 8, 8);
+        push_event(r1);
+        r2 = rwave_event(t + time_t'(5 * COARSE), 1, VERDICT_ACCEPTED, 0, 4, 12);
+        push_event(r2);
+        m3 = missed_event(t + time_t'(10 * COARSE));
+        push_event(m3);
+        r4 = rwave_event(t + time_t'(14 * COARSE), 0, VERDICT_ACCEPTED, 0, 6, 6);
+        push_event(r4);
+        r5 = rwave_event(t + time_t'(20 * COARSE), 1, VERDICT_REJECTED, 0, 10, 10);
+        push_event(r5);
+        check(record_count == 4'd5, $sformatf("%0d records held, expected 5", record_count));
+
+        // old epoch, in every held region
+        old_keys = {
+          coinc(t - time_t'(5000), 0),
+          coinc(t - time_t'(3000), 1),
+          coinc(t - time_t'(1000), 0),
+          coinc(t + time_t'(1 * COARSE + 100), 1),
+          coinc(t + time_t'(3 * COARSE), 0),
+          coinc(t + time_t'(4 * COARSE + 50000), 1),
+          coinc(t + time_t'(5 * COARSE), 0),
+          coinc(t + time_t'(7 * COARSE), 1),
+          coinc(t + time_t'(9 * COARSE + 100), 0),
+          coinc(t + time_t'(10 * COARSE), 0),
+          coinc(t + time_t'(12 * COARSE), 1),
+          coinc(t + time_t'(14 * COARSE), 1),
+          coinc(t + time_t'(16 * COARSE), 0),
+          coinc(t + time_t'(19 * COARSE), 1),
+          coinc(t + time_t'(20 * COARSE), 0),
+          coinc(t + time_t'(22 * COARSE), 1),
+          coinc(t + time_t'(25 * COARSE), 0)
+        };
+        pending_items = old_keys;
+        send();
+        drain();
+        check_counters();
+
+        // new epoch behind the mark places the records one by one
+        new_keys = {
+          coinc(t - FLAGGED_SPAN, 1, 1),
+          coinc(t - time_t'(1000), 0, 1),
+          coinc(t + time_t'(2 * COARSE), 1, 1),
+          coinc(t + time_t'(5 * COARSE), 0, 1),
+          coinc(t + time_t'(8 * COARSE), 1, 1),
+          coinc(t + time_t'(10 * COARSE), 1, 1),
+          coinc(t + time_t'(11 * COARSE), 0, 1),
+          coinc(t + time_t'(14 * COARSE), 0, 1),
+          coinc(t + time_t'(18 * COARSE), 1, 1),
+          coinc(t + time_t'(20 * COARSE), 0, 1),
+          coinc(t + time_t'(23 * COARSE), 1, 1)
+        };
+        pending_items.push_back(token(ITEM_TIME_MARK, t, 1));
+        foreach (new_keys[i]) pending_items.push_back(new_keys[i]);
+        cursor = new_keys[$].stamp;
+        send();
+        drain();
+
+        // beats 1 to 4 are in the totals once their closing records passed,
+        // beat 5 is not
+        expect_in_beat(old_keys[0], r0, 1);
+        expect_in_beat(old_keys[1], r0, 1);
+        expect_in_beat(new_keys[0], r0, 1);
+        for (int i = 2; i < 6; i++) expect_in_beat(old_keys[i], r1, 1);
+        for (int i = 1; i < 3; i++) expect_in_beat(new_keys[i], r1, 1);
+        for (int i = 6; i < 9; i++) expect_in_beat(old_keys[i], r2, 0);
+        for (int i = 3; i < 5; i++) expect_in_beat(new_keys[i], r2, 0);
+        for (int i = 11; i < 14; i++) expect_in_beat(old_keys[i], r4, 0);
+        for (int i = 7; i < 9; i++) expect_in_beat(new_keys[i], r4, 0);
+        check_totals("after the held records passed");
+        check_counters();
+
+        // beat 5 closes accepted
+        r6 = rwave_event(t + time_t'(40 * COARSE), 1, VERDICT_ACCEPTED);
+        push_event(r6);
+        last = coinc(t + time_t'(41 * COARSE), 0, 1);
+        pending_items = {last};
+        cursor = last.stamp;
+        send();
+        drain();
+        for (int i = 14; i < 17; i++) expect_in_beat(old_keys[i], r5, 1);
+        for (int i = 9; i < 11; i++) expect_in_beat(new_keys[i], r5, 1);
+        check_totals("after beat 5 closed");
+        check_counters();
+        random_beats(N_BEATS / 3);
+      end
+      13: begin
+        beat_event_t early;
+        beat_event_t held;
+        beat_event_t after;
+        item_t keys[$];
+        item_t mark;
+        item_t stale;
+        logic [31:0] late;
+        t = time_t'(MARK);
+        claim_mark(t);
+        claim_mark(time_t'(2 * MARK));
+        push_event(rwave_event(t - time_t'(1500 * COARSE), 0, VERDICT_ACCEPTED));
+        beat_open = 1;
+        traffic_to(t - time_t'(200 * COARSE));
+        late = counts[BEAT_COUNT_LATE_RWAVE];
+        raise_pending(t);
+
+        // a late record that starts before the bound is inserted at once
+        base = observed.size();
+        keys = {coinc(t - time_t'(90 * COARSE), 0), coinc(t - time_t'(50 * COARSE), 1)};
+        pending_items = keys;
+        cursor = keys[1].stamp;
+        send();
+        drain();
+        early = rwave_event(t - time_t'(60 * COARSE), 1, VERDICT_ACCEPTED);
+        push_event(early);
+        drain();
+        want = {with_beat(keys[0], 1), with_beat(keys[1], 1), rwave_item(early, 1), verdict_item(early)};
+        check_sequence(base, want, "late record before the bound");
+
+        // one that starts after the bound waits for the mark, late or not
+        base = observed.size();
+        keys = {
+          coinc(t - time_t'(1000), 0),
+          coinc(t + time_t'(1 * COARSE), 1),
+          coinc(t + time_t'(3 * COARSE), 0)
+        };
+        pending_items = keys;
+        send();
+        drain();
+        held = rwave_event(t + time_t'(2 * COARSE), 1, VERDICT_REJECTED);
+        push_event(held);
+        check(record_count == 4'd1, "late record after the bound not held");
+        keys = {keys, coinc(t + time_t'(4 * COARSE), 1), coinc(t + time_t'(5 * COARSE), 0)};
+        mark = token(ITEM_TIME_MARK, t, 1);
+        keys = {
+          keys,
+          mark,
+          coinc(t - FLAGGED_SPAN, 1, 1),
+          coinc(t + time_t'(1 * COARSE), 0, 1),
+          coinc(t + time_t'(2 * COARSE), 1, 1),
+          coinc(t + time_t'(6 * COARSE), 0, 1)
+        };
+        pending_items = keys[3:$];
+        cursor = keys[$].stamp;
+        send();
+        drain();
+        want = {
+          with_beat(keys[0], 2),
+          with_beat(keys[1], 2),
+          with_beat(keys[2], 2),
+          with_beat(keys[3], 3),
+          with_beat(keys[4], 3),
+          mark,
+          epoch_item(1),
+          with_beat(keys[6], 2),
+          with_beat(keys[7], 2),
+          rwave_item(held, 1),
+          verdict_item(held),
+          with_beat(keys[8], 3),
+          with_beat(keys[9], 3)
+        };
+        check_sequence(base, want, "late record after the bound");
+        check(counts[BEAT_COUNT_LATE_RWAVE] == late + 2, $sformatf(
+              "%0d late records, expected 2", counts[BEAT_COUNT_LATE_RWAVE] - late));
+        check_counters();
+
+        // a record that arrives after the mark, with a start between the
+        // bound and the old-epoch keys, is late but placed by the rule
+        t = time_t'(2 * MARK);
+        traffic_to(t - time_t'(100 * COARSE));
+        raise_pending(t);
+        base = observed.size();
+        mark = token(ITEM_TIME_MARK, t, 1);
+        keys = {
+          coinc(t - time_t'(10 * COARSE), 1),
+          coinc(t + time_t'(1 * COARSE), 0),
+          coinc(t + time_t'(3 * COARSE), 1),
+          coinc(t + time_t'(5 * COARSE), 0),
+          mark,
+          coinc(t - time_t'(1500), 0, 1)
+        };
+        pending_items = keys;
+        cursor = keys[3].stamp;
+        send();
+        drain();
+        after = rwave_event(t + time_t'(2 * COARSE), 1, VERDICT_ACCEPTED);
+        push_event(after);
+        check(record_count == 4'd1, "record after the mark inserted at once");
+        stale = token(ITEM_STALE, t + time_t'(30 * COARSE));
+        keys = {
+          keys,
+          stale,
+          coinc(t + time_t'(1 * COARSE), 1, 1),
+          coinc(t + time_t'(2 * COARSE), 0, 1),
+          coinc(t + time_t'(4 * COARSE), 1, 1)
+        };
+        pending_items = keys[6:$];
+        send();
+        drain();
+        want = {
+          with_beat(keys[0], 3),
+          with_beat(keys[1], 3),
+          with_beat(keys[2], 3),
+          with_beat(keys[3], 3),
+          mark,
+          epoch_item(1),
+          with_beat(keys[5], 3),
+          stale,
+          with_beat(keys[7], 3),
+          rwave_item(after, 1),
+          verdict_item(after),
+          with_beat(keys[8], 4),
+          with_beat(keys[9], 4)
+        };
+        check_sequence(base, want, "late record after the mark");
+        check(counts[BEAT_COUNT_LATE_RWAVE] == late + 3, $sformatf(
+              "%0d late records, expected 3", counts[BEAT_COUNT_LATE_RWAVE] - late));
+        check_counters();
+        random_beats(N_BEATS / 3);
+      end
+      14: begin
+        beat_event_t records[5];
+        item_t keys[$];
+        item_t mark;
+        t = time_t'(MARK);
+        for (int i = 1; i <= 3; i++) claim_mark(time_t'(i * MARK));
+        push_event(rwave_event(t - time_t'(1500 * COARSE), 0, VERDICT_ACCEPTED));
+        beat_open = 1;
+        traffic_to(t - time_t'(100 * COARSE));
+
+        // pending stays high with T after the flagged mark at T has passed,
+        // and a record that starts after the bound is placed by the rule
+        raise_pending(t);
+        release_manual = 1;
+        base = observed.size();
+        mark = token(ITEM_TIME_MARK, t, 1);
+        keys = {coinc(t - time_t'(20 * COARSE), 0), mark, coinc(t - time_t'(1000), 1, 1)};
+        pending_items = keys;
+        cursor = t;
+        send();
+        drain();
+        records[0] = rwave_event(t + time_t'(3 * COARSE), 1, VERDICT_ACCEPTED);
+        push_event(records[0]);
+        keys = {
+          keys,
+          coinc(t + time_t'(1 * COARSE), 0, 1),
+          coinc(t + time_t'(3 * COARSE), 1, 1),
+          coinc(t + time_t'(5 * COARSE), 0, 1)
+        };
+        pending_items = keys[3:$];
+        cursor = keys[$].stamp;
+        send();
+        drain();
+        check(tm_pending, "bench: pending fell");
+        want = {
+          with_beat(keys[0], 1),
+          mark,
+          epoch_item(1),
+          with_beat(keys[2], 1),
+          with_beat(keys[3], 1),
+          rwave_item(records[0]),
+          verdict_item(records[0]),
+          with_beat(keys[4], 2),
+          with_beat(keys[5], 2)
+        };
+        check_sequence(base, want, "pending after its mark");
+        lower_pending();
+        release_manual = 0;
+
+        // a second commit with a later T holds again
+        t = time_t'(2 * MARK);
+        traffic_to(t - time_t'(100 * COARSE));
+        raise_pending(t);
+        base = observed.size();
+        records[1] = rwave_event(t + time_t'(1 * COARSE), 1, VERDICT_REJECTED);
+        push_event(records[1]);
+        mark = token(ITEM_TIME_MARK, t, 1);
+        keys = {
+          coinc(t - time_t'(5 * COARSE), 1),
+          coinc(t + time_t'(1 * COARSE), 0),
+          coinc(t + time_t'(2 * COARSE), 1),
+          mark,
+          coinc(t - time_t'(2000), 0, 1),
+          coinc(t + time_t'(1 * COARSE), 1, 1)
+        };
+        pending_items = keys;
+        cursor = keys[5].stamp;
+        send();
+        drain();
+        want = {
+          with_beat(keys[0], 2),
+          with_beat(keys[1], 3),
+          with_beat(keys[2], 3),
+          mark,
+          epoch_item(1),
+          with_beat(keys[4], 2),
+          rwave_item(records[1]),
+          verdict_item(records[1]),
+          with_beat(keys[5], 3)
+        };
+        check_sequence(base, want, "second commit");
+
+        // pending appears while two records that start after its bound are
+        // queued
+        t = time_t'(3 * MARK);
+        traffic_to(t - time_t'(100 * COARSE));
+        drain();
+        base = observed.size();
+        records[2] = rwave_event(t - time_t'(1000), 1, VERDICT_ACCEPTED);
+        push_event(records[2]);
+        records[3] = rwave_event(t + time_t'(2 * COARSE), 1, VERDICT_REJECTED);
+        push_event(records[3]);
+        raise_pending(t);
+        mark = token(ITEM_TIME_MARK, t, 1);
+        keys = {
+          coinc(t - time_t'(500), 0),
+          coinc(t + time_t'(3 * COARSE), 1),
+          mark,
+          coinc(t - FLAGGED_SPAN, 1, 1),
+          coinc(t - time_t'(1000), 0, 1),
+          coinc(t + time_t'(2 * COARSE), 1, 1)
+        };
+        pending_items = keys;
+        cursor = keys[1].stamp;
+        send();
+        drain();
+        want = {
+          with_beat(keys[0], 4),
+          with_beat(keys[1], 5),
+          mark,
+          epoch_item(1),
+          with_beat(keys[3], 3),
+          rwave_item(records[2]),
+          verdict_item(records[2]),
+          with_beat(keys[4], 4),
+          rwave_item(records[3]),
+          verdict_item(records[3]),
+          with_beat(keys[5], 5)
+        };
+        check_sequence(base, want, "pending over queued records");
+        check_counters();
+        random_beats(N_BEATS / 3);
+      end
       default: begin
         random_beats(N_BEATS / 2);
         ready_percent = 50;
@@ -1217,6 +1989,8 @@ module tb_pcp_gate_tagger #(
         disable fork;
         pending_items.delete();
         in_valid <= '0;
+        release_countdown = 0;
+        lower_pending();
         checking = 1'b0;
         repeat (3) @(posedge clk);
         tb_rst_n <= 1'b1;

@@ -162,8 +162,8 @@ beat_mark_commit_order_SEED := 1
 beat_mark_commit_order_ARGS := -G SCENARIO=5
 beat_mark_commit_order_RANDINIT :=
 
-# records placed ahead of a flagged mark by old-epoch coincidences, with
-# new-epoch coincidences behind it keyed before their starts
+# records held at a flagged mark while old-epoch coincidences keyed after their
+# starts pass, with new-epoch coincidences behind it keyed before their starts
 TESTS += beat_records_ahead
 beat_records_ahead_FILES := $(UB)/tagger.f
 beat_records_ahead_TOP := tb_pcp_gate_tagger
@@ -204,6 +204,38 @@ beat_mark_commit_recover_TOP := tb_pcp_gate_tagger
 beat_mark_commit_recover_SEED := 1
 beat_mark_commit_recover_ARGS := -G SCENARIO=10
 beat_mark_commit_recover_RANDINIT :=
+
+# ten starts after the bound of a flagged mark, more than the queue holds
+TESTS += beat_records_crowded
+beat_records_crowded_FILES := $(UB)/tagger.f
+beat_records_crowded_TOP := tb_pcp_gate_tagger
+beat_records_crowded_SEED := 1
+beat_records_crowded_ARGS := -G SCENARIO=11
+beat_records_crowded_RANDINIT :=
+
+# per-gate totals of beats held at a flagged mark, before and after they pass
+TESTS += beat_hold_counts
+beat_hold_counts_FILES := $(UB)/tagger.f
+beat_hold_counts_TOP := tb_pcp_gate_tagger
+beat_hold_counts_SEED := 1
+beat_hold_counts_ARGS := -G SCENARIO=12
+beat_hold_counts_RANDINIT :=
+
+# late records before and after the bound of a flagged mark, and after the mark
+TESTS += beat_hold_late
+beat_hold_late_FILES := $(UB)/tagger.f
+beat_hold_late_TOP := tb_pcp_gate_tagger
+beat_hold_late_SEED := 1
+beat_hold_late_ARGS := -G SCENARIO=13
+beat_hold_late_RANDINIT :=
+
+# pending left high after its mark, a second commit, and pending over queued records
+TESTS += beat_hold_rearm
+beat_hold_rearm_FILES := $(UB)/tagger.f
+beat_hold_rearm_TOP := tb_pcp_gate_tagger
+beat_hold_rearm_SEED := 1
+beat_hold_rearm_ARGS := -G SCENARIO=14
+beat_hold_rearm_RANDINIT :=
 
 # list-mode formatter
 TESTS += fmt_words
