@@ -773,6 +773,7 @@ module tb_pcp_gate_tagger #(
     e = '0;
     if (gates == 0) gates = $urandom_range(1, 32);
     if (nominal == 0) nominal = $urandom_range(4096, 9000);
+    check(nominal >= 4096, "bench: RR_NOMINAL below 4096");
     beat_num++;
     gate_nominal[beat_num] = nominal;
     e.kind = BEAT_EVENT_RWAVE;
@@ -1520,7 +1521,7 @@ module tb_pcp_gate_tagger #(
         };
         for (int i = 0; i < 10; i++) begin
           records[i] = rwave_event(starts[i], 1, (i % 3 == 1) ? VERDICT_REJECTED : VERDICT_ACCEPTED,
-                                   i == 2 || i == 5 || i == 7, 4 + i, 3 + i % 4);
+                                   i == 2 || i == 5 || i == 7, 4 + i, 4096 + 512 * i);
           push_event(records[i]);
         end
         check(record_count == 4'd8, $sformatf("%0d records queued, expected 8", record_count));
@@ -1605,6 +1606,7 @@ module tb_pcp_gate_tagger #(
         closing = rwave_event(t + time_t'(20 * COARSE), 1, VERDICT_ACCEPTED);
         push_event(closing);
         traffic_to(closing.start + time_t'(300 * COARSE));
+        drain();
         check_counters();
         random_beats(N_BEATS / 3);
       end
@@ -1619,7 +1621,7 @@ module tb_pcp_gate_tagger #(
         claim_mark(t);
         drain();
         take_totals();
-        r0 = rwave_event(t - time_t'(1200 * COARSE), 0, VERDICT_ACCEPTED, 0, 16, 1600);
+        r0 = rwave_event(t - time_t'(1200 * COARSE), 0, VERDICT_ACCEPTED, 0, 16, 4096);
         push_event(r0);
         beat_open = 1;
         pending_items = {
@@ -1631,15 +1633,15 @@ module tb_pcp_gate_tagger #(
         cursor = t - time_t'(300 * COARSE);
         send();
         raise_pending(t);
-        r1 = rwave_event(t - time_t'(1000), 1, VERDICT_ACCEPTED, 0, 8, 8);
+        r1 = rwave_event(t - time_t'(1000), 1, VERDICT_ACCEPTED, 0, 32, 4096);
         push_event(r1);
-        r2 = rwave_event(t + time_t'(5 * COARSE), 1, VERDICT_ACCEPTED, 0, 4, 12);
+        r2 = rwave_event(t + time_t'(500 * COARSE), 1, VERDICT_ACCEPTED, 0, 24, 4096);
         push_event(r2);
-        m3 = missed_event(t + time_t'(10 * COARSE));
+        m3 = missed_event(t + time_t'(1200 * COARSE));
         push_event(m3);
-        r4 = rwave_event(t + time_t'(14 * COARSE), 0, VERDICT_ACCEPTED, 0, 6, 6);
+        r4 = rwave_event(t + time_t'(1400 * COARSE), 0, VERDICT_ACCEPTED, 0, 32, 8192);
         push_event(r4);
-        r5 = rwave_event(t + time_t'(20 * COARSE), 1, VERDICT_REJECTED, 0, 10, 10);
+        r5 = rwave_event(t + time_t'(2200 * COARSE), 1, VERDICT_REJECTED, 0, 20, 5000);
         push_event(r5);
         check(record_count == 4'd5, $sformatf("%0d records held, expected 5", record_count));
 
@@ -1648,20 +1650,20 @@ module tb_pcp_gate_tagger #(
           coinc(t - time_t'(5000), 0),
           coinc(t - time_t'(3000), 1),
           coinc(t - time_t'(1000), 0),
-          coinc(t + time_t'(1 * COARSE + 100), 1),
-          coinc(t + time_t'(3 * COARSE), 0),
-          coinc(t + time_t'(4 * COARSE + 50000), 1),
-          coinc(t + time_t'(5 * COARSE), 0),
-          coinc(t + time_t'(7 * COARSE), 1),
-          coinc(t + time_t'(9 * COARSE + 100), 0),
-          coinc(t + time_t'(10 * COARSE), 0),
-          coinc(t + time_t'(12 * COARSE), 1),
-          coinc(t + time_t'(14 * COARSE), 1),
-          coinc(t + time_t'(16 * COARSE), 0),
-          coinc(t + time_t'(19 * COARSE), 1),
-          coinc(t + time_t'(20 * COARSE), 0),
-          coinc(t + time_t'(22 * COARSE), 1),
-          coinc(t + time_t'(25 * COARSE), 0)
+          coinc(t + time_t'(150 * COARSE), 1),
+          coinc(t + time_t'(300 * COARSE), 0),
+          coinc(t + time_t'(499 * COARSE), 1),
+          coinc(t + time_t'(500 * COARSE), 0),
+          coinc(t + time_t'(700 * COARSE), 1),
+          coinc(t + time_t'(1100 * COARSE), 0),
+          coinc(t + time_t'(1200 * COARSE), 0),
+          coinc(t + time_t'(1300 * COARSE), 1),
+          coinc(t + time_t'(1400 * COARSE), 1),
+          coinc(t + time_t'(1700 * COARSE), 0),
+          coinc(t + time_t'(2100 * COARSE), 1),
+          coinc(t + time_t'(2200 * COARSE), 0),
+          coinc(t + time_t'(2500 * COARSE), 1),
+          coinc(t + time_t'(3000 * COARSE), 0)
         };
         pending_items = old_keys;
         send();
@@ -1672,15 +1674,15 @@ module tb_pcp_gate_tagger #(
         new_keys = {
           coinc(t - FLAGGED_SPAN, 1, 1),
           coinc(t - time_t'(1000), 0, 1),
-          coinc(t + time_t'(2 * COARSE), 1, 1),
-          coinc(t + time_t'(5 * COARSE), 0, 1),
-          coinc(t + time_t'(8 * COARSE), 1, 1),
-          coinc(t + time_t'(10 * COARSE), 1, 1),
-          coinc(t + time_t'(11 * COARSE), 0, 1),
-          coinc(t + time_t'(14 * COARSE), 0, 1),
-          coinc(t + time_t'(18 * COARSE), 1, 1),
-          coinc(t + time_t'(20 * COARSE), 0, 1),
-          coinc(t + time_t'(23 * COARSE), 1, 1)
+          coinc(t + time_t'(200 * COARSE), 1, 1),
+          coinc(t + time_t'(500 * COARSE), 0, 1),
+          coinc(t + time_t'(900 * COARSE), 1, 1),
+          coinc(t + time_t'(1200 * COARSE), 1, 1),
+          coinc(t + time_t'(1250 * COARSE), 0, 1),
+          coinc(t + time_t'(1400 * COARSE), 0, 1),
+          coinc(t + time_t'(1900 * COARSE), 1, 1),
+          coinc(t + time_t'(2200 * COARSE), 0, 1),
+          coinc(t + time_t'(2800 * COARSE), 1, 1)
         };
         pending_items.push_back(token(ITEM_TIME_MARK, t, 1));
         foreach (new_keys[i]) pending_items.push_back(new_keys[i]);
@@ -1703,9 +1705,9 @@ module tb_pcp_gate_tagger #(
         check_counters();
 
         // beat 5 closes accepted
-        r6 = rwave_event(t + time_t'(40 * COARSE), 1, VERDICT_ACCEPTED);
+        r6 = rwave_event(t + time_t'(4000 * COARSE), 1, VERDICT_ACCEPTED);
         push_event(r6);
-        last = coinc(t + time_t'(41 * COARSE), 0, 1);
+        last = coinc(t + time_t'(4001 * COARSE), 0, 1);
         pending_items = {last};
         cursor = last.stamp;
         send();
