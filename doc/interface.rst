@@ -1046,8 +1046,8 @@ means one that passed before the record reached the head of the queue. A late
 record carries the late flag in its R-wave word and counts as LATE_RWAVE. It
 is inserted at once when it is late by a time mark or by a coincidence that
 passed after the last flagged mark, of either epoch. Any other late record is
-placed by the rules above. A missed-beat or lead-off close that arrives late is inserted
-at once without a flag or a count. A missed close can arrive late when
+placed by the rules above. A missed-beat or lead-off close that arrives late
+is placed as a late R-wave is, without a flag or a count. A missed close can arrive late when
 watermarks take the frontier past the next mark before local time reaches the
 miss decision, because the decision waits for DETECT_LATENCY.
 

@@ -104,18 +104,23 @@ Weaknesses
        separate bypass path, because that would need the write ports of the
        delay-line slots. An assertion checks that the state read for a
        record that needs it is final.
-   * - Beat starts crowded at a flagged time mark
+   * - Records placed before the tagger has a commit's time
      - Records that start after ``T - 2048`` wait in the gate tagger's
-       queue from two clocks after a time-mark commit finds T until the
-       flagged mark at T passes. A record that the order stage placed before
-       then can still start after ``T - 2048``, which takes sector
-       times running at least ``COMMIT_GUARD - 4096`` LSBs ahead of local
-       time. A new-epoch coincidence behind the mark can then be keyed before
-       the newest placed start. The tagger keeps 9 placed regions, so such a
-       coincidence gets its beat as the Gates rule gives only while at most
-       eight regions start between ``T - 2048`` and its key. With more it
-       gets the no-beat code and the assertion ``a_region_kept`` of
-       ``pcp_gate_tagger`` fires. No test has such sector times.
+       queue from two clocks after a time-mark commit finds T (at most 22
+       clocks after the request) until the flagged mark at T passes. A record
+       that the order stage placed before then can still start after
+       ``T - 2048``. That takes a coincidence keyed after ``T - 2048`` at the
+       tagger by then, whose opener was accepted at a link before the
+       request, so sector times running at least ``COMMIT_GUARD - 4096`` LSBs
+       ahead of local time. LATE_COMMIT does not flag every such case,
+       because the opener can be raw before T. A new-epoch coincidence behind
+       the mark can then be keyed before the newest placed start. The tagger
+       keeps 9 placed regions, so such a coincidence gets its beat as the
+       Gates rule gives only while at most eight regions start between
+       ``T - 2048`` and its key. With more it gets the no-beat code and the
+       assertion ``a_region_kept`` of ``pcp_gate_tagger`` fires. Eight such
+       starts take R-wave class commits that lower GATE_DELAY on consecutive
+       beats as well. No test runs sector times that far ahead.
    * - Progress proof of the merge
      - ``make formal-progress`` (part of ``make formal``) proves the progress
        bound of 16 clocks at 4 sectors on stamps cut to 8 bits, and its
@@ -208,7 +213,10 @@ Weaknesses
        close, and the model places a close after a mark taken first. When
        the mark is taken one to four clocks after the close is queued, the
        model reports an error instead of choosing. The late close is placed
-       before the next coincidence, and coincidences that pass the tagger
+       before the next coincidence, unless it waits for a flagged mark or is
+       late only by coincidences that passed before the last flagged mark,
+       when it is placed by the due
+       rule, and coincidences that pass the tagger
        between the mark and the close are not modelled.
        top_missed_close_mark makes a close arrive about 2,600 clocks late.
    * - Time of ``make ci``

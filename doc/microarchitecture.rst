@@ -909,8 +909,16 @@ decrease, so the held records are the tail of the queue. A held head is
 neither due nor late, and no item moves it. The hold ends when the order stage
 takes a flagged time mark, which must be the mark at T. A commit time that is
 still pending when its mark has passed does not arm the hold again, because
-it does not lie after the last flagged mark. A new commit can be requested
-only after the previous one has retired, so one hold is enough. The hold for
+it does not lie after the last flagged mark. The coincidence unit retires a
+commit when it releases the flagged mark, which can be long before the mark
+reaches the order stage when the output stalls, so a second commit could
+otherwise send its own flagged mark before the first hold ends. The tagger
+therefore holds ``o_ready`` low while a flagged mark waits in its input
+queue (a registered bit set when a pair with a flagged mark enters and
+cleared when the order stage takes it). The next flagged mark leaves the
+coincidence unit, and its commit ends, only after this one has been taken, so
+one hold is enough, and the assertion ``a_hold_mark`` checks that every
+flagged mark passes under a hold for its own time. The hold for
 the next commit time can be taken in the clock after the flagged mark passes,
 while the mark's epoch marker is inserted, so no record is placed between two
 holds.

@@ -1679,7 +1679,18 @@ package pcp_model_pkg;
         end
 
         // a dropped record and its counts
-        if (records[r].commit) note($sformatf("record of beat %0d carries a commit", beat));
+        // Such a record goes without its commit, which stays pending. The
+        // model applies a commit at its record, so it follows only a commit
+        // that no later record would apply.
+        if (records[r].commit) begin
+          for (int later = r + 1; later < records.size(); later++) begin
+            if (records[later].word0[63:60] == WORD_RWAVE) begin
+              note($sformatf("record of beat %0d carries a commit that a later R-wave applies",
+                             beat));
+              break;
+            end
+          end
+        end
         records_dropped++;
         beat_count[BEAT_COUNT_BEATS]--;
         if (records[r].has_word1) begin

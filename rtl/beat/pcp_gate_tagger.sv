@@ -56,6 +56,8 @@ module pcp_gate_tagger
 
   // input pairs
   logic pair_push;
+  logic flagged_in;
+  logic flagged_waits_r, flagged_waits_nxt;
   logic pair_full;
   logic pair_pop;
   logic pair_empty;
@@ -355,7 +357,14 @@ module pcp_gate_tagger
   assign unused_bits = ^{pair_count, commit_full};
 
   // input pairs
-  assign pair_push = i_valid[0] && !pair_full;
+  // A flagged mark waits alone at the end of the input queue, so the next
+  // flagged mark leaves the coincidence unit, and its commit ends, only after
+  // the order stage has taken this one and the hold has its time.
+  assign pair_push = i_valid[0] && o_ready;
+  assign flagged_in = pair_push &&
+      (((i_items[0].kind == ITEM_TIME_MARK) && i_items[0].flag) ||
+       (i_valid[1] && (i_items[1].kind == ITEM_TIME_MARK) && i_items[1].flag));
+  assign flagged_waits_nxt = flagged_in || (flagged_waits_r && !mark_passes);
   assign pair_data_in = {i_valid[1], i_items[1], i_items[0]};
 
   pcp_fifo #(
@@ -373,7 +382,7 @@ module pcp_gate_tagger
       .o_count(pair_count)
   );
 
-  assign o_ready = !pair_full;
+  assign o_ready = !pair_full && !flagged_waits_r;
   assign pair_item0 = pair_data[ITEM_W-1:0];
   assign pair_item1 = pair_data[2*ITEM_W-1:ITEM_W];
   assign pair_valid1 = pair_data[2*ITEM_W];
@@ -938,6 +947,7 @@ module pcp_gate_tagger
       pending_r <= 1'b0;
       commit_time_r <= '0;
       hold_valid_r <= 1'b0;
+      flagged_waits_r <= 1'b0;
       hold_time_r <= '0;
       hold_bound_r <= '0;
       passed_valid_r <= 1'b0;
@@ -985,6 +995,7 @@ module pcp_gate_tagger
       pending_r <= i_tm_pending;
       commit_time_r <= i_tm_commit_time;
       hold_valid_r <= hold_valid_nxt;
+      flagged_waits_r <= flagged_waits_nxt;
       hold_time_r <= hold_time_nxt;
       hold_bound_r <= hold_bound_nxt;
       passed_valid_r <= passed_valid_nxt;
@@ -1140,7 +1151,7 @@ module pcp_gate_tagger
 
   a_hold_mark :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   mark_passes && hold_valid_r |-> a_item.stamp == hold_time_r)
+                   mark_passes |-> hold_valid_r && a_item.stamp == hold_time_r)
   else $error("pcp_gate_tagger: flagged mark at another time than the pending commit");
 
   a_hold_one_time :
