@@ -507,6 +507,42 @@ model word for word.
        and no mark after it has passed. The RWAVE word must carry no late
        flag, LATE_RWAVE must stay at 0, and the word must follow a prompt
        keyed before the start.
+   * - top_records_crowded
+     - Watermarks and singles 700,000 LSBs ahead of local time, a time-mark
+       commit at edge 200 (M = 250,000,000) and ten R-waves whose R-wave
+       class commits lower GATE_DELAY from 446 to 7, so beats 2 to 10 start
+       between ``M + 2,493`` and ``M + 21,252``. Old-epoch delayed pairs keyed
+       in beat 2 and after the last start precede the flagged mark, the
+       second held back by sector 2's watermark. The new-epoch prompt keyed
+       ``M + 1,000`` must get beat 1 and gate ``floor(480 * 16 / 4096)`` and
+       count as an accepted prompt of that gate, with NOBEAT_PROMPTS at 0.
+       The records of beats 2 to 9 must follow the mark and its epoch words,
+       the tenth must be dropped (RWAVE_DROPPED 1) with its commit left
+       pending, and the old-epoch pairs must get beats 2 and 9.
+   * - top_records_crowded_full, top_records_crowded_gates
+     - The same case on the default build, and with GATE_COUNT 2 and 32
+       after a reset.
+   * - top_records_held_totals
+     - Old-epoch pairs in held beats 2 to 5 whose verdicts alternate
+       accepted and rejected, and new-epoch prompts in beats 2, 5 and 6. The
+       words around the mark, every gate counter and BEATS, ACCEPTED and
+       REJECTED must follow the Gates rule.
+   * - top_records_same_time
+     - Beat 2 starts at M with an R-wave class commit, and old-epoch pairs
+       keyed at M and ``M + 4,000`` come before the mark with beat 2. The
+       order must be mark, its epoch marker, RWAVE, VERDICT and the R-wave
+       class epoch marker.
+   * - top_records_late_commit
+     - Sectors 2 and 3 accept singles raw after M before the commit, so
+       LATE_COMMIT reads 1100 and old-epoch prompts are keyed past
+       ``M + D + W + 2047``. Beats 2 to 4 start in that span and wait for the
+       mark, and new-epoch prompts in beats 1 to 4 keep their beats.
+
+top_records_crowded, top_records_crowded_full, top_records_crowded_gates,
+top_records_held_totals, top_records_same_time and top_records_late_commit
+each failed on the design in which old-epoch coincidences placed records that
+start after ``M - 2048`` ahead of the flagged mark; in top_records_crowded the
+new-epoch prompt was written with gate 63 and beat 0.
 
 top_records_rejoins, top_records_rejoin_late, top_flagged_bound,
 top_mark_commit_recover, top_recover_late_flag and the two changed tests each
@@ -566,12 +602,16 @@ lie in the last 16 bytes before a boundary that a marker starts at.
 The same cases are driven at the units, where the failing clock is easier to
 see: dma_marker_lost, dma_marker_split, dma_fill_undefined and dma_reset_short
 in the DMA writer's testbench, merge_marker_order and merge_reset_short in the
-merge's, beat_records_ahead in the gate tagger's (records placed ahead of a
-flagged mark by old-epoch coincidences, with new-epoch coincidences keyed
-before their starts behind it), beat_records_rejoins, beat_marker_tokens,
+merge's, beat_records_ahead in the gate tagger's (records that start after a
+flagged mark's bound, held while old-epoch coincidences keyed after their
+starts pass, with new-epoch coincidences keyed before their starts behind the
+mark), beat_records_rejoins, beat_marker_tokens,
 beat_flagged_bound and beat_mark_commit_recover in the same testbench (the
 cases of top_records_rejoins, top_recover_late_flag, top_flagged_bound and
-top_mark_commit_recover, with stale markers and loss reports too), and
+top_mark_commit_recover, with stale markers and loss reports too),
+beat_records_crowded, beat_hold_counts, beat_hold_late and beat_hold_rearm in
+the same testbench (ten starts after ``T - 2048`` with drops, totals of held
+beats, late records at a hold, and a hold armed again by a second commit), and
 ecg_line_race, ecg_line_stop and ecg_reset_short in the ECG front end's, which
 check the start of every DATA frame against the frame start rule while fit
 lines arrive, a stop while an index waits, and a reset of one clock. Each of
