@@ -8,7 +8,8 @@ module tb_pcp_gate_tagger #(
     // 9 records at flagged and plain marks, 10 commit at a mark after a
     // recovery marker keyed past it, 11 ten crowded starts held at a flagged
     // mark, 12 per-gate totals of held beats, 13 late records at a flagged
-    // mark, 14 pending after its mark and pending over queued records
+    // mark, 14 pending after its mark and pending over queued records, 15 a
+    // second commit while the first flagged mark waits behind a stalled output
     parameter int unsigned SCENARIO = 0,
     parameter int unsigned N_BEATS  = 30
 );
@@ -712,6 +713,19 @@ module tb_pcp_gate_tagger #(
       end
       while ($urandom_range(99) < gap_percent) @(posedge clk);
     end
+  endtask
+
+  // one pair, driven only in a clock in which o_ready is already high
+  task automatic offer(item_t a, item_t b, bit two);
+    do @(negedge clk); while (!in_ready);
+    in_items[0] <= a;
+    in_items[1] <= two ? b : coinc(time_t'($urandom), 0);
+    in_valid <= {two, 1'b1};
+    @(posedge clk);
+    check(in_ready, "bench: pair offered without o_ready");
+    model_item(a);
+    if (two) model_item(b);
+    in_valid <= '0;
   endtask
 
   task automatic drain();
@@ -1970,6 +1984,131 @@ module tb_pcp_gate_tagger #(
         };
         check_sequence(base, want, "pending over queued records");
         check_counters();
+        random_beats(N_BEATS / 3);
+      end
+      15: begin
+        beat_event_t first;
+        beat_event_t record;
+        item_t fill[$];
+        item_t mark[2];
+        item_t keys[$];
+        item_t probe;
+        logic [31:0] late;
+        bit offered;
+        bit moved;
+        int unsigned held_clocks;
+        t = time_t'(2 * MARK);
+        for (int i = 1; i <= 3; i++) claim_mark(time_t'(i * MARK));
+        mark[0] = token(ITEM_TIME_MARK, time_t'(MARK), 1);
+        mark[1] = token(ITEM_TIME_MARK, t, 1);
+        traffic_to(mark[0].stamp - time_t'(300 * COARSE));
+        first =
+            rwave_event(mark[0].stamp - time_t'(200 * COARSE), 0, VERDICT_ACCEPTED, 0, 16, 8192);
+        push_event(first);
+        beat_open = 1;
+        traffic_to(mark[0].stamp - time_t'(100 * COARSE));
+        raise_pending(mark[0].stamp);
+        release_manual = 1;
+        drain();
+        late = counts[BEAT_COUNT_LATE_RWAVE];
+        base = observed.size();
+
+        // stall the output so that the first mark stays in the input queue
+        // Six pairs ahead of the mark fill the stages behind the input queue
+        // and leave room in it for three more pairs. The present tagger needed
+        // five and was full at ten. With fewer, the order stage can take the
+        // mark during the stall and o_ready rises again by the rule.
+        ready_percent = 0;
+        repeat (3) @(posedge clk);
+        for (int i = 0; i < 12; i++) begin
+          fill.push_back(coinc(mark[0].stamp - time_t'((90 - 5 * i) * COARSE), i % 3 == 1));
+        end
+        for (int i = 0; i < 12; i += 2) offer(fill[i], fill[i+1], 1);
+        probe = coinc(mark[0].stamp - time_t'(1000), 1, 1);
+
+        // the order stage cannot take the mark before the output moves again
+        moved = 0;
+        held_clocks = 0;
+        fork
+          offer(mark[0], probe, 1);
+          begin
+            @(posedge clk iff (in_valid[0] && in_ready && in_items[0] === mark[0]));
+            while (!moved) begin
+              @(posedge clk);
+              check(!in_ready, $sformatf(
+                    "o_ready high %0d clocks after the first flagged mark entered", held_clocks));
+              held_clocks++;
+              moved = out_ready && out_valid[0];
+            end
+          end
+        join_none
+
+        // the first commit ends when its mark leaves the coincidence unit, and
+        // the second is requested while that mark still waits
+        repeat (4) @(posedge clk);
+        lower_pending();
+        repeat (6) @(posedge clk);
+        tm_pending <= 1'b1;
+        tm_commit_time <= t;
+        hold_active = 1;
+        hold_time   = t;
+        repeat (30) @(posedge clk);
+        record = rwave_event(t + time_t'(500), 1, VERDICT_ACCEPTED);
+        ev <= record;
+        ev_valid <= 1'b1;
+        @(posedge clk);
+        ev_valid <= 1'b0;
+        model_event(record);
+        repeat (4) @(posedge clk);
+        check(record_count == 4'd1, $sformatf("record count %0d, expected 1", record_count));
+
+        // the old-epoch key after the start, the second mark and the new epoch
+        keys = {
+          coinc(t + time_t'(3000), 0, 1),
+          mark[1],
+          coinc(t - time_t'(1000), 1, 0),
+          coinc(t + time_t'(1000), 0, 0)
+        };
+        offered = 0;
+        fork
+          begin
+            offer(keys[0], keys[1], 1);
+            lower_pending();
+            offer(keys[2], keys[3], 1);
+            offered = 1;
+          end
+        join_none
+        repeat (60) @(posedge clk);
+        check(observed.size() == base, "bench: output moved during the stall");
+        ready_percent = 100;
+        wait (offered);
+        cursor = keys[3].stamp;
+        drain();
+        disable fork;
+        check(moved && held_clocks >= 100, $sformatf(
+              "o_ready watched for %0d clocks after the first flagged mark entered", held_clocks));
+        want.delete();
+        foreach (fill[i]) want.push_back(with_beat(fill[i], first.beat));
+        want = {
+          want,
+          mark[0],
+          epoch_item(1),
+          with_beat(probe, first.beat),
+          with_beat(keys[0], record.beat),
+          mark[1],
+          epoch_item(1),
+          with_beat(keys[2], first.beat),
+          rwave_item(record),
+          verdict_item(record),
+          with_beat(keys[3], record.beat)
+        };
+        check_sequence(base, want, "second commit behind a waiting mark");
+        check_tagged(base, keys[0], record, "old epoch after the start");
+        check_tagged(base, keys[2], first, "new epoch before the start");
+        check_tagged(base, keys[3], record, "new epoch after the start");
+        check(counts[BEAT_COUNT_LATE_RWAVE] == late, "held record counted late");
+        check_counters();
+        release_manual = 0;
         random_beats(N_BEATS / 3);
       end
       default: begin

@@ -237,6 +237,14 @@ beat_hold_rearm_SEED := 1
 beat_hold_rearm_ARGS := -G SCENARIO=14
 beat_hold_rearm_RANDINIT :=
 
+# a second commit while the first flagged mark waits behind a stalled output
+TESTS += beat_hold_two_commits
+beat_hold_two_commits_FILES := $(UB)/tagger.f
+beat_hold_two_commits_TOP := tb_pcp_gate_tagger
+beat_hold_two_commits_SEED := 1
+beat_hold_two_commits_ARGS := -G SCENARIO=15
+beat_hold_two_commits_RANDINIT :=
+
 # list-mode formatter
 TESTS += fmt_words
 fmt_words_FILES := $(UB)/fmt.f
