@@ -51,6 +51,18 @@ Failing tests and unmet targets
        because every run spends about 3.6 s of ECG time on its start and its
        eight learning beats. Only top_ecg_beats_1 runs in ``make ci``, and
        the others run in ``make long``.
+   * - Synthesis of the default build
+     - ``make synth BUILDS=default`` misses the clock by 0.3448 ns on two
+       endpoints since the gate tagger holds records for a flagged mark. The
+       path runs from ``u_timebase/carry_r`` to ``u_trigger/rwave_time_r``
+       (depth 56), and neither unit changed. On the RTL before, the same run
+       gave +0.2965 ns again, with +1.4237 ns on that path. The design fell
+       from 1,271,751 to 1,261,909 cells although the tagger grew by about
+       10,700, so synthesis recovered area elsewhere and spent the trigger's
+       slack. The tagger itself has +0.80 ns in that run and +2.15 ns alone
+       (``make synth-units SYNTH_UNITS=pcp_gate_tagger BUILDS=small``). The
+       small build meets the clock by +0.0139 ns (``u_coinc``, the prompt
+       match's compare to its update). This has not been traced further.
    * - merge_marker_flood
      - The merge keeps one pending marker per sector, and a sector waits
        with its next stale declaration or rejoin while its marker is pending
@@ -81,8 +93,8 @@ Weaknesses
        bits), the start order of its windows (400 bits) and ranked energy
        sums (208 bits). doc/microarchitecture.rst gives every array.
    * - Timing margin of both builds
-     - ``make synth`` met the clock on the present RTL with no failing
-       endpoint, but by only +0.2965 ns in the default build (the coincidence
+     - ``make synth`` met the clock on the RTL before the gate tagger's hold
+       with no failing endpoint, but by only +0.2965 ns in the default build (the coincidence
        unit's delay-line queue writes) and +0.4137 ns in the small build (the
        APB write of the time-mark candidate). The coincidence unit alone
        meets it by +0.88 ns (``make synth-units SYNTH_UNITS=pcp_coinc
