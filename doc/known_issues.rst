@@ -51,18 +51,21 @@ Failing tests and unmet targets
        because every run spends about 3.6 s of ECG time on its start and its
        eight learning beats. Only top_ecg_beats_1 runs in ``make ci``, and
        the others run in ``make long``.
-   * - Synthesis of the default build
-     - ``make synth BUILDS=default`` misses the clock by 0.3448 ns on two
-       endpoints since the gate tagger holds records for a flagged mark. The
-       path runs from ``u_timebase/carry_r`` to ``u_trigger/rwave_time_r``
-       (depth 56), and neither unit changed. On the RTL before, the same run
-       gave +0.2965 ns again, with +1.4237 ns on that path. The design fell
-       from 1,271,751 to 1,261,909 cells although the tagger grew by about
-       10,700, so synthesis recovered area elsewhere and spent the trigger's
-       slack. The tagger itself has +0.80 ns in that run and +2.15 ns alone
-       (``make synth-units SYNTH_UNITS=pcp_gate_tagger BUILDS=small``). The
-       small build meets the clock by +0.0139 ns (``u_coinc``, the prompt
-       match's compare to its update). This has not been traced further.
+   * - Synthesis of both builds
+     - On the present RTL ``make synth`` meets the clock in the default
+       build by +0.1794 ns (1,262,656 cells) and misses it in the small build
+       by 0.8591 ns on 165 endpoints (821,388 cells), all in ``u_coinc``, from
+       the prompt match's compare register to its update register (depth 59).
+       The coincidence unit's RTL did not change, and its layout alone
+       meets the clock (``make pnr``). The run before the gate tagger's input
+       was held at a flagged mark gave the reverse: the default build missed
+       by 0.3448 ns (``u_timebase/carry_r`` to ``u_trigger/rwave_time_r``,
+       neither unit changed) and the small build met by +0.0139 ns. The whole
+       design's synthesis moves its slack between unchanged units when the
+       tagger changes, and neither path has been restaged. Both builds met
+       the clock on the RTL before the hold, by +0.2965 ns and +0.4137 ns.
+       The tagger alone meets it by +2.15 ns (``make synth-units
+       SYNTH_UNITS=pcp_gate_tagger BUILDS=small``).
    * - merge_marker_flood
      - The merge keeps one pending marker per sector, and a sector waits
        with its next stale declaration or rejoin while its marker is pending
@@ -94,7 +97,8 @@ Weaknesses
        sums (208 bits). doc/microarchitecture.rst gives every array.
    * - Timing margin of both builds
      - ``make synth`` met the clock on the RTL before the gate tagger's hold
-       with no failing endpoint, but by only +0.2965 ns in the default build (the coincidence
+       with no failing endpoint (see Synthesis of both builds for the present
+       RTL), but by only +0.2965 ns in the default build (the coincidence
        unit's delay-line queue writes) and +0.4137 ns in the small build (the
        APB write of the time-mark candidate). The coincidence unit alone
        meets it by +0.88 ns (``make synth-units SYNTH_UNITS=pcp_coinc

@@ -151,9 +151,9 @@ The tools that run each step, and their versions, are listed in
 | Top-level tests under Verilator | top_smoke, top_random and top_registers pass on the 4-sector build with coverage counters | `make test-verilator` |
 | Coincidence unit alone at 64 MHz, slow corner | 353,653 cells, clock met with +0.88 ns, with the delayed match as admission, compare and resolve stages | `make synth-units` (pcp_coinc) |
 | Ingress alone at 64 MHz | +2.29 ns (small build), +2.36 ns (default build) | `make synth-units` (pcp_ingress) |
-| Synthesis at 64 MHz, slow corner, small build | 812,678 cells, 14.17 mm², clock met with +0.4137 ns, no failing endpoint | `make synth` |
-| Synthesis at 64 MHz, slow corner, default build (16 sectors, 2,048 crystals, 32 gates) | 1,271,751 cells, 28.15 mm², clock met with +0.2965 ns, no failing endpoint (thin margin, listed) | `make synth` |
-| Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 15 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL, all on the present RTL; the largest is pcp_coinc (437,337 cells, 6.06 mm², setup +4.41 ns slow, hold +0.153 ns fast, every register kept in its synthesis and paired by name in the check), then pcp_gate_tagger (138,115 cells, setup +6.25 ns slow, hold +0.177 ns fast) and pcp_merge (109,966 cells with every register kept, setup +2.17 ns slow, hold +0.176 ns fast) | `make pnr` (pcp_dma_writer and pcp_gate_tagger again, by `make pnr-pcp_dma_writer` and `make pnr PNR_UNITS=pcp_gate_tagger`, after their last changes) |
+| Synthesis at 64 MHz, slow corner, small build | 821,388 cells, 14.23 mm², clock missed by 0.8591 ns on 165 endpoints in the coincidence unit, whose RTL did not change (listed) | `make synth` |
+| Synthesis at 64 MHz, slow corner, default build (16 sectors, 2,048 crystals, 32 gates) | 1,262,656 cells, 28.14 mm², clock met with +0.1794 ns, no failing endpoint (thin margin, listed) | `make synth` |
+| Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 15 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL, all on the present RTL; the largest is pcp_coinc (437,337 cells, 6.06 mm², setup +4.41 ns slow, hold +0.153 ns fast, every register kept in its synthesis and paired by name in the check), then pcp_gate_tagger (138,168 cells, setup +5.07 ns slow, hold +0.173 ns fast) and pcp_merge (109,966 cells with every register kept, setup +2.17 ns slow, hold +0.176 ns fast) | `make pnr` (pcp_dma_writer and pcp_gate_tagger again, by `make pnr-pcp_dma_writer` and `make pnr PNR_UNITS=pcp_gate_tagger`, after their last changes) |
 | KLayout DRC and LVS of the routed units | pcp_trigger, pcp_timebase, pcp_ecg_frontend and pcp_listmode_fmt clean with LVS matching; pcp_crystal_table fails inside the PDK's SRAM macro; global density rules fail on every unit checked, which carry no fill; pcp_config stopped unfinished and the other units not run (listed) | `make signoff` |
 | Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks, on the present RTL; top_random, top_reset_mid, top_reset_one_clock and top_registers pass on the same netlist | `make netlist-smoke`, `make netlist-test-NAME` |
 | Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks, on the present RTL; an inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make netlist-reset`, `make netlist-smoke-fault`, `make netlist-reset-fault` |
