@@ -238,10 +238,14 @@ Weaknesses
    * - Time of ``make ci``
      - The aim is under 30 minutes on 8 cores and under 90 on 2, about 150
        processor minutes in all, with no job over 25 minutes. The last run of
-       ``.ci/run`` on a clean clone of the present design passed in 15 min
-       42 s and 88.0 processor minutes (test 29.7, mutants 20.9, formal
-       15.3, coverage 10.9, test-verilator 9.7, lint 1.4, elab 0.2) on an
-       8-core machine. An earlier revision's run took 166.3
+       ``.ci/run`` on a clean clone of the present design passed in 25 min
+       17 s and 137.4 processor minutes (test 46.8, mutants 35.9, formal
+       22.4, coverage 15.5, test-verilator 14.9, lint 1.7, elab 0.2) on an
+       8-core machine, after a synthesis and a layout run had used it. A run
+       of the design before the gate tagger's hold took 88.0 processor
+       minutes, so the figure depends on the machine and its load; the beat
+       path's branch coverage, 90.1 %, is close to the 90 % floor. An earlier
+       revision's run took 166.3
        processor minutes on a machine that other runs shared, so the figure
        depends on the machine and its load. No run on 2 cores has been made. The largest parts
        are the pairing proof of the coincidence unit, the merge's progress

@@ -123,7 +123,7 @@ The tools that run each step, and their versions, are listed in
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Tests | 249 passed, 0 failed, 1 known failure (merge_marker_flood, listed in doc/known_issues.rst) | `make test` |
+| Tests | 260 passed, 0 failed, 1 known failure (merge_marker_flood, listed in doc/known_issues.rst) | `make test` |
 | Throughput, 16 sectors, 4 ns, ALL, mask passing 40 of 136 sector pairs, sink ready on half the clocks | 96.4 Mcps offered, 95.6 Mcps accepted, 13.57 Mcps prompts and 5.70 Mcps delayeds, nothing lost, list-mode equal to the model word for word | `make test` (top_throughput) |
 | Overload, 8 ns, every pair passing, at most 8 singles in any 8 ns | 70.8 Mcps offered, 70.4 Mcps accepted, stamps at 119.8 Mcps, backpressure on the links only, no loss counter moved, list-mode equal to the model | `make test` (top_stress_8ns) |
 | Reconfiguration under load, 16 sectors, 1.5 singles a clock (96 Mcps at 64 MHz) with TIME_STEP 16 times nominal, sink ready on half the clocks, commits at random times | 1.517 singles a clock offered and 1.517 accepted; 11 time-mark class commits (2 bank swaps) and 9 R-wave class commits (6 beat-source switches, 6 band mode switches with the adaptive band in force), list-mode equal to the model word for word, per-epoch counts summing to the totals | `make test` (top_reconfig_load) |
@@ -145,7 +145,7 @@ The tools that run each step, and their versions, are listed in
 | Sorter, 1 us disorder | no forced release up to 16 Mcps in one sector, first at 20 Mcps | `make test` (ingress_sorter_rate) |
 | Mutants (deliberate one-line RTL faults) | 73 killed, 12 proved equivalent, none waived, 1 known survivor (M071, listed), of 86 rows (history in dv/mutants/README.rst) | `make mutants` |
 | Formal | at 4 sectors: merge order, conservation and payload, and epoch split, tag and flag, bounded checks of 11 clocks; the merge's progress bound of 16 clocks on stamps cut to 8 bits, with its nine invariants and the order lemmas proved for every reachable state by one induction step (712 s in four tasks, 222 s of them the order proof); pairing rule of the coincidence unit on reduced sizes, bounded check of 24 clocks (640 s) | `make formal` |
-| Line and branch coverage of rtl/ | 98.2 % of lines and 96.4 % of branches overall, every unit at 90 % or more of each (the coincidence unit at 100 % of lines and 97.9 % of branches, the beat path lowest at 91.0 % of branches) | `make coverage` |
+| Line and branch coverage of rtl/ | 98.1 % of lines and 96.1 % of branches overall, every unit at 90 % or more of each (the coincidence unit at 100 % of lines and 97.9 % of branches, the beat path lowest at 90.1 % of branches) | `make coverage` |
 | Cover points of the test plan | 43 of 45 hit in the clean-clone CI run, c_verdict_lead_off among them (top_ecg_beats_1); the two wrap points are read in `make long` only | `make coverage` |
 | Wrap cover points (c_wrap_open_prompt, c_wrap_open_delayed) | hit once each by top_wrap_window, which fails on a miss | `make long` (`make test-one T=top_wrap_window`) |
 | Top-level tests under Verilator | top_smoke, top_random and top_registers pass on the 4-sector build with coverage counters | `make test-verilator` |
@@ -157,7 +157,7 @@ The tools that run each step, and their versions, are listed in
 | KLayout DRC and LVS of the routed units | pcp_trigger, pcp_timebase, pcp_ecg_frontend and pcp_listmode_fmt clean with LVS matching; pcp_crystal_table fails inside the PDK's SRAM macro; global density rules fail on every unit checked, which carry no fill; pcp_config stopped unfinished and the other units not run (listed) | `make signoff` |
 | Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks, on the present RTL; top_random, top_reset_mid, top_reset_one_clock and top_registers pass on the same netlist | `make netlist-smoke`, `make netlist-test-NAME` |
 | Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks, on the present RTL; an inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make netlist-reset`, `make netlist-smoke-fault`, `make netlist-reset-fault` |
-| CI run (`make ci` through `.ci/run`, clean clone, 8 cores, empty HOME) | passed in 15 min 42 s and 88.0 processor minutes (test 29.7, mutants 20.9, formal 15.3, coverage 10.9, test-verilator 9.7, lint 1.4, elab 0.2), the whole mutant table included | `.ci/run` |
+| CI run (`make ci` through `.ci/run`, clean clone, 8 cores, empty HOME) | passed in 25 min 17 s and 137.4 processor minutes (test 46.8, mutants 35.9, formal 22.4, coverage 15.5, test-verilator 14.9, lint 1.7, elab 0.2), the whole mutant table included | `.ci/run` |
 
 ## Known issues
 
