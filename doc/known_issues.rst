@@ -241,9 +241,10 @@ Weaknesses
        ``.ci/run`` on a clean clone of the present design passed in 25 min
        17 s and 137.4 processor minutes (test 46.8, mutants 35.9, formal
        22.4, coverage 15.5, test-verilator 14.9, lint 1.7, elab 0.2) on an
-       8-core machine, after a synthesis and a layout run had used it. A run
-       of the design before the gate tagger's hold took 88.0 processor
-       minutes, so the figure depends on the machine and its load; the beat
+       8-core machine. A run of the design before the gate tagger's hold
+       took 88.0 processor minutes; the six new top-level tests and the
+       larger tagger account for part of the rise, and the figure also
+       depends on the machine and its load. The beat
        path's branch coverage, 90.1 %, is close to the 90 % floor. An earlier
        revision's run took 166.3
        processor minutes on a machine that other runs shared, so the figure
