@@ -83,7 +83,6 @@ coarse_cells: true
 clock: ['i_clk']
 reset: {i_rst_n: 0}
 reset_cycles: 2
-${EQUIV_UNSET_REGISTERS:+unset_registers: $EQUIV_UNSET_REGISTERS}
 ${EQUIV_REGISTERS:+registers: $EQUIV_REGISTERS}
 hints: ['in/stages']
 threads: $LAYOUT_CORES

@@ -24,6 +24,14 @@ if grep -q 'SDC-002' "$out/synth.log"; then
   fail "a constraint was not applied"
 fi
 
+# the one clock at the stated period (CLOCK_PERIOD, from the Makefile)
+test -n "${CLOCK_PERIOD:-}" || fail "CLOCK_PERIOD is not set"
+grep -q '^clock ' "$out/clocks.rpt" || fail "no clock in clocks.rpt"
+awk -v period="$CLOCK_PERIOD" '
+  $1 == "clock" { count++; if ($2 != "clk" || ($4 - period) ^ 2 > 1e-8) wrong = 1 }
+  END { exit (count != 1 || wrong) }' "$out/clocks.rpt" \
+  || fail "the constraints set $(tr '\n' ' ' < "$out/clocks.rpt")rather than clk at $CLOCK_PERIOD ns"
+
 # report sections
 test -s "$out/$top.v" || fail "no netlist"
 grep -q '^cells [0-9]' "$out/results.rpt" || fail "no cell count in results.rpt"

@@ -71,6 +71,19 @@ if {[llength $env(SYNTH_KEEP)]} { set_keep_hierarchy {*}$env(SYNTH_KEEP) }
 set_memory_limit 4096
 read_sdc $sdc
 
+# the clocks as the constraints set them
+set channel [open $out/clocks.rpt w]
+foreach clock [all_clocks] {
+  puts $channel "clock [get_name $clock] period [get_property $clock period]"
+}
+close $channel
+
+# The netlist is judged by report_checks, whose wires in the whole design load
+# about 5 fF a sink, while the layout estimate that synthesis builds for counts
+# 2.1 fF a sink and a share by length. With the estimate's wires 2.5 times as
+# heavy, synthesis builds against loads like those of the check, which it
+# otherwise missed by up to 0.9 ns on long chains of small cells.
+set_layout_estimate -figures {wires 2.5}
 synthesize
 write_netlist $out/$top.v
 
