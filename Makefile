@@ -25,6 +25,9 @@ WAIVERS  := $(RTL_DIR)/lint_waivers.vlt
 BUILDS   := default small
 PARAMS_default := N_SECTORS=16 N_CRYSTALS=2048
 PARAMS_small   := N_SECTORS=4 N_CRYSTALS=512
+# the stated clock (64 MHz), against which synthesis and layout check the
+# period of their constraints
+export CLOCK_PERIOD := 15.625
 
 # test registry
 # LONG_RUN takes the same variables as TESTS. Its tests are too long for
@@ -336,7 +339,7 @@ mutants:
 # make synth-units synthesizes each alone. Units in SYNTH_BOXED stay out of the
 # whole design as black boxes, and unit runs in SYNTH_KNOWN_FAIL are expected
 # to fail; syn/known_failures.mk gives the reasons.
-SYNTH_UNITS := ${shell awk '/^ *pcp_[a-z0-9_]+ +(u_|.[(])/ { print $$1 }' $(RTL_DIR)/top/pcp_top.sv | sort -u}
+SYNTH_UNITS := ${shell awk '/^[ \t]*pcp_[a-z0-9_]+[ \t]*(#|[a-z0-9_]+[ \t]*\()/ { sub(/#.*/, "", $$1); print $$1 }' $(RTL_DIR)/top/pcp_top.sv | sort -u}
 SYNTH_BOXED :=
 SYNTH_KNOWN_FAIL :=
 -include syn/known_failures.mk
@@ -352,6 +355,8 @@ synth:
 	  || failed="$$failed $(b)"; \
 	  tools/synth_table.sh --units $(BUILD)/synth/$(b) "$(SYNTH_BOXED)";) \
 	if [[ -n "$$failed" ]]; then echo "synth: FAILED:$$failed" >&2; exit 1; fi
+	@if [[ -n "$(strip $(SYNTH_BOXED))" ]]; then \
+	  echo "synth: FAILED: $(strip $(SYNTH_BOXED)) left out as black boxes" >&2; exit 1; fi
 
 synth-units:
 	@test -n "$(SYNTH_UNITS)" || { echo "synth-units: no units found in pcp_top" >&2; exit 1; }
@@ -433,7 +438,9 @@ netlist-smoke-fault netlist-reset-fault: netlist-%-fault: netlist-prepare
 # layout
 # Every unit that pcp_top instantiates is laid out alone in the small build,
 # from syn/layout, and its routed netlist is checked against its RTL. The
-# units run smallest first, and a unit that PNR_ORDER lacks runs last.
+# units run smallest first, and a unit that PNR_ORDER lacks runs last. The
+# release checks of the small build's synthesized netlist follow. A run of
+# fewer units than pcp_top has prints their table but fails.
 PNR_BUILD := small
 PNR_ORDER := pcp_trigger pcp_timebase pcp_crystal_table pcp_ecg_frontend pcp_listmode_fmt \
              pcp_config pcp_rwave_filter pcp_ecg_clockfit pcp_dma_writer pcp_ingress \
@@ -445,9 +452,17 @@ PNR_OUT := $(BUILD)/pnr
 
 .PHONY: pnr
 pnr:
+	@test -n "$(strip $(PNR_UNITS))" || { echo "pnr: no units to lay out" >&2; exit 1; }
 	@mkdir -p $(PNR_OUT)
 	@$(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || true
-	@syn/layout/report.py $(PNR_OUT) $(PNR_UNITS) | tee $(PNR_OUT)/layout.rst
+	@status=0; \
+	syn/layout/report.py --period $(CLOCK_PERIOD) $(PNR_OUT) $(PNR_UNITS) | tee $(PNR_OUT)/layout.rst || status=1; \
+	missing="$(strip $(filter-out $(PNR_UNITS),$(SYNTH_UNITS)))"; \
+	if [[ -n "$$missing" ]]; then echo "pnr: not laid out in this run: $$missing" >&2; status=1; fi; \
+	$(MAKE) netlist-smoke || status=1; \
+	$(MAKE) netlist-reset || status=1; \
+	if (( status )); then echo "pnr: FAILED" >&2; fi; \
+	exit $$status
 
 pnr-%:
 	@echo "layout $* ($(PNR_BUILD): $(PARAMS_$(PNR_BUILD)))"

@@ -8,6 +8,14 @@ proc section {path title} {
   close $channel
 }
 
+# the clock as the constraints set it
+section $checks_report "clock"
+set channel [open $checks_report a]
+foreach clock [all_clocks] {
+  puts $channel "clock [get_name $clock] period [format %.4f [get_property $clock period]]"
+}
+close $channel
+
 # setup and hold at each corner, after extraction
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {

@@ -76,6 +76,20 @@ def routing(path, sections):
     return figures["unrouted"]
 
 
+def clock_period(path, sections):
+    if "clock" not in sections:
+        raise ReportError(f"{path}: section 'clock' is missing")
+    periods = {}
+    for number, line in sections["clock"]:
+        match = re.match(r"^clock (\S+) period (\d+\.\d+)$", line)
+        if not match:
+            raise ReportError(f"{path}:{number}: cannot read '{line}'")
+        periods[match.group(1)] = float(match.group(2))
+    if set(periods) != {"clk"}:
+        raise ReportError(f"{path}: clocks {sorted(periods)}, not clk alone")
+    return periods["clk"]
+
+
 def metric(path, name):
     if not path.is_file():
         raise ReportError(f"{path} is missing")
@@ -88,13 +102,16 @@ def metric(path, name):
     return metrics[name]
 
 
-def unit_rows(build, unit):
+def unit_rows(build, unit, period):
     base = build / unit / "flow"
     reports = base / "reports" / PLATFORM / unit / "base"
     logs = base / "logs" / PLATFORM / unit / "base"
     checks = reports / "6_checks.rpt"
     sections = read_sections(checks)
 
+    timed = clock_period(checks, sections)
+    if abs(timed - period) > 0.00005:
+        raise ReportError(f"{checks}: timed at a period of {timed} ns, not {period} ns")
     unrouted = routing(checks, sections)
     drc = int(metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
     if not (reports / "5_route_drc.rpt").is_file():
@@ -157,6 +174,7 @@ def table(rows):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--period", type=float, required=True, help="the stated clock period in ns")
     parser.add_argument("build", type=Path, help="folder of the layouts, one subfolder a unit")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
@@ -165,7 +183,7 @@ def main():
     errors = []
     for unit in args.units:
         try:
-            rows += unit_rows(args.build, unit)
+            rows += unit_rows(args.build, unit, args.period)
         except ReportError as error:
             errors.append(f"{unit}: {error}")
     if rows:
