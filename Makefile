@@ -371,10 +371,11 @@ synth-units:
 	exit $$status
 
 # netlist checks
-# Release checks of the small build's netlist, outside make ci. The netlist is
-# synthesized again when a file of rtl/ or syn/pcp_top.sdc is newer, and a
-# missed clock does not stop the checks. netlist-smoke runs top_smoke on it and
-# netlist-reset starts it from unknown values and checks its control outputs.
+# Release checks of the small build's netlist, outside make ci, which make pnr
+# also runs. The netlist is synthesized again when a file of rtl/, the
+# synthesis script or syn/pcp_top.sdc is newer, and a missed clock does not
+# stop the checks. netlist-smoke runs top_smoke on it and netlist-reset starts
+# it from unknown values and checks its control outputs.
 # The two fault targets run the same tests on a copy of the netlist with a
 # deliberate fault (dv/netlist/fault.py) and pass only when the test fails on
 # it by the failed check named in CATCH.
@@ -388,7 +389,7 @@ LISTMODE_FAULT := pcp_dma_writer_gates u_pack.u_in_fifo.mem_q[0][5]
 
 .PHONY: netlist-prepare netlist-smoke netlist-reset netlist-smoke-fault netlist-reset-fault
 
-$(NETLIST_SYNTH)/$(TOP).v: $(shell git ls-files rtl 2>/dev/null) syn/$(TOP).sdc
+$(NETLIST_SYNTH)/$(TOP).v: $(shell git ls-files rtl 2>/dev/null) syn/$(TOP).sdc tools/synth.sh tools/synth.tcl
 	@echo "synth $(TOP) ($(NETLIST_BUILD): $(PARAMS_$(NETLIST_BUILD)))"
 	@SYNTH_KEEP="$(filter-out $(SYNTH_BOXED),$(SYNTH_UNITS))" SYNTH_BOXES="$(SYNTH_BOXED)" \
 	  $(call SYNTH_RUN,$(NETLIST_SYNTH),$(TOP),syn/$(TOP).sdc,$(DESIGN_F),$(PARAMS_$(NETLIST_BUILD))); \
