@@ -28,15 +28,6 @@ Failing tests and unmet targets
 
    * - Test or target
      - Reason
-   * - Margin of the R-wave detector
-     - The R-wave detector has +0.52 ns in ``make synth BUILDS=small`` on the
-       present RTL, behind only the configuration's APB write (+0.41 ns), and
-       +0.91 ns in the default build. In an earlier
-       run with the hand-over queue that was not kept it missed by 0.0002 ns
-       on one endpoint (the held window to the refinement's scaled entries,
-       ``u_refine.point_r``). Its worst path moves from run to run, because
-       synthesis recovers area on paths that have slack. The scaled entries
-       have not been shortened.
    * - Cost of the top-level ECG tests
      - The simulator runs pcp_top with the ECG model at 8,000 to 9,000
        clocks a processor second (15,000 through the quiet lead-off of
@@ -51,21 +42,6 @@ Failing tests and unmet targets
        because every run spends about 3.6 s of ECG time on its start and its
        eight learning beats. Only top_ecg_beats_1 runs in ``make ci``, and
        the others run in ``make long``.
-   * - Synthesis of both builds
-     - On the present RTL ``make synth`` meets the clock in the default
-       build by +0.1794 ns (1,262,656 cells) and misses it in the small build
-       by 0.8591 ns on 165 endpoints (821,388 cells), all in ``u_coinc``, from
-       the prompt match's compare register to its update register (depth 59).
-       The coincidence unit's RTL did not change, and its layout alone
-       meets the clock (``make pnr``). The run before the gate tagger's input
-       was held at a flagged mark gave the reverse: the default build missed
-       by 0.3448 ns (``u_timebase/carry_r`` to ``u_trigger/rwave_time_r``,
-       neither unit changed) and the small build met by +0.0139 ns. The whole
-       design's synthesis moves its slack between unchanged units when the
-       tagger changes, and neither path has been restaged. Both builds met
-       the clock on the RTL before the hold, by +0.2965 ns and +0.4137 ns.
-       The tagger alone meets it by +2.15 ns (``make synth-units
-       SYNTH_UNITS=pcp_gate_tagger BUILDS=small``).
    * - merge_marker_flood
      - The merge keeps one pending marker per sector, and a sector waits
        with its next stale declaration or rejoin while its marker is pending
@@ -96,17 +72,35 @@ Weaknesses
        bits), the start order of its windows (400 bits) and ranked energy
        sums (208 bits). doc/microarchitecture.rst gives every array.
    * - Timing margin of both builds
-     - ``make synth`` met the clock on the RTL before the gate tagger's hold
-       with no failing endpoint (see Synthesis of both builds for the present
-       RTL), but by only +0.2965 ns in the default build (the coincidence
-       unit's delay-line queue writes) and +0.4137 ns in the small build (the
-       APB write of the time-mark candidate). The coincidence unit alone
-       meets it by +0.88 ns (``make synth-units SYNTH_UNITS=pcp_coinc
-       BUILDS=small``). Slack moves by some tenths of a nanosecond between
-       runs as synthesis recovers area elsewhere. In an earlier run of the
-       default build with the same coincidence unit, six of its delay-line
-       queue writes missed by 0.0186 ns, so a later run can miss there
-       without a change to that unit.
+     - ``make synth`` meets the clock by +1.4713 ns in the default build and
+       +1.6168 ns in the small build, with synthesis counting its wires 2.5
+       times as heavy as its own layout estimate does, so that it builds
+       against loads like those of the timing check (syn/README.rst). With the
+       estimate's own wires the small build missed by 0.8591 ns, and in trial
+       runs on the same RTL with other synthesis settings (a derate between
+       registers of 5 to 12 %, higher effort) the worst slack of the small
+       build fell anywhere from -3.19 ns to +0.56 ns. Synthesis recovers area
+       wherever a path has slack, so the worst path still moves from run to
+       run, and how far the present margins move with later changes of the
+       text has not been measured.
+   * - Port budgets of the unit layouts
+     - Each unit is laid out against the same port budgets: 30 % of the
+       period at every input and output for setup, and for hold each input is
+       taken to keep its value until 0.40 ns after the clock, while an output
+       need keep it only 0.10 ns. The budgets of two neighbouring units do not add up to one
+       period, and the hold that an output keeps is less than the next
+       unit's input assumes, so the unit layouts do not show that the paths
+       between units meet the clock after layout. Those paths are timed only
+       in ``make synth``, for setup and before layout, and their hold is not
+       timed at all. The cells of pcp_top itself (1,642 in the small build:
+       the gating of the outputs in reset and buffers between units) are in
+       no layout. A one-off probe outside the make targets timed the ports of
+       the present unit layouts and joined them over the nets of pcp_top,
+       without skew between the units' clock trees or the wires between
+       units. It found no connection between units with negative setup or
+       hold slack, the least hold margin being on the local time from the
+       timebase, and some 10,000 connections untimed at one end, mostly
+       counter and status bits that reach only the APB read data.
    * - Horizon of the coincidence unit testbench
      - Before it drives a stream, ``tb_pcp_coinc`` sets the horizon to the
        end of the stream less 1,000,000 LSBs. On a stream longer than that

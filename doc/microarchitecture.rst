@@ -739,11 +739,11 @@ builds contain the same coincidence unit.
    ============================== ============================================ ==========================================
    Figure                         Value                                        Measured by
    ============================== ============================================ ==========================================
-   Cells, registers, area         353,653 cells, 48,394 registers,             ``make synth-units`` (pcp_coinc, small)
-                                  5,225,267 um2
-   Worst setup slack, slow corner +0.88 ns, no failing endpoint of 48,832,     as above
-                                  55 cells deep, from the window data of the
-                                  resolve stage to the rank stage
+   Cells, registers, area         359,800 cells, 48,394 registers,             ``make synth-units`` (pcp_coinc, small)
+                                  5,567,227 um2
+   Worst setup slack, slow corner +3.02 ns, no failing endpoint of 48,832,     as above
+                                  46 cells deep, from the enumeration's
+                                  reported flags to its record read
    Output rate, W = 8 ns, every   1.968 items a clock over the busy clocks,    ``make test-one T=coinc_rate``
    pair passing                   1.360 singles a clock in over the whole run
    Output rate, uniform randoms   1.988 items a clock over the busy clocks     ``make test-one T=coinc_cr_rate_8ns``

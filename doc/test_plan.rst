@@ -83,12 +83,13 @@ Netlist checks
 --------------
 
 Two checks run on the synthesized netlist of the small build (4 sectors, 512
-crystals) before a release, outside ``make ci``. The netlist is simulated in
+crystals) before a release, outside ``make ci``. ``make pnr`` runs both
+after its layouts and fails when either fails. The netlist is simulated in
 four states with the PDK's standard-cell models, their timing checks left out,
 and with the SRAM macro models of ``rtl/macros/``, so every register starts
 unknown. The targets take the netlist from ``build/synth/small/`` and
-synthesize it again first when a file of ``rtl/`` or ``syn/pcp_top.sdc`` is
-newer, which took 12 minutes on a loaded machine. A missed clock does not
+synthesize it again first when a file of ``rtl/``, the synthesis script or
+``syn/pcp_top.sdc`` is newer, which took 12 minutes on a loaded machine. A missed clock does not
 stop them. ``dv/netlist/prepare.sh`` renames the netlist's modules so that the
 RTL can be read in the same simulation.
 
@@ -150,9 +151,11 @@ test fails on the fault by the check named below.
        IRQ_ENABLE is written, and IRQ_STATUS reads unknown (588 failed
        checks).
 
-The results below are of the present RTL, run beside other jobs. Processor
-times are those of the simulation alone, the netlist already synthesized and
-prepared.
+The results below are of the present RTL and synthesis settings, on the
+netlist of ``make synth``. netlist-smoke and netlist-reset ran in ``make pnr``
+and the others by their own targets, four at a time beside layout runs, so
+the processor times, those of the simulation alone, are higher than on an
+idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -163,28 +166,28 @@ prepared.
      - Processor time
    * - ``make netlist-smoke``
      - Passed: 10 list-mode words equal to the model, 422 checks
-     - 14 s
+     - 36 s
    * - ``make netlist-reset``
      - Passed: 4,845 checks over the clocks of reset and 600 after it
-     - 4 s
+     - 9 s
    * - ``make netlist-test-top_random``
      - Passed: 5,571 list-mode words equal to the model, 1,340 checks
-     - 187 s
+     - 308 s
    * - ``make netlist-test-top_reset_mid``
      - Passed: 1,329 list-mode words equal to the model, 516 checks
-     - 99 s
+     - 126 s
    * - ``make netlist-test-top_reset_one_clock``
      - Passed: 289 list-mode words equal to the model, 489 checks
-     - 74 s
+     - 127 s
    * - ``make netlist-test-top_registers``
      - Passed: 703 checks
-     - 33 s
+     - 55 s
    * - ``make netlist-smoke-fault``
      - Caught
-     - 13 s
+     - 19 s
    * - ``make netlist-reset-fault``
      - Caught
-     - 5 s
+     - 7 s
 
 The first runs found the clock fit's slot macros with an unknown memory
 enable at the first clock edge of reset, which the macro model's

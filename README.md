@@ -105,17 +105,21 @@ are missing.
 `make long` runs the tests too long for CI (the walks to the 48-bit wrap, the
 top-level ECG runs beyond the first, the repeated top-level seeds, the
 default-build and adaptive-band runs and detection seeds 2 to 8) and must
-pass before a release. `make synth` and `make synth-units` synthesize the
-design and its units. `make pnr` lays out each unit of the small build alone
-(4 sectors, 512 crystals: pcp_trigger, pcp_timebase, pcp_crystal_table,
-pcp_ecg_frontend, pcp_listmode_fmt, pcp_config, pcp_rwave_filter,
-pcp_ecg_clockfit, pcp_dma_writer, pcp_ingress, pcp_beat_classifier,
-pcp_merge, pcp_rwave_detector, pcp_gate_tagger and pcp_coinc), because the
-whole small build is far past what one layout run takes, and checks each
-routed netlist against its RTL ([syn/README.rst](syn/README.rst)).
-`make signoff` runs the PDK's KLayout DRC and LVS decks on the routed units.
-`make netlist-smoke` and `make netlist-reset` run the release checks of the
-small build's synthesized netlist ([doc/test_plan.rst](doc/test_plan.rst)).
+pass before a release. A release also runs `make synth` and then `make pnr`.
+`make synth` synthesizes the whole design in both builds and fails when
+either misses the clock, and `make synth-units` synthesizes each unit alone.
+`make pnr` lays out each unit of the small build alone (4 sectors, 512
+crystals: pcp_trigger, pcp_timebase, pcp_crystal_table, pcp_ecg_frontend,
+pcp_listmode_fmt, pcp_config, pcp_rwave_filter, pcp_ecg_clockfit,
+pcp_dma_writer, pcp_ingress, pcp_beat_classifier, pcp_merge,
+pcp_rwave_detector, pcp_gate_tagger and pcp_coinc), because the whole small
+build is far past what one layout run takes, and checks each routed netlist
+against its RTL ([syn/README.rst](syn/README.rst)). It then runs
+`make netlist-smoke` and `make netlist-reset`, the release checks of the
+small build's synthesized netlist ([doc/test_plan.rst](doc/test_plan.rst)),
+and it fails when a unit misses, when a unit was not laid out in the run, or
+when either check fails. `make signoff` runs the PDK's KLayout DRC and LVS
+decks on the routed units.
 The tools that run each step, and their versions, are listed in
 [tools/README.rst](tools/README.rst).
 
@@ -149,14 +153,14 @@ The tools that run each step, and their versions, are listed in
 | Cover points of the test plan | 43 of 45 hit in the clean-clone CI run, c_verdict_lead_off among them (top_ecg_beats_1); the two wrap points are read in `make long` only | `make coverage` |
 | Wrap cover points (c_wrap_open_prompt, c_wrap_open_delayed) | hit once each by top_wrap_window, which fails on a miss | `make long` (`make test-one T=top_wrap_window`) |
 | Top-level tests under Verilator | top_smoke, top_random and top_registers pass on the 4-sector build with coverage counters | `make test-verilator` |
-| Coincidence unit alone at 64 MHz, slow corner | 353,653 cells, clock met with +0.88 ns, with the delayed match as admission, compare and resolve stages | `make synth-units` (pcp_coinc) |
-| Ingress alone at 64 MHz | +2.29 ns (small build), +2.36 ns (default build) | `make synth-units` (pcp_ingress) |
-| Synthesis at 64 MHz, slow corner, small build | 821,388 cells, 14.23 mm², clock missed by 0.8591 ns on 165 endpoints in the coincidence unit, whose RTL did not change (listed) | `make synth` |
-| Synthesis at 64 MHz, slow corner, default build (16 sectors, 2,048 crystals, 32 gates) | 1,262,656 cells, 28.14 mm², clock met with +0.1794 ns, no failing endpoint (thin margin, listed) | `make synth` |
-| Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 15 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL, all on the present RTL; the largest is pcp_coinc (437,337 cells, 6.06 mm², setup +4.41 ns slow, hold +0.153 ns fast, every register kept in its synthesis and paired by name in the check), then pcp_gate_tagger (138,168 cells, setup +5.07 ns slow, hold +0.173 ns fast) and pcp_merge (109,966 cells with every register kept, setup +2.17 ns slow, hold +0.176 ns fast) | `make pnr` (pcp_dma_writer and pcp_gate_tagger again, by `make pnr-pcp_dma_writer` and `make pnr PNR_UNITS=pcp_gate_tagger`, after their last changes) |
+| Coincidence unit alone at 64 MHz, slow corner | 359,800 cells, clock met with +3.02 ns, with the delayed match as admission, compare and resolve stages | `make synth-units` (pcp_coinc) |
+| Ingress alone at 64 MHz | +3.39 ns (small build), +3.56 ns (default build) | `make synth-units` (pcp_ingress) |
+| Synthesis at 64 MHz, slow corner, small build | 838,294 cells, 15.04 mm², clock met with +1.6168 ns, no failing endpoint | `make synth` |
+| Synthesis at 64 MHz, slow corner, default build (16 sectors, 2,048 crystals, 32 gates) | 1,282,580 cells, 29.15 mm², clock met with +1.4713 ns, no failing endpoint | `make synth` |
+| Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 15 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL, all on the present RTL; the largest is pcp_coinc (437,337 cells, 6.06 mm², setup +4.41 ns slow, hold +0.153 ns fast, every register kept in its synthesis and paired by name in the check), then pcp_gate_tagger (138,168 cells, setup +5.07 ns slow, hold +0.173 ns fast) and pcp_merge (109,966 cells with every register kept, setup +2.17 ns slow, hold +0.176 ns fast) | `make pnr` (50 minutes beside other runs) |
 | KLayout DRC and LVS of the routed units | pcp_trigger, pcp_timebase, pcp_ecg_frontend and pcp_listmode_fmt clean with LVS matching; pcp_crystal_table fails inside the PDK's SRAM macro; global density rules fail on every unit checked, which carry no fill; pcp_config stopped unfinished and the other units not run (listed) | `make signoff` |
-| Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks, on the present RTL; top_random, top_reset_mid, top_reset_one_clock and top_registers pass on the same netlist | `make netlist-smoke`, `make netlist-test-NAME` |
-| Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks, on the present RTL; an inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make netlist-reset`, `make netlist-smoke-fault`, `make netlist-reset-fault` |
+| Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks, on the present RTL and synthesis settings; top_random, top_reset_mid, top_reset_one_clock and top_registers pass on the same netlist | `make pnr` (netlist-smoke), `make netlist-test-NAME` |
+| Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks, on the present RTL and synthesis settings; an inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make pnr` (netlist-reset), `make netlist-smoke-fault`, `make netlist-reset-fault` |
 | CI run (`make ci` through `.ci/run`, clean clone, 8 cores, empty HOME) | passed in 25 min 17 s and 137.4 processor minutes (test 46.8, mutants 35.9, formal 22.4, coverage 15.5, test-verilator 14.9, lint 1.7, elab 0.2), the whole mutant table included | `.ci/run` |
 
 ## Known issues
