@@ -4,6 +4,12 @@ set -uo pipefail
 out=$1 unit=$2 layout=$3 list=$4
 shift 4
 : "${FLOW_HOME:?FLOW_HOME is not set}"
+# registers are paired by name or left to eqcheck, and no other key of the
+# job can be given
+case ${EQUIV_REGISTERS:-} in
+  '' | paired) ;;
+  *) echo "layout $unit: EQUIV_REGISTERS is '$EQUIV_REGISTERS', not paired or empty" >&2; exit 2 ;;
+esac
 # LAYOUT_STEPS=equiv checks the routed netlist of an earlier run again
 steps=${LAYOUT_STEPS:-all}
 if [[ $steps == all ]]; then

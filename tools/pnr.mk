@@ -1,7 +1,7 @@
 # layout of one unit: synthesis, the stock flow on the router, and the
 # equivalence check of the routed netlist (tools/layout.sh)
 export FLOW_HOME ?= /opt/orfs/flow
-LAYOUT_RUN = LAYOUT_CORES=$(LAYOUT_CORES) EQUIV_REGISTERS=$(EQUIV_REGISTERS_$(2)) \
+LAYOUT_RUN = LAYOUT_CORES=$(LAYOUT_CORES) EQUIV_REGISTERS='$(EQUIV_REGISTERS_$(2))' \
              LAYOUT_SYNTH_FLAGS="$(LAYOUT_SYNTH_$(2))" tools/layout.sh $(1) $(2) $(3) $(4) $(5)
 
 # Without --keep-power-up gatesyn gives the merge's unreset queue registers a
