@@ -391,13 +391,19 @@ LISTMODE_FAULT := pcp_dma_writer_gates u_pack.u_in_fifo.mem_q[0][5]
 
 $(NETLIST_SYNTH)/$(TOP).v: $(shell git ls-files rtl 2>/dev/null) syn/$(TOP).sdc tools/synth.sh tools/synth.tcl
 	@echo "synth $(TOP) ($(NETLIST_BUILD): $(PARAMS_$(NETLIST_BUILD)))"
-	@SYNTH_KEEP="$(filter-out $(SYNTH_BOXED),$(SYNTH_UNITS))" SYNTH_BOXES="$(SYNTH_BOXED)" \
+	@SYNTH_KEEP="$(SYNTH_UNITS)" SYNTH_BOXES= \
 	  $(call SYNTH_RUN,$(NETLIST_SYNTH),$(TOP),syn/$(TOP).sdc,$(DESIGN_F),$(PARAMS_$(NETLIST_BUILD))); \
 	  rc=$$?; if (( rc > 1 )); then rm -f $@; exit 1; fi
 
 netlist-prepare: $(NETLIST_GATES)/pcp_top_gates.v
 
+# a netlist that a run of make synth made with units left out as black boxes
+# is refused
 $(NETLIST_GATES)/pcp_top_gates.v: $(NETLIST_SYNTH)/$(TOP).v dv/netlist/prepare.sh $(RTL_DIR)/top/$(TOP).sv $(DESIGN_F)
+	@modules=$$(awk '$$1 == "module" { name = $$2; sub(/\(.*/, "", name); sub(/(__[0-9a-f]+|[$$][0-9]+)$$/, "", name); print name }' $<); \
+	for unit in $(SYNTH_UNITS); do \
+	  grep -qx "$$unit" <<< "$$modules" || { echo "netlist: $< has no $$unit" >&2; exit 1; }; \
+	done
 	@dv/netlist/prepare.sh $< $(NETLIST_GATES) $(PARAMS_$(NETLIST_BUILD))
 
 netlist-smoke netlist-reset: netlist-%: netlist-prepare
@@ -467,6 +473,7 @@ pnr:
 
 pnr-%:
 	@echo "layout $* ($(PNR_BUILD): $(PARAMS_$(PNR_BUILD)))"
+	@rm -f $(PNR_OUT)/$*/status
 	@$(call LAYOUT_RUN,$(PNR_OUT)/$*,$*,syn/layout,$(DESIGN_F),$(PARAMS_$(PNR_BUILD))) || true
 
 # KLayout DRC and LVS of the routed units of make pnr, one after another
