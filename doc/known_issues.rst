@@ -74,33 +74,34 @@ Weaknesses
    * - Timing margin of both builds
      - ``make synth`` meets the clock by +1.4713 ns in the default build and
        +1.6168 ns in the small build, with synthesis counting its wires 2.5
-       times as heavy as its own layout estimate does, so that it builds
-       against loads like those of the timing check (syn/README.rst). With the
-       estimate's own wires the small build missed by 0.8591 ns, and in trial
-       runs on the same RTL with other synthesis settings (a derate between
-       registers of 5 to 12 %, higher effort) the worst slack of the small
-       build fell anywhere from -3.19 ns to +0.56 ns. Synthesis recovers area
-       wherever a path has slack, so the worst path still moves from run to
-       run, and how far the present margins move with later changes of the
-       text has not been measured.
+       times as heavy as its layout estimate does, to build against loads
+       like those of the timing check (syn/README.rst). With the default wire
+       figures the small build missed by 0.8591 ns. In trial runs of ``make
+       synth`` on the same RTL with another setting in ``tools/synth.tcl`` (a
+       derate between registers of 5 to 12 %, higher effort) the worst slack
+       of the small build lay between -3.19 ns and +0.56 ns. Synthesis
+       recovers area wherever a path has slack, and the worst path still
+       moves from run to run. How far the present margins move with later
+       changes of the text has not been measured.
    * - Port budgets of the unit layouts
-     - Each unit is laid out against the same port budgets: 30 % of the
-       period at every input and output for setup, and for hold each input is
-       taken to keep its value until 0.40 ns after the clock, while an output
-       need keep it only 0.10 ns. The budgets of two neighbouring units do not add up to one
-       period, and the hold that an output keeps is less than the next
-       unit's input assumes, so the unit layouts do not show that the paths
-       between units meet the clock after layout. Those paths are timed only
-       in ``make synth``, for setup and before layout, and their hold is not
-       timed at all. The cells of pcp_top itself (1,642 in the small build:
-       the gating of the outputs in reset and buffers between units) are in
-       no layout. A one-off probe outside the make targets timed the ports of
-       the present unit layouts and joined them over the nets of pcp_top,
-       without skew between the units' clock trees or the wires between
-       units. It found no connection between units with negative setup or
-       hold slack, the least hold margin being on the local time from the
-       timebase, and some 10,000 connections untimed at one end, mostly
-       counter and status bits that reach only the APB read data.
+     - Each unit is laid out against the same port budgets. For setup every
+       input and output has 30 % of the period, so a sender may take 70 % of
+       the period to its output and the receiver another 70 % from its
+       input. For hold each input is taken to keep its value until 0.40 ns
+       after the clock, while an output need keep it only 0.10 ns. The unit
+       layouts therefore do not show that the paths between units meet the
+       clock after layout. Those paths are timed in ``make synth``, for
+       setup and before layout, and no make target times their hold. The
+       cells of pcp_top itself (1,642 cells in the small build of ``make
+       synth``, which gate the outputs in reset and buffer nets between
+       units) are in no layout. A one-off probe outside the make targets
+       timed the ports of the present unit layouts and joined them over the
+       nets of pcp_top, without skew between the units' clock trees, the
+       wires between units or the paths from the ports of pcp_top. It could
+       time about a third of the connections at both ends and found none of
+       them with negative setup or hold slack, the least hold margin being
+       on the local time from the timebase. The rest are untimed at one end,
+       mostly counter and status bits that reach only the APB read data.
    * - Horizon of the coincidence unit testbench
      - Before it drives a stream, ``tb_pcp_coinc`` sets the horizon to the
        end of the stream less 1,000,000 LSBs. On a stream longer than that

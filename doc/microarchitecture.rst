@@ -1366,7 +1366,8 @@ because synthesis builds the add as a single carry chain.
 
 Alone, the clock fit meets the clock at the slow corner with a worst slack
 of 1.22 ns (24,135 cells, ``make synth-units SYNTH_UNITS=pcp_ecg_clockfit
-BUILDS=small``, and the same in the default build). Its worst path runs
+BUILDS=small``, and the same in the default build, with the default wire
+figures of synthesis and not run again since). Its worst path runs
 from the read port of the slot RAM to the difference of arrival times in the
 update stage, and the slope divider has at least 4.72 ns to spare.
 

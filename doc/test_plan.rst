@@ -89,9 +89,10 @@ four states with the PDK's standard-cell models, their timing checks left out,
 and with the SRAM macro models of ``rtl/macros/``, so every register starts
 unknown. The targets take the netlist from ``build/synth/small/`` and
 synthesize it again first when a file of ``rtl/``, the synthesis script or
-``syn/pcp_top.sdc`` is newer, which took 12 minutes on a loaded machine. A missed clock does not
-stop them. ``dv/netlist/prepare.sh`` renames the netlist's modules so that the
-RTL can be read in the same simulation.
+``syn/pcp_top.sdc`` is newer (3 minutes for the small build in the last
+``make synth``). A missed clock does not stop them.
+``dv/netlist/prepare.sh`` renames the netlist's modules so that the RTL can
+be read in the same simulation.
 
 .. list-table::
    :header-rows: 1
@@ -153,8 +154,8 @@ test fails on the fault by the check named below.
 
 The results below are of the present RTL and synthesis settings, on the
 netlist of ``make synth``. netlist-smoke and netlist-reset ran in ``make pnr``
-and the others by their own targets, four at a time beside layout runs, so
-the processor times, those of the simulation alone, are higher than on an
+and the others by their targets, up to six at a time beside layout runs.
+The processor times, those of the simulation alone, are higher than on an
 idle machine.
 
 .. list-table::

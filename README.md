@@ -157,10 +157,10 @@ The tools that run each step, and their versions, are listed in
 | Ingress alone at 64 MHz | +3.39 ns (small build), +3.56 ns (default build) | `make synth-units` (pcp_ingress) |
 | Synthesis at 64 MHz, slow corner, small build | 838,294 cells, 15.04 mm², clock met with +1.6168 ns, no failing endpoint | `make synth` |
 | Synthesis at 64 MHz, slow corner, default build (16 sectors, 2,048 crystals, 32 gates) | 1,282,580 cells, 29.15 mm², clock met with +1.4713 ns, no failing endpoint | `make synth` |
-| Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 15 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL, all on the present RTL; the largest is pcp_coinc (437,337 cells, 6.06 mm², setup +4.41 ns slow, hold +0.153 ns fast, every register kept in its synthesis and paired by name in the check), then pcp_gate_tagger (138,168 cells, setup +5.07 ns slow, hold +0.173 ns fast) and pcp_merge (109,966 cells with every register kept, setup +2.17 ns slow, hold +0.176 ns fast) | `make pnr` (50 minutes beside other runs) |
-| KLayout DRC and LVS of the routed units | pcp_trigger, pcp_timebase, pcp_ecg_frontend and pcp_listmode_fmt clean with LVS matching; pcp_crystal_table fails inside the PDK's SRAM macro; global density rules fail on every unit checked, which carry no fill; pcp_config stopped unfinished and the other units not run (listed) | `make signoff` |
-| Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks, on the present RTL and synthesis settings; top_random, top_reset_mid, top_reset_one_clock and top_registers pass on the same netlist | `make pnr` (netlist-smoke), `make netlist-test-NAME` |
-| Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks, on the present RTL and synthesis settings; an inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make pnr` (netlist-reset), `make netlist-smoke-fault`, `make netlist-reset-fault` |
+| Layout, small build, each unit alone, 64 MHz at the slow and fast corners | 15 of 15 units with every net routed, no router DRC violation, no negative setup or hold slack and the routed netlist proven equal to the RTL, on the present RTL, in 50 minutes beside other runs and again from a clean checkout after `make synth`. The largest is pcp_coinc (437,337 cells, 6.06 mm², setup +4.41 ns slow, hold +0.153 ns fast, every register kept in its synthesis and paired by name in the check), then pcp_gate_tagger (138,168 cells, setup +5.07 ns slow, hold +0.173 ns fast) and pcp_merge (109,966 cells with every register kept, setup +2.17 ns slow, hold +0.176 ns fast) | `make pnr` |
+| KLayout DRC and LVS of the routed units, on layouts made before the last `make pnr` and not repeated | pcp_trigger, pcp_timebase, pcp_ecg_frontend and pcp_listmode_fmt clean with LVS matching. pcp_crystal_table fails inside the PDK's SRAM macro. Global density rules fail on every unit checked, which carry no fill. pcp_config stopped unfinished and the other units were not run (listed) | `make signoff` |
+| Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks, on the present RTL and synthesis settings. top_random, top_reset_mid, top_reset_one_clock and top_registers pass on the same netlist | `make pnr` (netlist-smoke), `make netlist-test-NAME` |
+| Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks, on the present RTL and synthesis settings. An inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make pnr` (netlist-reset), `make netlist-smoke-fault`, `make netlist-reset-fault` |
 | CI run (`make ci` through `.ci/run`, clean clone, 8 cores, empty HOME) | passed in 25 min 17 s and 137.4 processor minutes (test 46.8, mutants 35.9, formal 22.4, coverage 15.5, test-verilator 14.9, lint 1.7, elab 0.2), the whole mutant table included | `.ci/run` |
 
 ## Known issues
