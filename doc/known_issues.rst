@@ -233,10 +233,16 @@ Weaknesses
    * - Time of ``make ci``
      - The aim is under 30 minutes on 8 cores and under 90 on 2, about 150
        processor minutes in all, with no job over 25 minutes. The last run of
-       ``.ci/run`` on a clean clone of the present design passed in 25 min
-       17 s and 137.4 processor minutes (test 46.8, mutants 35.9, formal
-       22.4, coverage 15.5, test-verilator 14.9, lint 1.7, elab 0.2) on an
-       8-core machine. A run of the design before the gate tagger's hold
+       ``.ci/run`` on a clean clone of the present design passed in 29 min
+       58 s and 168.8 processor minutes (test 62.7, mutants 40.9, formal
+       25.5, coverage 19.8, test-verilator 17.8, lint 1.7, elab 0.3) on an
+       8-core machine with no other run, over the aim of 150. The run before
+       it, with the same RTL, tests and mutant table (only the synthesis and
+       layout flow changed since), passed in 25 min 17 s and 137.4 processor
+       minutes (test 46.8, mutants 35.9, formal 22.4, coverage 15.5,
+       test-verilator 14.9, lint 1.7, elab 0.2), so every step but lint took
+       14 to 34 % longer on the same work. The cause of that spread has not
+       been traced. A run of the design before the gate tagger's hold
        took 88.0 processor minutes; the six new top-level tests and the
        larger tagger account for part of the rise, and the figure also
        depends on the machine and its load. The beat

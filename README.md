@@ -161,7 +161,7 @@ The tools that run each step, and their versions, are listed in
 | KLayout DRC and LVS of the routed units, on layouts made before the last `make pnr` and not repeated | pcp_trigger, pcp_timebase, pcp_ecg_frontend and pcp_listmode_fmt clean with LVS matching. pcp_crystal_table fails inside the PDK's SRAM macro. Global density rules fail on every unit checked, which carry no fill. pcp_config stopped unfinished and the other units were not run (listed) | `make signoff` |
 | Small build's netlist, top_smoke with the PDK's cell models and the SRAM macro models | list-mode equal to the model word for word, 422 checks, on the present RTL and synthesis settings. top_random, top_reset_mid, top_reset_one_clock and top_registers pass on the same netlist | `make pnr` (netlist-smoke), `make netlist-test-NAME` |
 | Small build's netlist started from unknown values | every control output at its reset level in reset and known on each of the 600 clocks after it, 4,845 checks, on the present RTL and synthesis settings. An inverted list-mode bit and an IRQ_STATUS bit without reset, on copies, are each caught | `make pnr` (netlist-reset), `make netlist-smoke-fault`, `make netlist-reset-fault` |
-| CI run (`make ci` through `.ci/run`, clean clone, 8 cores, empty HOME) | passed in 25 min 17 s and 137.4 processor minutes (test 46.8, mutants 35.9, formal 22.4, coverage 15.5, test-verilator 14.9, lint 1.7, elab 0.2), the whole mutant table included | `.ci/run` |
+| CI run (`make ci` through `.ci/run`, clean clone, 8 cores, empty HOME) | passed in 29 min 58 s and 168.8 processor minutes (test 62.7, mutants 40.9, formal 25.5, coverage 19.8, test-verilator 17.8, lint 1.7, elab 0.3), the whole mutant table included, over the aim of 150 processor minutes. The same tests took 25 min 17 s and 137.4 processor minutes in the run before (listed) | `.ci/run` |
 
 ## Known issues
 
